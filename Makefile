@@ -1,0 +1,78 @@
+# ============================================================================
+# Makefile
+# Lint, test and elaboration targets
+# ============================================================================
+
+PYTHON      ?= python3
+BUILD       ?= build
+FILELIST    := rtl/ivm_top.f
+TOP         := ivm_top
+
+CFG_FULL    := 192'h000000400000001000000008000000440000000600000030
+CFG_LAYOUT  := 192'h000000100000000400000008000000440000000200000030
+PRESETS     := FULL LAYOUT
+
+VERILATOR   ?= verilator
+SLANG       ?= slang
+YOSYS       ?= yosys
+
+.PHONY: all ci lint test elab tables clean
+
+all: ci
+
+ci: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each preset of the shipped build
+# ----------------------------------------------------------------------------
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@for preset in $(PRESETS); do \
+	  if [ $$preset = FULL ]; then cfg="$(CFG_FULL)"; else cfg="$(CFG_LAYOUT)"; fi; \
+	  echo "lint: verilator $$preset"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl -F $(FILELIST) --top-module $(TOP) \
+	    "-GCFG=$$cfg" > $(BUILD)/lint/verilator_$$preset.log 2>&1 \
+	    || { cat $(BUILD)/lint/verilator_$$preset.log; exit 1; }; \
+	  echo "lint: slang $$preset"; \
+	  $(SLANG) -F $(FILELIST) --top $(TOP) -G "CFG=$$cfg" \
+	    > $(BUILD)/lint/slang_$$preset.log 2>&1 \
+	    || { cat $(BUILD)/lint/slang_$$preset.log; exit 1; }; \
+	  grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_$$preset.log \
+	    || { cat $(BUILD)/lint/slang_$$preset.log; exit 1; }; \
+	done
+
+# ----------------------------------------------------------------------------
+# Tests: cocotb on Verilator
+# ----------------------------------------------------------------------------
+
+test:
+	$(PYTHON) -m pytest -q -ra dv/tests
+
+# ----------------------------------------------------------------------------
+# Elaboration: Yosys reads the whole design
+# ----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for preset in $(PRESETS); do \
+	  if [ $$preset = FULL ]; then cfg="$(CFG_FULL)"; else cfg="$(CFG_LAYOUT)"; fi; \
+	  echo "elab: yosys $$preset"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys_$$preset.log \
+	    -p "read_slang -D SYNTHESIS -F $(FILELIST) --top $(TOP) -G CFG=$$cfg; \
+	        hierarchy -check -top $(TOP); proc; opt_clean; check; \
+	        tee -o $(BUILD)/elab/latches_$$preset.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	    > /dev/null 2>&1; \
+	  $(PYTHON) syn/elab_check.py $(BUILD)/elab/yosys_$$preset.log \
+	    $(BUILD)/elab/latches_$$preset.txt || exit 1; \
+	done
+
+# ----------------------------------------------------------------------------
+# Generated constant tables
+# ----------------------------------------------------------------------------
+
+tables:
+	$(PYTHON) rtl/gen/gen_rsqrt_table.py > rtl/ivm_rsqrt_table.sv
+
+clean:
+	rm -rf $(BUILD)

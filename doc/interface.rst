@@ -1,0 +1,1261 @@
+..
+   ===========================================================================
+   interface.rst
+   Ports, registers, descriptors and slot rules
+   ===========================================================================
+
+##########################################
+Ivinghoe-MIMO Interface Specification
+##########################################
+
+1. Overview
+===========
+
+Ivinghoe-MIMO computes, for every group of four resource blocks (48
+subcarriers), regularized zero-forcing downlink precoding weights and MMSE
+uplink combining weights for up to 16 own-cell layers, after projecting out the
+channels of up to 8 protected neighbor-cell users. The inline build applies
+the weights to the layer and antenna sample streams. This document specifies
+everything that is seen at the ports and registers of the inline build
+(``ivm_top``). The arithmetic of the weight engine is specified in the
+Ivinghoe-MIMO Numerics Specification.
+
+Every datapath unit runs on the core clock ``clk`` (368.64 MHz in the
+reference flow). The AXI4-Lite register port runs on its own clock
+``s_axil_aclk``, which is asynchronous to ``clk``.
+
+The block is configured at elaboration time by the parameter ``CFG`` of type
+``ivm_cfg_t``. Two presets are provided.
+
+.. list-table:: Configuration presets
+   :header-rows: 1
+
+   * - Field
+     - ``CFG_FULL``
+     - ``CFG_LAYOUT``
+     - Meaning
+   * - ``NUM_ANT``
+     - 64
+     - 16
+     - antennas, one engine lane each
+   * - ``NUM_LAYER``
+     - 16
+     - 4
+     - own-cell layers
+   * - ``NUM_NULL``
+     - 8
+     - 8
+     - neighbor-cell users that can be nulled
+   * - ``NUM_GROUP``
+     - 68
+     - 68
+     - groups in a carrier
+   * - ``NUM_COLUMN``
+     - 6
+     - 2
+     - layer columns of the apply array
+   * - ``GROUP_SUBCARRIERS``
+     - 48
+     - 48
+     - subcarriers in a group
+
+The number of antenna ports is ``P = NUM_ANT / 8`` (8 at the full preset, 2
+at the layout preset).
+
+2. Ports
+========
+
+2.1 Clocks and resets
+---------------------
+
+The clock and reset ports are listed below. Both resets are active low,
+asserted asynchronously and released synchronously inside the block.
+
+.. list-table:: Clock and reset ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk``
+     - in
+     - core clock
+   * - ``rst_n``
+     - in
+     - core reset, active low
+   * - ``s_axil_aclk``
+     - in
+     - register port clock
+   * - ``s_axil_aresetn``
+     - in
+     - register port reset, active low
+   * - ``irq``
+     - out
+     - interrupt, level, active high, synchronous to ``clk``
+
+2.2 Register port
+-----------------
+
+``s_axil`` is an AXI4-Lite slave with 12-bit addresses and 32-bit data, using
+the standard signal names (``s_axil_awaddr``, ``s_axil_awprot``,
+``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_wdata``, ``s_axil_wstrb``,
+``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_bresp``, ``s_axil_bvalid``,
+``s_axil_bready``, ``s_axil_araddr``, ``s_axil_arprot``, ``s_axil_arvalid``,
+``s_axil_arready``, ``s_axil_rdata``, ``s_axil_rresp``, ``s_axil_rvalid``,
+``s_axil_rready``). One write and one read can be outstanding. ``awprot`` and
+``arprot`` are ignored. Responses are OKAY (``2'b00``) or SLVERR (``2'b10``).
+
+2.3 Streams
+-----------
+
+All streams are AXI4-Stream with ``tvalid``, ``tready``, ``tdata``, ``tuser``
+and ``tlast``. ``tkeep`` and ``tstrb`` are not used. A complex sample occupies
+32 bits, with the real part in the low 16 bits and the imaginary part in the
+high 16 bits, both signed two's complement. Lane ``i`` of a beat is
+``tdata[32*i +: 32]``.
+
+.. list-table:: Stream ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - ``tdata``
+     - ``tuser``
+     - Beat
+   * - ``s_chan``
+     - in
+     - 512
+     - 32
+     - 16 antennas of one channel row
+   * - ``s_layer``
+     - in
+     - 512
+     - 16
+     - one downlink subcarrier, 16 layer lanes
+   * - ``m_layer``
+     - out
+     - 512
+     - 144
+     - one uplink subcarrier, 16 layer lanes
+   * - ``s_ant``
+     - in
+     - ``P`` x 256
+     - ``P`` x 16
+     - one uplink subcarrier, 8 antennas per port
+   * - ``m_ant``
+     - out
+     - ``P`` x 256
+     - ``P`` x 16
+     - one downlink subcarrier, 8 antennas per port
+
+The antenna ports are packed arrays: ``s_ant_tvalid[p]``, ``s_ant_tready[p]``,
+``s_ant_tlast[p]``, ``s_ant_tdata[p]`` (256 bits) and ``s_ant_tuser[p]`` (16
+bits) belong to port ``p``, and lane ``j`` of port ``p`` carries antenna
+``8p + j``. ``m_ant`` is arranged the same way.
+
+2.4 Sideband fields
+-------------------
+
+The ``tuser`` fields of each stream are listed below.
+
+.. list-table:: ``s_chan_tuser``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 7:0
+     - ``slot``
+     - slot number of the estimate
+   * - 14:8
+     - ``group``
+     - group index, 0 to ``NUM_GROUP - 1``
+   * - 15
+     - ``neighbor``
+     - 1 for a neighbor-cell row, 0 for an own-cell row
+   * - 19:16
+     - ``row``
+     - neighbor index (0 to 7) or own user index (0 to 15)
+   * - 25:20
+     - ``row_exp``
+     - signed row exponent
+   * - 26
+     - ``group_start``
+     - 1 on the first beat of a group
+   * - 31:27
+     - reserved
+     - zero
+
+.. list-table:: ``s_layer_tuser``, ``s_ant_tuser[p]``, ``m_ant_tuser[p]``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 7:0
+     - ``slot``
+     - slot number of the symbol
+   * - 8
+     - ``symbol_start``
+     - 1 on the first beat of a symbol
+   * - 15:9
+     - reserved
+     - zero
+
+``m_layer_tuser`` carries the same 16 bits in ``m_layer_tuser[15:0]``, and
+``m_layer_tuser[16 + 8*i +: 8]`` carries the SINR estimate of lane ``i`` on
+the ``tlast`` beat (section 7.5). On other beats these bits are zero.
+
+3. Register Map
+===============
+
+Registers are 32 bits wide at 4-byte aligned offsets, and address bits
+[1:0] are ignored. Unused bits read as zero and are ignored on write. A write
+to a read-only register is ignored and answered OKAY, and a read of
+``DESC_PUSH`` returns zero with OKAY. An access to an offset not listed is
+answered SLVERR, and a read returns zero. Byte strobes apply to every RW
+register, and a W1C write clears only bits in byte lanes whose strobe is set.
+``DESC_PUSH`` and the RC counters act on any write, whatever its strobes. All
+registers are reset by the core reset.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4956_0100
+     - block identifier and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - preset
+     - [7:0] ``NUM_ANT``, [15:8] ``NUM_LAYER``, [19:16] ``NUM_NULL``,
+       [26:20] ``NUM_GROUP``, [30:28] ``NUM_COLUMN``, [31] weights-only build
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``: job dispatch runs
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [4:0] descriptor queue level, [5] queue full, [7:6] bank 0 state,
+       [9:8] bank 1 state, [10] downlink bank valid, [11] downlink bank,
+       [12] uplink bank valid, [13] uplink bank, [14] engine busy
+   * - 0x010
+     - ``GROUP_ACTIVE``
+     - RW
+     - 68
+     - [6:0] active group count, 1 to ``NUM_GROUP``
+   * - 0x014
+     - ``RANK_THRESHOLD``
+     - RW
+     - 0x0100
+     - [15:0] neighbor rank threshold
+   * - 0x018
+     - ``COLLAPSE_RATIO``
+     - RW
+     - 0x0100
+     - [15:0] own-row collapse ratio
+   * - 0x01C
+     - ``PIVOT_FLOOR``
+     - RW
+     - 0x0000_0100
+     - [31:0] Cholesky pivot floor
+   * - 0x020
+     - ``DL_POWER_LIMIT``
+     - RW
+     - 0x4000
+     - [15:0] largest downlink antenna power
+   * - 0x024
+     - ``WATCHDOG``
+     - RW
+     - 0x00_4000
+     - [23:0] symbol watchdog in cycles, 0 disables
+   * - 0x028
+     - ``SLOT_STATUS``
+     - RO
+     - 0
+     - [7:0] bank 0 slot, [15:8] bank 1 slot, [23:16] downlink slot,
+       [31:24] uplink slot
+   * - 0x030
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [3:0] interrupt enables
+   * - 0x034
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] error, [1] slot ready, [2] downlink swap, [3] uplink swap
+   * - 0x040
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - sticky error bits, bit ``c`` for error code ``c`` (section 8)
+   * - 0x044
+     - ``ERR_FIRST``
+     - RO
+     - 0
+     - [3:0] code, [15:8] slot, [22:16] group, [31] valid
+   * - 0x048
+     - ``ERR_COUNT``
+     - RC
+     - 0
+     - error events
+   * - 0x050
+     - ``CNT_LATE_JOB``
+     - RC
+     - 0
+     - slots declared late
+   * - 0x054
+     - ``CNT_DESC_REJECT``
+     - RC
+     - 0
+     - rejected descriptors
+   * - 0x058
+     - ``CNT_GROUP_MALFORMED``
+     - RC
+     - 0
+     - channel groups muted or drained by the ingest checks
+   * - 0x05C
+     - ``CNT_RANK_DROP``
+     - RC
+     - 0
+     - neighbor rows dropped by the rank threshold
+   * - 0x060
+     - ``CNT_LAYER_COLLAPSE``
+     - RC
+     - 0
+     - own layers flagged as collapsed
+   * - 0x064
+     - ``CNT_PIVOT_FLOOR``
+     - RC
+     - 0
+     - Cholesky pivots replaced by the floor
+   * - 0x068
+     - ``CNT_SATURATION``
+     - RC
+     - 0
+     - saturated output samples, all ports
+   * - 0x100 + 4p
+     - ``SAT_ANT[p]``
+     - RC
+     - 0
+     - saturated downlink samples on antenna port ``p`` (p = 0 to 7)
+   * - 0x140 + 4i
+     - ``SAT_LANE[i]``
+     - RC
+     - 0
+     - saturated uplink samples on layer lane ``i`` (i = 0 to 15)
+   * - 0x180 + 4i
+     - ``SINR[i]``
+     - RO
+     - 0
+     - [7:0] SINR estimate of lane ``i`` from the last uplink symbol,
+       [8] valid
+   * - 0x200 + 4w
+     - ``DESC_DATA[w]``
+     - RW
+     - 0
+     - word ``w`` of the staged descriptor (w = 0 to 15)
+   * - 0x240
+     - ``DESC_PUSH``
+     - WO
+     -
+     - any write pushes the staged descriptor into the queue
+   * - 0x244
+     - ``DESC_LEVEL``
+     - RO
+     - 0
+     - [4:0] descriptors waiting in the queue
+
+RC registers are counters. They are 32 bits wide, saturate at 0xFFFF_FFFF
+and are cleared by any write. A counter adds the value that its unit reports
+in each core cycle (for example ``CNT_PIVOT_FLOOR`` adds the pivot count of a
+finished group), and ``CNT_SATURATION`` adds every saturated sample flag of
+all ports and lanes in that cycle. ``SAT_ANT[p]`` for a port at or above
+``P`` stays zero. The ``SINR`` valid bit is set for every lane by the first
+uplink estimate after reset. The interrupt output is
+``|(IRQ_STATUS & IRQ_ENABLE)``, registered.
+
+3.1 Simultaneous accesses
+-------------------------
+
+Where a register write meets a hardware update of the same field in one
+cycle, the outcomes are as follows.
+
+.. list-table:: Register write against hardware update
+   :header-rows: 1
+
+   * - Register
+     - Outcome
+   * - ``IRQ_STATUS``, ``ERR_STATUS``
+     - a bit set by hardware in the same cycle as its write-one-to-clear
+       stays set
+   * - ``ERR_FIRST``
+     - the record is re-armed when a write leaves ``ERR_STATUS`` at zero,
+       not counting bits that hardware sets in that cycle. Re-arming clears
+       the record to zero, and an error in that cycle is recorded as the new
+       first error
+   * - RC counters
+     - the write clears, and an increment in the same cycle is counted, so
+       the counter reads the increment
+   * - ``DESC_PUSH``
+     - the queue is judged full before a pop in the same cycle, so a push
+       into a full queue is refused even if a descriptor leaves in that cycle
+
+A push writes ``DESC_DATA`` as it stands. Staged words are kept after a push,
+so software rewrites only the words that change.
+
+4. Descriptors
+==============
+
+A descriptor is one 512-bit word staged in ``DESC_DATA[0..15]`` and pushed by
+a write to ``DESC_PUSH``. When the queue holds ``DESC_QUEUE_DEPTH`` (16)
+descriptors, the push is answered SLVERR, the descriptor is dropped and error
+``QUEUE_FULL`` is logged.
+
+.. list-table:: Descriptor fields
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 7:0
+     - ``slot``
+     - target slot number
+   * - 0
+     - 8
+     - ``end_of_slot``
+     - last descriptor of the slot
+   * - 0
+     - 22:16
+     - ``first_group``
+     - first group of the range
+   * - 0
+     - 30:24
+     - ``last_group``
+     - last group of the range, inclusive
+   * - 1
+     - 15:0
+     - ``own_mask``
+     - own users served as layers
+   * - 1
+     - 23:16
+     - ``null_mask``
+     - neighbor users to null
+   * - 2
+     - 31:0
+     - ``dl_reg``
+     - downlink regularization
+   * - 3
+     - 31:0
+     - ``ul_noise``
+     - uplink noise term
+   * - 4, 5
+     - 4 bits each
+     - ``layer_map``
+     - stream lane of own user ``u`` in bits ``4u+3:4u`` of words 4 and 5
+   * - 6
+     - 7:0
+     - ``num_dl_symbols``
+     - downlink symbols of the slot (end-of-slot descriptor only)
+   * - 6
+     - 15:8
+     - ``num_ul_symbols``
+     - uplink symbols of the slot (end-of-slot descriptor only)
+   * - 8, 9
+     - 63:0
+     - ``dest_addr``
+     - destination address, weights-only build
+
+All other bits are reserved and ignored. The active layers of a group are the
+set bits of ``own_mask`` in ascending order, so layer ``k`` is the ``k``-th
+own user of the mask. ``dl_reg`` and ``ul_noise`` are unsigned, at the scale
+of the channel estimates, as defined in the Ivinghoe-MIMO Numerics
+Specification.
+
+4.1 Acceptance
+--------------
+
+Descriptors are taken from the queue in order while ``CTRL.ENABLE`` is set. A
+descriptor is rejected, counted in ``CNT_DESC_REJECT`` and logged as
+``DESC_REJECT`` (with its slot and first group) when any of the following
+holds.
+
+* ``first_group > last_group``, or ``last_group >= NUM_GROUP``.
+* ``own_mask`` is zero or has a bit at or above ``NUM_LAYER``.
+* Two active own users map to the same stream lane.
+* Its slot is older than the slot of the descriptor before it.
+* Its slot is that of the descriptor before it, and that slot has been
+  closed.
+* Its slot is not the open slot but is still held by a writing or complete
+  bank, which can only happen after the slot numbers wrap.
+* Its slot is the open slot and its ``first_group`` is not above the
+  ``last_group`` of the previous descriptor of that slot.
+* Its slot has already started on either stream, or either stream has begun
+  a later slot.
+
+The open slot is the slot of the last accepted descriptor, until it is
+closed. A slot is closed by an accepted or rejected descriptor that carries
+``end_of_slot``, or by an accepted descriptor for a later slot. A rejected
+end-of-slot descriptor therefore still closes its slot, and its own range
+stays unscheduled. The symbol counts of a slot are taken from its end-of-slot
+descriptor, even a rejected one. A slot closed without one has unknown symbol
+counts.
+
+The descriptor before it is the last accepted descriptor, so a rejected
+descriptor never moves the slot order. The checks are made when a descriptor
+reaches the head of the queue, and again in every cycle in which it waits
+there for a bank. A rejected end-of-slot descriptor closes the open slot only
+when it names that slot. Its symbol counts still go to its slot wherever that
+slot is held with unknown counts (in a bank, as a late slot or as the current
+slot of a stream). Otherwise it has no effect beyond its error.
+
+While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
+a descriptor that has already left the queue are still dispatched.
+
+5. Slots and Banks
+==================
+
+The weight store holds two banks. Each bank has a slot number and a state:
+free, writing or complete. The downlink stream and the uplink stream each keep
+their own current slot and bank pointer, because in TDD operation the downlink
+of slot n+1 is sent ahead of its air time while the uplink of slot n is still
+arriving.
+
+5.1 Writing a bank
+------------------
+
+A descriptor for a slot that has no bank waits at the head of the queue until
+a bank is free. That bank is then cleared, takes the slot number and becomes
+writing. Every group of an accepted descriptor is then computed and written
+into it, in order. A group that no accepted descriptor of the slot names stays
+unscheduled. The bank becomes complete when its slot is closed and every group
+dispatched for it has been written. ``IRQ_STATUS[1]`` is then set.
+
+Groups are dispatched one per cycle in queue order, and a muted group counts
+as written. A descriptor for a later slot that passes the checks closes the
+open slot as soon as it reaches the head of the queue, even while it waits for
+a bank, so the bank of the open slot can complete in the meantime. When both
+banks are free, bank 0 is taken. A bank is cleared only when it is handed to a
+slot, so a released or abandoned bank keeps its contents until then.
+
+5.2 Symbols and the swap
+------------------------
+
+A symbol starts with the ``symbol_start`` beat, and its slot number is read
+from that beat. When a stream starts a symbol, the sequencer decides which bank
+serves it.
+
+1. A slot later than the stream's current slot begins a new slot on that
+   stream. If a complete bank holds that slot, the stream switches to it
+   (``IRQ_STATUS[2]`` or ``[3]``). This is the atomic swap.
+2. If no complete bank holds it, the slot is late. It is declared late once,
+   for both directions, ``LATE_JOB`` is logged and ``CNT_LATE_JOB`` counts
+   it. Both streams are then served for the whole of that slot from one
+   fallback bank, the bank of the latest complete slot that either stream has
+   started. Without such a bank, the slot's symbols leave as zeros.
+3. A bank that was being written for the late slot is abandoned. Its pending
+   jobs and queued descriptors are dropped, its channel estimates are drained
+   by the ingest, and the bank is cleared and handed to the next queued slot
+   at once.
+4. A symbol of the stream's current slot is served from the same bank. A
+   symbol beyond the declared symbol count of that slot leaves as zeros and
+   ``SYMBOL_COUNT`` is logged.
+5. A symbol of a slot older than the stream's current slot leaves as zeros and
+   ``STALE_SLOT`` is logged.
+
+Every subcarrier of a symbol is therefore computed with the weights of one
+bank, or is zero.
+
+The fallback bank is chosen when the slot is declared late, and the other
+stream uses the same bank when it reaches that slot. If that bank has been
+released by then, the symbols of the other stream leave as zeros. The declared
+counts of a late slot are those of its end-of-slot descriptor, whether that
+descriptor was taken before the declaration or is rejected after it. Queued
+descriptors of a late slot are rejected when they reach the head of the queue
+(section 4.1), so each is logged as ``DESC_REJECT``. The channel estimates of
+every late slot are drained without an error, whether or not a bank was being
+written for it. The two most recent late slots are remembered. A stream that
+reaches an older late slot after two later ones have been declared declares
+it late again.
+
+Rule 4 also applies to the first symbol of a slot. A stream whose declared
+count for a slot is zero still switches to the bank of that slot, and every
+symbol of that slot on that stream leaves as zeros with ``SYMBOL_COUNT``
+logged.
+
+5.3 Releasing a bank
+--------------------
+
+A stream is finished with a slot when it has completed the declared number
+of symbols of that slot, or when it has started a symbol of a later slot. A
+declared count of zero finishes the slot as soon as it is known. A bank is
+free again once both of the following hold.
+
+* Each stream is finished with the bank's slot.
+* No stream is serving a late slot from this bank and not yet finished with
+  that late slot.
+
+A symbol counts as completed when its last subcarrier has left the apply
+array. The bank of a late slot is therefore held until both streams have
+finished the late slot, and a stream that never carries a symbol of a slot
+does not hold that slot's bank once its declared count of zero is known.
+
+A bank is also held in the following two cases.
+
+* It holds the latest complete slot that either stream has started. It is
+  held until a stream switches to a later slot, so a late slot always finds
+  its fallback bank.
+* A symbol served from it has started and has not yet completed.
+
+A bank that is still being written is never released. When a bank is
+released, a stream pointer that still names it becomes invalid. That stream
+has already completed its declared count for the slot, so further symbols of
+the slot leave as zeros in any case.
+
+5.4 Channel estimates
+---------------------
+
+Every dispatched group expects one channel group on ``s_chan`` with the same
+slot and group numbers. A group is a run of beats from a ``group_start`` beat
+to ``tlast``. It holds the neighbor rows selected by ``null_mask`` in
+ascending order, then the own rows selected by ``own_mask`` in ascending
+order, and each row takes ``NUM_ANT / 16`` consecutive beats with equal
+``tuser``. Each arriving group is compared with the next expected group.
+
+* Equal slot and group, and well formed: the group is accepted.
+* Equal, but malformed (a row missing, extra, repeated or out of order, a
+  beat count that is not a whole number of rows, ``tlast`` missing before the
+  next ``group_start``, or ``tuser`` changing inside a row): the group is
+  discarded up to its end, the expected group is written as muted,
+  ``GROUP_MALFORMED`` is logged and ``CNT_GROUP_MALFORMED`` counts it.
+* Later than the expected group: the expected groups before it are written
+  as muted, each logged as ``GROUP_ORDER`` and counted, until the expected
+  group matches the arrival, which is then taken as above.
+* Earlier than the expected group, or of a slot with no dispatched group: the
+  group is drained without advancing the job, ``GROUP_ORDER`` is logged and
+  counted.
+* Of an abandoned slot: the group is drained silently.
+
+A slot is later than another by serial comparison modulo 256. A group arriving
+while no group is expected waits until one is. One lost or merged group
+therefore mutes only the groups that were lost.
+
+A muted group is marked in the bank with zero weights, and its subcarriers
+leave as zeros.
+
+5.5 Exponent normalization
+--------------------------
+
+Every row of a group is aligned to the largest ``row_exp`` of the group, and
+the whole group is then shifted so that its largest component magnitude lies
+in [2^14, 2^15). The resulting group exponent is kept with the weights. The
+exact arithmetic is given in section 5.6.
+
+5.6 Normalization arithmetic
+----------------------------
+
+A component of a row beat is a 16-bit signed mantissa ``m``, and with the
+``row_exp`` of its row (``e``) it stands for ``m x 2^e``. The ingest stores
+the mantissas as they arrive and normalizes them when the weight engine reads
+the row, so the group exponent is fixed before the group is handed over. The
+rules are the following.
+
+1. A component of -32768 is replaced by -32767 on arrival.
+2. Every nonzero component has the key ``floor(log2 |m|) + e``. The group
+   exponent is ``G = K - 14``, where ``K`` is the largest key in the group.
+   When every component of the group is zero, ``G`` is the largest
+   ``row_exp`` of the group.
+3. With ``s = e - G``, a component is read as ``n = m x 2^s`` when ``s`` is
+   zero or positive, and as ``n = floor((m + 2^(-s-1)) / 2^(-s))`` when ``s``
+   is negative (rounding half up).
+
+The true value of a normalized component is ``n x 2^G``, and ``G`` is carried
+in ``group_exp`` of the group. The alignment to the largest ``row_exp`` and
+the shift of the whole group are applied as one shift, so a component is
+rounded at most once. The component that sets ``K`` is shifted exactly and
+lands in [2^14, 2^15), every other magnitude stays below 2^15, and no result
+saturates. ``G`` lies between -46 and 31. A muted group carries ``group_exp``
+zero.
+
+The example below shows one group with three rows (16 antennas, lane 0 real
+part and selected other components).
+
+.. list-table:: Normalization example, ``G = 0``
+   :header-rows: 1
+
+   * - Row
+     - ``row_exp``
+     - ``m``
+     - ``n``
+   * - neighbor 0
+     - -3
+     - 1000, 1004, -1004, -1005
+     - 125, 126, -125, -126
+   * - own 0
+     - 2
+     - 300, -301
+     - 1200, -1204
+   * - own 2
+     - 0
+     - -32768, 5
+     - -32767, 5
+
+The largest key is 14, from own row 2 (``|m| = 32767`` at exponent 0), so
+``G = 0``.
+
+6. Resets
+=========
+
+The core reset ``rst_n`` clears every register and unit on ``clk``. While it
+is asserted and until the cycle after its release has been seen, every stream
+port holds ``tready`` low and ``m_layer``, ``m_ant`` hold ``tvalid`` low.
+In-flight subcarriers and estimates are dropped. Both banks become free, both
+stream pointers become invalid, the descriptor queue is emptied and every
+register returns to its reset value.
+
+After a core reset, the apply array ignores beats until the next
+``symbol_start`` on each stream, and every symbol leaves as zeros until a bank
+has been swapped in. The ingest discards beats until the next ``group_start``.
+
+The bus reset ``s_axil_aresetn`` clears only the bus half of the register
+bridge. While it is asserted the register port accepts nothing. A request
+already handed to the core completes there, its effect on the register takes
+place, and its response is discarded. The core keeps running.
+
+While the core is in reset, the bus half holds ``awready``, ``wready`` and
+``arready`` low. A request that the bus half accepted and has not yet
+answered when it sees the core reset is answered SLVERR (a read returns
+zero), and a response that the core produces for it afterwards is discarded.
+Every accepted request is therefore answered exactly once.
+
+The bus half sees a core reset at the first ``s_axil_aclk`` edge after it is
+asserted, because it registers the synchronized reset state. A request
+accepted at that edge is answered SLVERR. A response that the core produced
+before its reset and that arrives at that same edge is answered OKAY, and its
+effect is cleared by the reset like any other register content. A write of
+which only the address or only the data had been accepted when the bus half
+saw the core reset is answered SLVERR once its other half has been accepted,
+and it never reaches the core.
+
+After either reset ends, the two halves of the bridge synchronize again
+before the register port accepts a request. The ready signals rise at most
+12 ``clk`` cycles plus 4 ``s_axil_aclk`` cycles after the reset input
+(``rst_n`` or ``s_axil_aresetn``) is released. A request presented earlier
+waits for its ready.
+
+The bridge hands the core one access at a time. Every access, read or write,
+is answered SLVERR when the register file reports an error, and a read with
+SLVERR returns zero. When a read and a write are waiting together, the one of
+the other kind than the last forwarded access goes first. Software that
+needs an order between a read and a write must wait for the first response.
+
+7. Apply Array
+==============
+
+The apply array holds 64 antenna rows by 6 layer columns of complex
+multipliers (``NUM_ANT`` by ``NUM_COLUMN``, 16 by 2 at the layout preset). A
+subcarrier of a group with ``K`` active layers takes ``ceil(K / NUM_COLUMN)``
+passes, one per cycle, and pass ``p`` uses layers ``NUM_COLUMN p`` to
+``NUM_COLUMN p + NUM_COLUMN - 1``. Cell ``(a, c)`` in pass ``p`` therefore
+works on layer ``k = NUM_COLUMN p + c``. Each cell holds the weights of the
+current group for every pass and a shadow copy that is loaded with the next
+group while the current one runs.
+
+Each stream first passes a framing stage (section 7.4) and a buffer of two
+groups. A group enters the array only when all 48 of its subcarriers are
+buffered, and then runs without gaps, so the array alternates between the
+two streams group by group (section 7.7). Results leave through output
+buffers of 16 beats on every output port. Output room is reserved when a
+subcarrier enters the array, so the pipeline never stalls. The latency from
+input to output is not fixed.
+
+7.1 Downlink
+------------
+
+Each ``s_layer`` beat leaves as exactly one beat on every ``m_ant`` port, in
+order. The active layers of a group are the set bits of ``own_mask`` in its
+side entry, and layer ``k`` belongs to the ``k``-th own user ``u_k``. Its
+sample is taken from stream lane ``lane(k) = layer_map[u_k]``. Antenna ``a``
+of a subcarrier in group ``g`` is
+
+``y[a] = sat16(round(S[a] 2^(e_dl[g] - 11)))`` with
+``S[a] = sum_k w[g][a][k] x[lane(k)]``
+
+where ``w`` are the 12-bit downlink weight mantissas, ``x`` the 16-bit layer
+samples and ``e_dl`` the signed ``dl_exp`` of the side entry. The sum ``S``
+is exact. Rounding and saturation apply to the real and imaginary parts
+separately.
+
+``round(S 2^(e - 11))`` is ``floor(S 2^(e - 11) + 1/2)``, which rounds half
+up. With ``s = 11 - e``, this is ``(S + 2^(s - 1)) >> s`` (arithmetic shift)
+for ``s > 0`` and ``S 2^(-s)`` for ``s <= 0``. ``sat16`` clamps to
+``[-32768, 32767]``. A sample saturates when the clamp changes its real or
+imaginary part.
+
+Antenna ``8p + j`` leaves on lane ``j`` of port ``p``. Every port carries the
+``tuser`` and ``tlast`` of the input beat.
+
+7.2 Uplink
+----------
+
+One beat on every ``s_ant`` port leaves as exactly one ``m_layer`` beat, in
+order. Layer ``k`` of a subcarrier in group ``g`` is
+
+``z[k] = sat16(round(S[k] 2^(e_ul[g] - 11)))`` with
+``S[k] = sum_a conj(v[g][k][a]) s[a]``
+
+where ``v`` are the uplink weight mantissas as stored (not conjugated),
+``s[a]`` is antenna ``a`` (lane ``j`` of port ``p`` for ``a = 8p + j``) and
+``e_ul`` is the signed ``ul_exp`` of the side entry. Rounding and saturation
+follow section 7.1. ``z[k]`` leaves on lane ``lane(k)``, and lanes that no
+active layer uses carry zero. ``m_layer_tuser[15:0]`` and ``m_layer_tlast``
+are those of port 0.
+
+7.3 Zero output
+---------------
+
+Every subcarrier of a group that is unscheduled or muted in the serving bank
+or has no active layer, of a symbol without a serving bank, and of a stale or
+excess symbol, leaves as zero. Output beats keep the input's ``tuser`` and
+``tlast``. Such a subcarrier takes one cycle, reads no weight word and
+enables no column. A symbol without a serving bank or a stale symbol also
+reads no side entry.
+
+7.4 Symbol length
+-----------------
+
+A symbol opens with a beat whose ``symbol_start`` is set while no symbol is
+open on that stream. Its length is ``N = 48 GROUP_ACTIVE``, with
+``GROUP_ACTIVE`` sampled on that beat (0 is taken as 1, and values above
+``NUM_GROUP`` as ``NUM_GROUP``). Beats that arrive while no symbol is open and
+do not open one are dropped without an error. This is the case after a reset
+and after a fault that ends a symbol early.
+
+Every symbol leaves as exactly ``N`` beats with ``tlast`` on the last one.
+Subcarrier ``i`` of a symbol belongs to group ``floor(i / 48)``. The handling
+of a symbol that does not end cleanly is listed below. Position ``i`` is the
+subcarrier at which the fault is seen. A completed subcarrier leaves as zero
+with ``tuser`` holding the symbol's slot and ``symbol_start`` clear.
+
+.. list-table:: Symbol length faults
+   :header-rows: 1
+
+   * - Event
+     - Output
+     - Error (slot, group)
+   * - beat ``N - 1`` without ``tlast``
+     - the beat leaves with ``tlast``, later beats are dropped until the next
+       ``symbol_start``
+     - ``SYMBOL_LENGTH`` (symbol slot, ``N / 48 - 1``)
+   * - ``tlast`` on beat ``i < N - 1``
+     - beat ``i`` leaves computed without ``tlast``, positions ``i + 1`` to
+       ``N - 1`` are completed
+     - ``SYMBOL_LENGTH`` (symbol slot, ``floor(i / 48)``)
+   * - ``symbol_start`` at position ``i`` inside the symbol
+     - positions ``i`` to ``N - 1`` are completed, then the beat opens the
+       next symbol
+     - ``SYMBOL_LENGTH`` (symbol slot, ``floor(i / 48)``)
+   * - watchdog expiry before position ``i``
+     - positions ``i`` to ``N - 1`` are completed, later beats are dropped
+       until the next ``symbol_start``
+     - ``WATCHDOG`` (symbol slot, ``floor(i / 48)``)
+
+The watchdog counts the consecutive cycles in which a symbol is open and its
+stream offers no beat (``s_layer_tvalid`` low, or any ``s_ant_tvalid`` low).
+It restarts whenever a beat is offered, so backpressure from the array never
+counts. After ``WATCHDOG`` such cycles in a row it expires in the next cycle,
+and a beat offered in that cycle is not taken. A ``WATCHDOG`` value of 0
+disables it.
+
+The antenna ports move in lockstep. A subcarrier is taken only when every
+port offers a beat, and all ``s_ant_tready`` bits are equal. When the ports
+disagree on ``tuser`` or ``tlast``, the subcarrier is taken from every port,
+leaves as zero and ``PORT_MISMATCH`` is logged (symbol slot, group of the
+subcarrier). Port 0 then decides the framing of that subcarrier.
+
+A mismatched beat that also ends a symbol early or late logs both errors,
+``PORT_MISMATCH`` first. The array reports at most one error event per cycle
+on its status, downlink first, and holds further events in a queue, so no
+event is lost. ``STALE_SLOT`` and ``SYMBOL_COUNT`` are logged by the job
+sequencer, not by the array.
+
+7.5 SINR estimate
+-----------------
+
+On the ``tlast`` beat of every uplink symbol, and in ``SINR[i]``, lane ``i``
+of an active layer ``k`` reports
+
+``SINR_k = 10 log10(sum_g mu[g][k] / sum_g e[g][k])``
+
+over the scheduled, unmuted groups of the serving bank in which layer ``k``
+is active. ``mu`` is the MMSE gain ``[V H_p^H]_kk`` and
+``e = 1 - mu = sigma^2 [(G + sigma^2 I)^-1]_kk``, both computed by the weight
+engine. The value is signed, in units of 0.5 dB, and saturates at -63.5 and
++63.5 dB. A lane without an active layer, or with a zero sum, reports
+``0x80``. This is the post-combining SINR predicted from the estimates and
+the noise term, and it does not depend on the data carried.
+
+The sums are ``G = gain_sum[k]`` and ``E = error_sum[k]`` of the serving bank
+(``gain_sum_i``, 32-bit unsigned, indexed by active layer). The lane map is
+that of the last group of the symbol that was computed (scheduled, unmuted,
+with at least one active layer). Lane ``i`` reports ``0x80`` when the symbol
+has no serving bank, is stale, has no computed group, or when no active
+layer of that map uses lane ``i``. Otherwise, with ``G > 0`` and ``E > 0``,
+the value is formed in the log domain as follows.
+
+1. ``L(x) = 256 n + TAB[m]``, where ``n = floor(log2 x)`` is the position
+   of the leading one of ``x`` and ``m`` is the five bits just below it
+   (bits 30:26 of ``x 2^(31 - n)``).
+2. ``TAB[m] = floor(256 log2(1 + (2m + 1) / 64) + 1/2)`` for ``m`` = 0 to 31
+   (8 bits, from 6 to 253).
+3. ``d = L(G) - L(E)``.
+4. ``v = (1541 d + 2^15) >> 16``, where 1541 is ``20 log10(2) 2^8`` rounded.
+5. The reported value is ``v`` clamped to ``[-127, 127]``, as an 8-bit two's
+   complement.
+
+``G = 0`` or ``E = 0`` reports ``0x80``. The estimate is placed on
+``m_layer_tuser[16 + 8i +: 8]`` of the ``tlast`` beat (zero on other beats)
+and on the status of the array in the cycle in which that beat enters the
+``m_layer`` buffer.
+
+7.6 Weight and side reads
+-------------------------
+
+The first group of every symbol asks the job sequencer for the serving bank
+(``sym_req``, with the stream and the slot of the ``symbol_start`` beat).
+The request is made only after the stream's previous symbol has been
+reported finished, so symbol ends and starts of one stream reach the
+sequencer in order. The answer holds for the whole symbol. A symbol with
+``bank_valid = 0`` or ``stale = 1`` leaves as zeros.
+
+``sym_end`` is pulsed one cycle after the ``tlast`` beat of a symbol enters
+its output buffer, which is after the last weight read of that symbol. When
+both streams finish a symbol in one cycle, the downlink end is reported first
+and the uplink end one cycle later.
+
+For every group of a served symbol, the side entry is read once. When the
+group is scheduled, unmuted and has ``K > 0`` active layers, its weight words
+are then read from the serving bank with ``dir`` of the stream, one word per
+cycle, layers ``k = 0`` to ``K - 1`` in order and ``NUM_ANT / 16`` quarters
+of each layer in order. Only words of active layers are read. Every response
+is expected exactly ``WS_READ_LATENCY`` cycles after its request. The word
+fields that the array uses are listed below.
+
+.. list-table:: Weight word read by the array
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``layer``
+     - active layer index ``k``
+   * - ``quarter``
+     - antennas ``16 quarter`` to ``16 quarter + 15``
+   * - ``data[24 i +: 12]``
+     - real part of ``w[a][k]`` or ``v[k][a]`` for ``a = 16 quarter + i``
+   * - ``data[24 i + 12 +: 12]``
+     - imaginary part of the same weight
+
+The loads of the next group are hidden behind the current group. Every
+symbol starts with a load of its first group, because its bank is known only
+after its request.
+
+7.7 Stream arbitration and tolerance
+------------------------------------
+
+The array is shared between the streams group by group. Each stream keeps
+its own framing, buffer, serving bank and symbol state, and every group uses
+the bank of its own symbol, so no symbol mixes banks. When the shadow copy is
+free, the next group is taken from the downlink if a downlink group is fully
+buffered, otherwise from the uplink. The downlink wins because its output
+has an air-time deadline. It waits at most for two uplink groups (the one in
+progress and the one already loaded) and for its own load. A group whose
+input is still arriving never holds the array. This is why arbitration by
+whole symbols fails: a symbol paced at 4 cycles per subcarrier would hold the
+array for about 13,056 cycles of a 13,166-cycle symbol period and starve the
+other stream.
+
+The tolerance follows from the numbers below, for ``K`` active layers at full
+band (3,264 subcarriers).
+
+* The symbol period is ``T = 184,320 / 14 = 13,166`` cycles.
+* The array time of one symbol is ``C = 3,264 ceil(K / 6) + O``. The symbol
+  overhead ``O`` (result drain, bank request, side read and first-group load)
+  is 46, 70 and 86 cycles at 6, 12 and 16 layers, taken from the symbol
+  periods of section 7.8.
+* While ``N`` symbols of downlink lead and uplink lag overlap, both streams
+  deliver a symbol per ``T``. When ``2C > T`` the uplink falls behind by
+  ``2C - T`` cycles per overlapping symbol and catches up at ``T - C`` per
+  symbol afterwards, so it finishes its slot ``D = N (2C - T) T / (T - C)``
+  cycles late. When ``2C <= T``, ``D`` is zero.
+* The bank of uplink slot ``n`` is released when the uplink finishes that
+  slot, and the engine must then write slot ``n + 2`` into it before the
+  downlink lead of slot ``n + 2`` begins. With an engine time of ``W`` cycles
+  per slot, this requires ``N T + D <= 184,320 - W``.
+
+The engine is designed for ``W`` of about 125,000 cycles. The requirement
+allows ``W = 68 x 2,400 = 163,200``. The resulting tolerance of downlink lead
+plus uplink lag is given below.
+
+.. list-table:: Tolerated downlink lead plus uplink lag
+   :header-rows: 1
+
+   * - Active layers
+     - ``C`` (cycles)
+     - ``D`` per overlapping symbol
+     - ``W = 125,000``
+     - ``W = 163,200``
+   * - 1 to 6
+     - 3,310
+     - 0
+     - 4 symbols
+     - 1 symbol
+   * - 7 to 12
+     - 6,598
+     - 61 cycles
+     - 4 symbols
+     - 1 symbol
+   * - 13 to 16
+     - 9,878
+     - 26,391 cycles
+     - 1 symbol
+     - none
+
+The block therefore tolerates a downlink lead plus uplink lag of 4 symbols in
+total up to 12 layers, and of 1 symbol at 13 to 16 layers. At 13 to 16 layers
+with one overlapping symbol, the ``s_ant`` source is held back by up to
+6,590 cycles of array time, about 2,200 subcarriers, and must buffer them
+under backpressure. An engine at the required 2,400 cycles per group leaves
+room for 1 symbol up to 12 layers and none above.
+
+7.8 Buffers and measured rates
+------------------------------
+
+The buffers of the array are listed below. Each one stalls its input when
+full, and none can overflow.
+
+.. list-table:: Apply array buffers
+   :header-rows: 1
+
+   * - Buffer
+     - Depth
+     - Contents
+   * - stream input, one per stream
+     - 96 subcarriers
+     - two groups of framed subcarriers
+   * - complete groups, one per stream
+     - 4 entries
+     - group index, first-group flag, slot
+   * - error events, one per stream
+     - 4 entries
+     - pending error events
+   * - ``m_ant``, one per port
+     - 16 beats
+     - downlink results, absorbing skew between ports
+   * - ``m_layer``
+     - 16 beats
+     - uplink results
+
+The rates below were measured by ``make test`` (the apply array smoke test)
+with unpaced inputs and always-ready outputs. The rate inside a symbol is
+the spacing of output beats. The symbol period adds the symbol overhead
+``O`` of section 7.7.
+
+.. list-table:: Measured apply array rates (64 antennas, 4 groups per symbol)
+   :header-rows: 1
+
+   * - Active layers
+     - Cycles per subcarrier in a symbol
+     - Symbol period for 192 subcarriers
+   * - 16
+     - 3.0
+     - 662 cycles
+   * - 12
+     - 2.0
+     - 454 cycles
+   * - 6
+     - 1.0
+     - 238 cycles
+   * - 4 (16 antennas, layout preset)
+     - 2.0
+     - 409 cycles
+
+7.9 Status and power
+--------------------
+
+The status events of the array are listed below. Each is a one-cycle pulse.
+
+.. list-table:: Apply array status
+   :header-rows: 1
+
+   * - Field
+     - Pulse
+   * - ``sat_ant[p]``
+     - a downlink subcarrier with at least one saturated sample on port ``p``
+       enters the port's buffer. ``SAT_ANT[p]`` therefore counts saturated
+       subcarrier-port events, at most one per port and subcarrier
+   * - ``sat_layer[i]``
+     - an uplink subcarrier whose lane ``i`` saturated enters the ``m_layer``
+       buffer
+   * - ``sinr_valid``, ``sinr``
+     - the ``tlast`` beat of an uplink symbol enters the ``m_layer`` buffer,
+       with the lanes of section 7.5
+   * - ``err``
+     - one error event of section 7.4
+
+``column_enable_o[c]`` is asserted in every cycle in which a register of
+column ``c`` is written: a shadow load, the weight copy at a group start, a
+product, a combining addition or a stage of the column's uplink adder tree.
+The registers of the column are enabled by the same signal, so a clock gate
+per column can be driven from it. Sample operands that a pass does not use
+are loaded with zero. The power
+figures below were measured by ``make test`` over the stream window, with 4
+active layers, 2 of 8 groups scheduled and both streams paced at 4 cycles per
+subcarrier. The requirement is at most 12% per column.
+
+.. list-table:: Measured column enable duty
+   :header-rows: 1
+
+   * - Build
+     - Downlink
+     - Uplink
+   * - 64 antennas, columns 0 to 3 (4 and 5 idle)
+     - 6.9%
+     - 7.3%
+   * - 16 antennas, layout preset (two passes at 4 layers)
+     - 12.8%
+     - 13.0%
+
+The layout preset has two columns, so 4 layers take two passes and its duty
+is above the requirement.
+
+8. Errors and Interrupts
+========================
+
+Every error event sets bit ``c`` of ``ERR_STATUS`` for its code ``c``,
+increments ``ERR_COUNT`` and sets ``IRQ_STATUS[0]``. The first event after
+``ERR_STATUS`` was last cleared to zero is recorded in ``ERR_FIRST``. When
+several events occur in one cycle, each is counted, and the record takes the
+lowest code.
+
+.. list-table:: Error codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Event
+     - Slot and group recorded
+   * - 1
+     - ``LATE_JOB``
+     - a slot is declared late
+     - late slot, 0
+   * - 2
+     - ``DESC_REJECT``
+     - a descriptor is rejected
+     - its slot and first group
+   * - 3
+     - ``QUEUE_FULL``
+     - a push into a full queue
+     - staged slot and first group
+   * - 4
+     - ``GROUP_MALFORMED``
+     - a channel group fails its checks
+     - expected slot and group
+   * - 5
+     - ``GROUP_ORDER``
+     - a channel group is skipped or drained
+     - slot and group concerned
+   * - 6
+     - ``SYMBOL_LENGTH``
+     - a symbol is shorter or longer than its length
+     - symbol slot, group at the fault
+   * - 7
+     - ``PORT_MISMATCH``
+     - antenna ports disagree on one subcarrier
+     - symbol slot, group at the fault
+   * - 8
+     - ``STALE_SLOT``
+     - a symbol of an older slot
+     - symbol slot, 0
+   * - 9
+     - ``SYMBOL_COUNT``
+     - a symbol beyond its slot's declared count
+     - symbol slot, 0
+   * - 10
+     - ``WATCHDOG``
+     - the symbol watchdog expired
+     - symbol slot, group at the fault
+   * - 11
+     - ``AXI``
+     - an AXI4 error response (weights-only build)
+     - job slot and group
+
+Rank drops, collapsed layers, pivot-floor hits and saturations are counted,
+not logged as errors.
+
+9. Internal Boundaries
+======================
+
+The units exchange request and response structs defined in ``ivm_pkg``, and
+every module takes them as type parameters. The boundaries are listed below.
+
+.. list-table:: Unit boundaries
+   :header-rows: 1
+
+   * - From
+     - To
+     - Types
+     - Contents
+   * - ``ivm_axil_cdc``
+     - ``ivm_regs``
+     - ``ivm_reg_req_t``, ``ivm_reg_rsp_t``
+     - one register access in flight, one response each
+   * - ``ivm_regs``
+     - ``ivm_job_seq``
+     - ``ivm_desc_push_t``, ``ivm_desc_push_rsp_t``
+     - descriptor push, queue not full
+   * - ``ivm_job_seq``
+     - ``ivm_chan_ingest``
+     - ``ivm_task_req_t``, ``ivm_task_rsp_t``, ``ivm_abandon_t``
+     - groups in dispatch order, abandoned slot
+   * - ``ivm_chan_ingest``
+     - weight engine
+     - ``ivm_group_req_t``, ``ivm_buf_rd_req_t``, ``ivm_buf_release_t``
+     - buffered groups, normalized row beats
+   * - weight engine
+     - ``ivm_weight_store``
+     - ``ivm_ws_wr_t``, ``ivm_side_wr_t``
+     - weight words, then the group's side entry
+   * - ``ivm_weight_store``
+     - ``ivm_job_seq``
+     - ``ivm_group_done_t``
+     - group accepted into a writing bank
+   * - ``ivm_job_seq``
+     - ``ivm_weight_store``
+     - ``ivm_bank_ctrl_t``
+     - bank state, slot and clear
+   * - ``ivm_apply_array``
+     - ``ivm_job_seq``
+     - ``ivm_sym_req_t``, ``ivm_sym_rsp_t``, ``ivm_sym_end_t``
+     - serving bank of a symbol, symbol completion
+   * - ``ivm_apply_array``
+     - ``ivm_weight_store``
+     - ``ivm_ws_rd_req_t``, ``ivm_side_rd_req_t``
+     - weight and side reads of the serving bank
+
+The weight store accepts a weight or side write only into a writing bank
+whose slot matches the write, so writes of an abandoned slot are dropped. The
+engine never writes a bank that a stream can still read, so the single-port
+macros of a bank never see a read and a write together.

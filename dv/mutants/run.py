@@ -1,0 +1,71 @@
+# ============================================================================
+# run.py
+# Apply each mutant to a copy of rtl and run its test
+# ============================================================================
+"""Run the deliberate test bugs of table.csv.
+
+Every row is applied to its own copy of rtl/ and its named test is run
+against the copy. A row counts as killed only when the test fails after a
+successful build. A survivor, a row whose text no longer matches, or a build
+error is reported, and the run fails unless the row carries a waiver note.
+"""
+
+import csv
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).with_name("table.csv")
+WORK = ROOT / "build" / "mutants"
+
+
+def apply(row, rtl_copy):
+    path = rtl_copy / pathlib.Path(row["file"]).relative_to("rtl")
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if row["old"] not in lines[index]:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return True
+
+
+def run_row(row):
+    work = WORK / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    rtl_copy = work / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl_copy)
+    if not apply(row, rtl_copy):
+        return "line gone"
+    env = dict(os.environ, IVM_RTL_DIR=str(rtl_copy), IVM_BUILD_DIR=str(work / "build"))
+    log = work / "test.log"
+    with log.open("w") as handle:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", row["test"]],
+                                cwd=ROOT, env=env, stdout=handle, stderr=subprocess.STDOUT)
+    text = log.read_text()
+    if "%Error" in text and "Exiting due to" in text:
+        return "build error"
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    rows = [row for row in csv.DictReader(TABLE.open()) if row["test"]]
+    if not rows:
+        print("mutants: no row of table.csv names a test")
+        return 1
+    failures = 0
+    for row in rows:
+        outcome = run_row(row)
+        waived = row["note"].startswith("waived")
+        ok = outcome == "killed" or (outcome == "survived" and waived)
+        failures += not ok
+        print(f"mutant {row['id']:>3} {row['unit']:<16} {outcome:<12} {row['test']}")
+    print(f"mutants: {len(rows) - failures} of {len(rows)} killed or waived")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
