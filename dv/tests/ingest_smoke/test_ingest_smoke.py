@@ -1,0 +1,727 @@
+# ============================================================================
+# test_ingest_smoke.py
+# Channel ingest smoke tests
+# ============================================================================
+
+import collections
+import pathlib
+import random
+import sys
+
+import pytest
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+
+import runner  # noqa: E402
+
+SOURCES = [
+    "ivm_pkg.sv",
+    "ivm_fifo.sv",
+    "ivm_ram_1rw.sv",
+    "ivm_chan_ingest_exp.sv",
+    "ivm_chan_ingest_buf.sv",
+    "ivm_chan_ingest.sv",
+]
+
+ERR_GROUP_MALFORMED = 4
+ERR_GROUP_ORDER = 5
+BUF_READ_LATENCY = 3
+
+# ----------------------------------------------------------------------------
+# Packing
+# ----------------------------------------------------------------------------
+
+TASK_FIELDS = [("slot", 8), ("group", 7), ("bank", 1), ("own_mask", 16),
+               ("null_mask", 8), ("dl_reg", 32), ("ul_noise", 32), ("layer_map", 64)]
+GROUP_FIELDS = [("valid", 1)] + TASK_FIELDS + [("muted", 1), ("buf_index", 2),
+                                               ("group_exp", 8)]
+STATUS_FIELDS = [("valid", 1), ("code", 4), ("slot", 8), ("group", 7), ("malformed", 1)]
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def chan_user(slot, group, neighbor, row, row_exp, group_start):
+    return (slot | group << 8 | neighbor << 15 | row << 16 | (row_exp & 0x3F) << 20
+            | group_start << 26)
+
+
+def pack_beat(components):
+    """components: 32 signed 16-bit values, lane i real at 2i, imaginary at 2i + 1."""
+    word = 0
+    for index, value in enumerate(components):
+        word |= (value & 0xFFFF) << (16 * index)
+    return word
+
+
+def unpack_beat(word):
+    return [signed((word >> (16 * index)) & 0xFFFF, 16) for index in range(32)]
+
+
+# ----------------------------------------------------------------------------
+# Reference normalization
+# ----------------------------------------------------------------------------
+
+def normalize(rows):
+    """rows: {buffer row: (row_exp, [components])}. Returns (group_exp, rows out)."""
+    limited = {row: (exp, [max(v, -32767) for v in values])
+               for row, (exp, values) in rows.items()}
+    keys = [abs(v).bit_length() - 1 + exp
+            for exp, values in limited.values() for v in values if v != 0]
+    if keys:
+        group_exp = max(keys) - 14
+    else:
+        group_exp = max(exp for exp, _ in limited.values())
+    out = {}
+    for row, (exp, values) in limited.items():
+        shift = exp - group_exp
+        if shift >= 0:
+            out[row] = [v << shift for v in values]
+        else:
+            out[row] = [(v + (1 << (-shift - 1))) >> -shift for v in values]
+    return group_exp, out
+
+
+# ----------------------------------------------------------------------------
+# Testbench
+# ----------------------------------------------------------------------------
+
+class Bench:
+    """Stream source, task feeder and an engine stand-in that reads and releases."""
+
+    def __init__(self, dut, beats_per_row):
+        self.dut = dut
+        self.beats_per_row = beats_per_row
+        self.groups = []
+        self.errors = []
+        self.malformed = 0
+        self.reads = []
+        self.beat_queue = collections.deque()
+        self.accepted_cycles = []
+        self.cycle = 0
+        self.engine_ready = True
+        self.ready_rate = 1.0
+        self.valid_rate = 1.0
+        self.rng = random.Random(1)
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.ctrl_i.value = 0
+        dut.s_chan_tvalid.value = 0
+        dut.s_chan_tdata.value = 0
+        dut.s_chan_tuser.value = 0
+        dut.s_chan_tlast.value = 0
+        dut.task_req_i.value = 0
+        dut.abandon_i.value = 0
+        dut.group_rsp_i.value = 0
+        dut.buf_rd_req_i.value = 0
+        dut.buf_release_i.value = 0
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+
+    def start(self):
+        cocotb.start_soon(self.engine())
+        cocotb.start_soon(self.source())
+
+    def group_beats(self, slot, group, null_mask, own_mask, exponents, data,
+                    drop_last=False, drop_start=False):
+        """data[row] = list of beats_per_row lists of 32 components."""
+        rows = [n for n in range(8) if null_mask >> n & 1]
+        rows += [8 + u for u in range(16) if own_mask >> u & 1]
+        beats = []
+        for row_number, row in enumerate(rows):
+            neighbor = int(row < 8)
+            index = row if row < 8 else row - 8
+            for beat in range(self.beats_per_row):
+                start = int(row_number == 0 and beat == 0 and not drop_start)
+                last = int(row_number == len(rows) - 1 and beat == self.beats_per_row - 1
+                           and not drop_last)
+                user = chan_user(slot, group, neighbor, index, exponents[row], start)
+                beats.append((pack_beat(data[row][beat]), user, last))
+        return beats
+
+    def send(self, beats):
+        self.beat_queue.extend(beats)
+
+    def feed_tasks(self, tasks):
+        async def feeder():
+            for task in tasks:
+                await self.push_task(**task)
+        cocotb.start_soon(feeder())
+
+    async def push_task(self, **task):
+        dut = self.dut
+        dut.task_req_i.value = (1 << 168) | pack(TASK_FIELDS, task)
+        while True:
+            await ReadOnly()
+            taken = int(dut.task_rsp_o.value) & 1
+            await RisingEdge(dut.clk)
+            if taken:
+                break
+        dut.task_req_i.value = 0
+
+    async def abandon(self, slot):
+        self.dut.abandon_i.value = (1 << 8) | slot
+        await RisingEdge(self.dut.clk)
+        self.dut.abandon_i.value = 0
+
+    async def source(self):
+        dut = self.dut
+        while True:
+            if self.beat_queue and self.rng.random() < self.valid_rate:
+                data, user, last = self.beat_queue[0]
+                dut.s_chan_tvalid.value = 1
+                dut.s_chan_tdata.value = data
+                dut.s_chan_tuser.value = user
+                dut.s_chan_tlast.value = last
+            else:
+                dut.s_chan_tvalid.value = 0
+            await ReadOnly()
+            if int(dut.s_chan_tvalid.value) and int(dut.s_chan_tready.value):
+                self.beat_queue.popleft()
+                self.accepted_cycles.append(self.cycle)
+            await RisingEdge(dut.clk)
+
+    async def engine(self):
+        """Engine stand-in: takes groups, reads their rows, releases in order."""
+        dut = self.dut
+        actions = collections.deque()
+        in_flight = collections.deque()
+        while True:
+            request = 0
+            release = 0
+            if actions:
+                kind, value = actions.popleft()
+                if kind == "read":
+                    index, row, beat, _ = value
+                    request = 1 << 9 | index << 7 | row << 2 | beat
+                    in_flight.append((self.cycle + BUF_READ_LATENCY, value))
+                else:
+                    release = 1 << 2 | value
+            dut.buf_rd_req_i.value = request
+            dut.buf_release_i.value = release
+            ready = self.engine_ready and self.rng.random() < self.ready_rate
+            dut.group_rsp_i.value = int(ready)
+            await ReadOnly()
+            group = unpack(GROUP_FIELDS, int(dut.group_req_o.value))
+            if group["valid"] and ready:
+                group["group_exp"] = signed(group["group_exp"], 8)
+                self.groups.append(group)
+                if not group["muted"]:
+                    rows = [n for n in range(8) if group["null_mask"] >> n & 1]
+                    rows += [8 + u for u in range(16) if group["own_mask"] >> u & 1]
+                    for row in rows:
+                        for beat in range(self.beats_per_row):
+                            actions.append(("read", (group["buf_index"], row, beat,
+                                                     (group["slot"], group["group"]))))
+                    actions.append(("release", group["buf_index"]))
+            response = int(dut.buf_rd_rsp_o.value)
+            response_valid = response >> 512
+            if in_flight and in_flight[0][0] == self.cycle:
+                assert response_valid, "read response missing at its latency"
+                _, (_, row, beat, key) = in_flight.popleft()
+                self.reads.append((key, row, beat, unpack_beat(response & ((1 << 512) - 1))))
+            else:
+                assert not response_valid, "read response without a request"
+            status = unpack(STATUS_FIELDS, int(dut.status_o.value))
+            if status["valid"]:
+                self.errors.append((status["code"], status["slot"], status["group"]))
+            self.malformed += status["malformed"]
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+
+
+async def setup(dut):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    beats_per_row = runner.PRESETS[cocotb.plusargs["preset"]][0] // 16
+    bench = Bench(dut, beats_per_row)
+    await bench.reset()
+    bench.start()
+    return bench
+
+
+def zero_row(bench):
+    return [[0] * 32 for _ in range(bench.beats_per_row)]
+
+
+def one_row(bench, value):
+    row = zero_row(bench)
+    row[0][0] = value
+    return row
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def normalization_by_hand(dut):
+    """Three rows at different exponents, worked by hand, then an all-zero group."""
+    bench = await setup(dut)
+    exponents = {0: -3, 8: 2, 10: 0}
+    data = {row: zero_row(bench) for row in exponents}
+    data[0][0][0] = 1000
+    data[0][0][2] = 1004
+    data[0][0][3] = -1004
+    data[0][0][4] = -1005
+    data[8][0][0] = 300
+    data[8][0][3] = -301
+    data[10][0][0] = -32768
+    data[10][0][6] = 5
+    await bench.push_task(slot=3, group=5, own_mask=0b101, null_mask=0b1)
+    bench.send(bench.group_beats(3, 5, 0b1, 0b101, exponents, data))
+    await ClockCycles(dut.clk, 40)
+
+    assert len(bench.groups) == 1
+    group = bench.groups[0]
+    assert (group["slot"], group["group"], group["muted"]) == (3, 5, 0)
+    # Largest key is row 10: bit 14 of 32767 at exponent 0, so the group exponent is 0
+    assert group["group_exp"] == 0
+    values = {(row, beat): components for _, row, beat, components in bench.reads}
+    assert values[(10, 0)][0] == -32767
+    assert values[(10, 0)][6] == 5
+    assert values[(8, 0)][0] == 1200
+    assert values[(8, 0)][3] == -1204
+    assert values[(0, 0)][0] == 125
+    assert values[(0, 0)][2] == 126
+    assert values[(0, 0)][3] == -125
+    assert values[(0, 0)][4] == -126
+    assert sum(abs(v) for v in values[(0, 0)][5:]) == 0
+    assert bench.errors == []
+
+    # All zero: the group exponent is the largest row exponent
+    bench.reads.clear()
+    await bench.push_task(slot=3, group=6, own_mask=0b11)
+    zeros = {8: zero_row(bench), 9: zero_row(bench)}
+    bench.send(bench.group_beats(3, 6, 0, 0b11, {8: -5, 9: 3}, zeros))
+    await ClockCycles(dut.clk, 40)
+    assert [(g["group"], g["muted"], g["group_exp"]) for g in bench.groups[1:]] == [(6, 0, 3)]
+    assert len(bench.reads) == 2 * bench.beats_per_row
+    assert all(components == [0] * 32 for _, _, _, components in bench.reads)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def lost_groups_mute_only_themselves(dut):
+    """Groups 30 and 31 merged by a missing tlast mute 30 and 31 only."""
+    bench = await setup(dut)
+    rng = random.Random(11)
+    slot = 7
+    sent = {}
+    bench.feed_tasks([dict(slot=slot, group=group, own_mask=0b11) for group in range(28, 36)])
+    # Group 27 is older than every dispatched group and is drained
+    stale = {8: one_row(bench, 99), 9: one_row(bench, 98)}
+    bench.send(bench.group_beats(slot, 27, 0, 0b11, {8: 0, 9: 0}, stale))
+    for group in range(28, 36):
+        exponents = {8: rng.randint(-4, 4), 9: rng.randint(-4, 4)}
+        data = {row: [[rng.randint(-2000, 2000) for _ in range(32)]
+                      for _ in range(bench.beats_per_row)] for row in exponents}
+        sent[group] = (exponents, data)
+        bench.send(bench.group_beats(slot, group, 0, 0b11, exponents, data,
+                                     drop_last=(group == 30), drop_start=(group == 31)))
+    await ClockCycles(dut.clk, 120)
+
+    order = [(g["group"], g["muted"]) for g in bench.groups]
+    assert order == [(28, 0), (29, 0), (30, 1), (31, 1), (32, 0), (33, 0), (34, 0), (35, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, slot, 27), (ERR_GROUP_MALFORMED, slot, 30),
+                            (ERR_GROUP_ORDER, slot, 31)]
+    assert bench.malformed == 3
+    checked = 0
+    for key, row, beat, components in bench.reads:
+        exponents, data = sent[key[1]]
+        group_exp, expected = normalize({r: (exponents[r], sum(data[r], [])) for r in exponents})
+        got = [g["group_exp"] for g in bench.groups if g["group"] == key[1]][0]
+        assert got == group_exp
+        assert components == expected[row][32 * beat:32 * (beat + 1)]
+        checked += 1
+    assert checked == 6 * 2 * bench.beats_per_row
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def abandon_and_reset(dut):
+    """An abandoned slot leaves no trace, a reset resumes at the next group start."""
+    bench = await setup(dut)
+    tasks = [dict(slot=9, group=group, own_mask=0b1) for group in range(4)]
+    tasks += [dict(slot=10, group=group, own_mask=0b1) for group in range(2)]
+    bench.feed_tasks(tasks)
+    row = {8: one_row(bench, 64)}
+    bench.send(bench.group_beats(9, 0, 0, 0b1, {8: 1}, row))
+    await ClockCycles(dut.clk, 10)
+    await bench.abandon(9)
+    for group in (1, 2):
+        bench.send(bench.group_beats(9, group, 0, 0b1, {8: 1}, row))
+    for group in (0, 1):
+        bench.send(bench.group_beats(10, group, 0, 0b1, {8: 1}, row))
+    await ClockCycles(dut.clk, 40)
+    assert [(g["slot"], g["group"], g["muted"]) for g in bench.groups] == \
+        [(9, 0, 0), (10, 0, 0), (10, 1, 0)]
+    # 64 has its top bit at 6, so the key is 7 and the group exponent -7
+    assert [g["group_exp"] for g in bench.groups] == [-7, -7, -7]
+    assert len(bench.reads) == 3 * bench.beats_per_row
+    for _, _, beat, components in bench.reads:
+        assert components == [64 << 8 if (beat, index) == (0, 0) else 0 for index in range(32)]
+    assert bench.errors == []
+
+    # Reset with a group half sent, then its tail and a whole group
+    two_rows = {8: one_row(bench, 5), 9: one_row(bench, 6)}
+    beats = bench.group_beats(11, 0, 0, 0b11, {8: 0, 9: 0}, two_rows)
+    dut.rst_n.value = 0
+    bench.beat_queue.clear()
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.s_chan_tready.value) == 0
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.s_chan_tready.value) == 0
+    await RisingEdge(dut.clk)
+    bench.groups.clear()
+    bench.reads.clear()
+    await bench.push_task(slot=11, group=0, own_mask=0b11)
+    bench.send(beats[len(beats) // 2:])
+    bench.send(beats)
+    await ClockCycles(dut.clk, 40)
+    assert [(g["slot"], g["group"], g["muted"]) for g in bench.groups] == [(11, 0, 0)]
+    assert bench.errors == []
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def abandon_mid_group(dut):
+    """A group cut by the abandon of its slot is drained and its entry reused."""
+    bench = await setup(dut)
+    tasks = [dict(slot=12, group=group, own_mask=0b111) for group in range(2)]
+    tasks += [dict(slot=13, group=group, own_mask=0b1) for group in range(6)]
+    bench.feed_tasks(tasks)
+    rows = {8 + u: one_row(bench, 100 + u) for u in range(3)}
+    cut = bench.group_beats(12, 0, 0, 0b111, {8: 0, 9: 0, 10: 0}, rows)
+    half = len(cut) // 2
+    bench.send(cut[:half])
+    await ClockCycles(dut.clk, 20)
+    assert len(bench.accepted_cycles) == half
+    await bench.abandon(12)
+    bench.send(cut[half:])
+    bench.send(bench.group_beats(12, 1, 0, 0b111, {8: 0, 9: 0, 10: 0}, rows))
+    for group in range(6):
+        bench.send(bench.group_beats(13, group, 0, 0b1, {8: 0}, {8: one_row(bench, group + 1)}))
+    await ClockCycles(dut.clk, 120)
+    assert [(g["slot"], g["group"], g["muted"]) for g in bench.groups] == \
+        [(13, group, 0) for group in range(6)]
+    assert [g["buf_index"] for g in bench.groups] == [0, 1, 2, 3, 0, 1]
+    for key, _, beat, components in bench.reads:
+        value = key[1] + 1
+        # Value v has its top bit at floor(log2 v), so the row is shifted up to bit 14
+        expected = value << (14 - (value.bit_length() - 1))
+        assert components == [expected if (beat, index) == (0, 0) else 0 for index in range(32)]
+    assert bench.errors == []
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def queues_full(dut):
+    """A stalled engine fills the buffer and the group queue, and nothing is lost."""
+    bench = await setup(dut)
+    bench.engine_ready = False
+    masks = [0b1] * 12 + [0b111] * 2
+    bench.feed_tasks([dict(slot=2, group=group, own_mask=masks[group]) for group in range(14)])
+    for group in list(range(4)) + [12, 13]:
+        rows = [8 + u for u in range(3) if masks[group] >> u & 1]
+        bench.send(bench.group_beats(2, group, 0, masks[group], {row: 0 for row in rows},
+                                     {row: one_row(bench, group + 1) for row in rows}))
+    await ClockCycles(dut.clk, 60)
+    assert len(bench.beat_queue) > 0, "stream not held with the queues full"
+    assert int(dut.s_chan_tready.value) == 0
+    bench.engine_ready = True
+    await ClockCycles(dut.clk, 150)
+    expected = [(group, int(4 <= group < 12)) for group in range(14)]
+    assert [(g["group"], g["muted"]) for g in bench.groups] == expected
+    assert bench.errors == [(ERR_GROUP_ORDER, 2, group) for group in range(4, 12)]
+    assert len(bench.reads) == 10 * bench.beats_per_row
+    for key, _, beat, components in bench.reads:
+        value = key[1] + 1
+        expected_value = value << (14 - (value.bit_length() - 1))
+        assert components == [expected_value if (beat, index) == (0, 0) else 0
+                              for index in range(32)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def full_rate(dut):
+    """Back-to-back groups are taken one beat per cycle, full-scale values included."""
+    bench = await setup(dut)
+    rng = random.Random(5)
+    sent = {}
+    beats = []
+    for group in range(4):
+        await bench.push_task(slot=1, group=group, own_mask=0b1001, null_mask=0b100)
+        exponents = {2: rng.randint(-31, 31), 8: rng.randint(-3, 3), 11: rng.randint(-3, 3)}
+        data = {row: [[rng.choice([-32768, 32767, rng.randint(-300, 300)])
+                       for _ in range(32)] for _ in range(bench.beats_per_row)]
+                for row in exponents}
+        sent[group] = (exponents, data)
+        beats += bench.group_beats(1, group, 0b100, 0b1001, exponents, data)
+    bench.engine_ready = False
+    bench.send(beats)
+    await ClockCycles(dut.clk, len(beats) + 10)
+    cycles = bench.accepted_cycles
+    assert len(cycles) == len(beats)
+    assert cycles[-1] - cycles[0] == len(beats) - 1, "s_chan_tready dropped inside the burst"
+    bench.engine_ready = True
+    await ClockCycles(dut.clk, 80)
+    assert [g["group"] for g in bench.groups] == [0, 1, 2, 3]
+    for key, row, beat, components in bench.reads:
+        exponents, data = sent[key[1]]
+        group_exp, expected = normalize({r: (exponents[r], sum(data[r], [])) for r in exponents})
+        assert [g["group_exp"] for g in bench.groups if g["group"] == key[1]][0] == group_exp
+        assert components == expected[row][32 * beat:32 * (beat + 1)]
+        assert max(abs(v) for v in components) < 1 << 15
+    assert len(bench.reads) == 4 * 3 * bench.beats_per_row
+    assert bench.errors == []
+
+
+# ----------------------------------------------------------------------------
+# Random stream and matching model
+# ----------------------------------------------------------------------------
+
+def task_rows(null_mask, own_mask):
+    return [n for n in range(8) if null_mask >> n & 1] + \
+        [8 + u for u in range(16) if own_mask >> u & 1]
+
+
+def user_fields(user):
+    return {"slot": user & 0xFF, "group": user >> 8 & 0x7F, "neighbor": user >> 15 & 1,
+            "row": user >> 16 & 0xF, "row_exp": signed(user >> 20 & 0x3F, 6),
+            "start": user >> 26 & 1}
+
+
+def split_arrivals(beats):
+    """Groups as seen on the stream: from a group start to tlast or the next start."""
+    arrivals = []
+    current = None
+    for beat in beats:
+        start = user_fields(beat[1])["start"]
+        if start:
+            if current is not None:
+                arrivals.append((current, False))
+            current = [beat]
+        elif current is not None:
+            current.append(beat)
+        if current is not None and beat[2]:
+            arrivals.append((current, True))
+            current = None
+    if current is not None:
+        arrivals.append((current, False))
+    return arrivals
+
+
+def well_formed(arrival, ended, task, beats_per_row):
+    if not ended:
+        return False
+    rows = task_rows(task["null_mask"], task["own_mask"])
+    if len(arrival) != len(rows) * beats_per_row:
+        return False
+    for index, (_, user, last) in enumerate(arrival):
+        fields = user_fields(user)
+        row = rows[index // beats_per_row]
+        if (fields["slot"], fields["group"]) != (task["slot"], task["group"]):
+            return False
+        if fields["neighbor"] != int(row < 8) or fields["row"] != (row if row < 8 else row - 8):
+            return False
+        if index % beats_per_row and (user & ~(1 << 26)) != (arrival[index - 1][1] & ~(1 << 26)):
+            return False
+        if fields["start"] != int(index == 0) or last != int(index == len(arrival) - 1):
+            return False
+    return True
+
+
+def slot_later(a, b):
+    diff = (a - b) & 0xFF
+    return diff != 0 and not diff & 0x80
+
+
+def expected_outcome(tasks, beats, beats_per_row):
+    """Expected groups and errors over whole arrivals, with every task dispatched."""
+    pending = collections.deque(tasks)
+    outputs = []
+    errors = []
+    for arrival, ended in split_arrivals(beats):
+        fields = user_fields(arrival[0][1])
+        key = (fields["slot"], fields["group"])
+        while pending:
+            head = pending[0]
+            head_key = (head["slot"], head["group"])
+            later = slot_later(key[0], head_key[0]) or (key[0] == head_key[0]
+                                                        and key[1] > head_key[1])
+            if later:
+                outputs.append((head_key, 1))
+                errors.append((ERR_GROUP_ORDER,) + head_key)
+                pending.popleft()
+                continue
+            if key == head_key:
+                pending.popleft()
+                if well_formed(arrival, ended, head, beats_per_row):
+                    outputs.append((head_key, 0))
+                else:
+                    outputs.append((head_key, 1))
+                    errors.append((ERR_GROUP_MALFORMED,) + head_key)
+            else:
+                errors.append((ERR_GROUP_ORDER,) + key)
+            break
+    return outputs, errors
+
+
+def random_group(bench, rng, task):
+    rows = task_rows(task["null_mask"], task["own_mask"])
+    exponents = {row: rng.randint(-32, 31) for row in rows}
+    data = {}
+    for row in rows:
+        scale = 1 << rng.randint(0, 15)
+        data[row] = [[max(-32768, min(32767, rng.randint(-scale, scale))) for _ in range(32)]
+                     for _ in range(bench.beats_per_row)]
+        if rng.random() < 0.1:
+            data[row][0][rng.randrange(32)] = -32768
+    return exponents, data
+
+
+def apply_fault(bench, rng, fault, beats):
+    beats = list(beats)
+    per_row = bench.beats_per_row
+    row_count = len(beats) // per_row
+    if fault == "lost":
+        return []
+    if fault == "no_tlast":
+        beats[-1] = beats[-1][:2] + (0,)
+    elif fault == "early_tlast" and len(beats) > 1:
+        cut = rng.randrange(len(beats) - 1)
+        beats = beats[:cut + 1]
+        beats[-1] = beats[-1][:2] + (1,)
+    elif fault in ("drop_row", "dup_row", "swap_rows") and row_count > 1:
+        rows = [beats[r * per_row:(r + 1) * per_row] for r in range(row_count)]
+        pick = rng.randrange(row_count - 1)
+        if fault == "drop_row":
+            del rows[pick + 1]
+        elif fault == "dup_row":
+            rows.insert(pick, rows[pick])
+        else:
+            rows[pick], rows[pick + 1] = rows[pick + 1], rows[pick]
+        flat = [beat for row in rows for beat in row]
+        beats = []
+        for index, (data, user, _) in enumerate(flat):
+            user = (user & ~(1 << 26)) | (int(index == 0) << 26)
+            beats.append((data, user, int(index == len(flat) - 1)))
+    elif fault == "bad_id" and len(beats) > 1:
+        index = rng.randrange(1, len(beats))
+        data, user, last = beats[index]
+        beats[index] = (data, user ^ (1 << 8), last)
+    elif fault == "tuser_glitch" and per_row > 1:
+        index = rng.choice([i for i in range(len(beats)) if i % per_row])
+        data, user, last = beats[index]
+        beats[index] = (data, user ^ (1 << 20), last)
+    elif fault == "swap_no_tlast" and row_count > 1:
+        beats = apply_fault(bench, rng, "swap_rows", beats)
+        beats[-1] = beats[-1][:2] + (0,)
+    elif fault == "stray":
+        data, user, _ = beats[-1]
+        beats.append((data, user & ~(1 << 26), 0))
+    return beats
+
+
+# ----------------------------------------------------------------------------
+# Random test
+# ----------------------------------------------------------------------------
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def random_faults(dut):
+    """Random masks, data, stream faults and backpressure against the matching rules."""
+    bench = await setup(dut)
+    rng = random.Random(2024)
+    bench.ready_rate = 0.6
+    bench.valid_rate = 0.8
+    num_layer = runner.PRESETS[cocotb.plusargs["preset"]][1]
+    count = 70 if bench.beats_per_row == 1 else 30
+    keys = [(255, 68 - count // 2 + g) for g in range(count // 2)]
+    keys += [(0, g) for g in range(count - count // 2)]
+    tasks = []
+    for slot, group in keys:
+        own_mask = rng.randrange(1, 1 << num_layer)
+        null_mask = rng.choice([0, rng.randrange(256)])
+        tasks.append(dict(slot=slot, group=group, own_mask=own_mask, null_mask=null_mask))
+    faults = ["ok"] * 10 + ["lost", "no_tlast", "early_tlast", "drop_row", "dup_row",
+                            "swap_rows", "swap_no_tlast", "bad_id", "tuser_glitch", "stray",
+                            "stale"]
+    beats = []
+    sent = {}
+    accepted_beats = []
+    for index, task in enumerate(tasks):
+        exponents, data = random_group(bench, rng, task)
+        key = (task["slot"], task["group"])
+        sent[key] = (exponents, data)
+        group_beats = bench.group_beats(task["slot"], task["group"], task["null_mask"],
+                                        task["own_mask"], exponents, data)
+        fault = "ok" if index == len(tasks) - 1 else rng.choice(faults)
+        if fault == "stale" and accepted_beats:
+            beats += rng.choice(accepted_beats)
+            fault = "ok"
+        beats += apply_fault(bench, rng, fault, group_beats)
+        if fault == "ok":
+            accepted_beats.append(group_beats)
+    outputs, errors = expected_outcome(tasks, beats, bench.beats_per_row)
+    assert sum(muted for _, muted in outputs) >= 5
+
+    bench.feed_tasks(tasks)
+    bench.send(beats)
+    for _ in range(400):
+        await ClockCycles(dut.clk, 100)
+        if not bench.beat_queue and len(bench.groups) >= len(outputs):
+            break
+    await ClockCycles(dut.clk, 200)
+
+    got = [((g["slot"], g["group"]), g["muted"]) for g in bench.groups]
+    assert got == outputs
+    assert bench.errors == errors
+    assert bench.malformed == len(errors)
+    checked = 0
+    group_exps = {(g["slot"], g["group"]): g["group_exp"] for g in bench.groups
+                  if not g["muted"]}
+    for key, row, beat, components in bench.reads:
+        exponents, data = sent[key]
+        group_exp, expected = normalize({r: (exponents[r], sum(data[r], [])) for r in exponents})
+        assert group_exps[key] == group_exp, f"group {key}"
+        assert components == expected[row][32 * beat:32 * (beat + 1)], f"group {key} row {row}"
+        checked += 1
+    expected_reads = sum(len(task_rows(t["null_mask"], t["own_mask"])) for t in tasks
+                         if ((t["slot"], t["group"]), 0) in outputs) * bench.beats_per_row
+    assert checked == expected_reads
+
+
+# ----------------------------------------------------------------------------
+# Runner
+# ----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("preset", ["layout", "full"])
+def test_ingest_smoke(preset):
+    runner.run(
+        "ivm_chan_ingest",
+        "test_ingest_smoke",
+        SOURCES,
+        preset=preset,
+        build_name=f"ing_smoke_{preset}",
+        plusargs=[f"+preset={preset}"],
+    )
