@@ -73,6 +73,7 @@ elab:
 
 tables:
 	$(PYTHON) rtl/gen/gen_rsqrt_table.py > rtl/ivm_rsqrt_table.sv
+	$(PYTHON) rtl/gen/ivm_apply_log_table.py
 
 clean:
 	rm -rf $(BUILD)

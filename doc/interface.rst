@@ -344,17 +344,19 @@ registers are reset by the core reset.
      - ``CNT_SATURATION``
      - RC
      - 0
-     - saturated output samples, all ports
+     - saturation events of every port and lane (section 7.9)
    * - 0x100 + 4p
      - ``SAT_ANT[p]``
      - RC
      - 0
-     - saturated downlink samples on antenna port ``p`` (p = 0 to 7)
+     - saturated downlink subcarriers on antenna port ``p`` (p = 0 to 7,
+       section 7.9)
    * - 0x140 + 4i
      - ``SAT_LANE[i]``
      - RC
      - 0
-     - saturated uplink samples on layer lane ``i`` (i = 0 to 15)
+     - saturated uplink subcarriers on layer lane ``i`` (i = 0 to 15,
+       section 7.9)
    * - 0x180 + 4i
      - ``SINR[i]``
      - RO
@@ -547,9 +549,9 @@ dispatched for it has been written. ``IRQ_STATUS[1]`` is then set.
 Groups are dispatched one per cycle in queue order, and a muted group counts
 as written. A descriptor for a later slot that passes the checks closes the
 open slot as soon as it reaches the head of the queue, even while it waits for
-a bank, so the bank of the open slot can complete in the meantime. When both
-banks are free, bank 0 is taken. A bank is cleared only when it is handed to a
-slot, so a released or abandoned bank keeps its contents until then.
+a bank. The bank of the open slot can then complete in the meantime. When both
+banks are free, bank 0 is taken. A released or abandoned bank keeps its
+contents until it is handed to the next slot, which clears it.
 
 5.2 Symbols and the swap
 ------------------------
@@ -616,13 +618,13 @@ does not hold that slot's bank once its declared count of zero is known.
 A bank is also held in the following two cases.
 
 * It holds the latest complete slot that either stream has started. It is
-  held until a stream switches to a later slot, so a late slot always finds
-  its fallback bank.
+  held until a stream switches to a later slot. A late slot therefore always
+  finds its fallback bank.
 * A symbol served from it has started and has not yet completed.
 
 A bank that is still being written is never released. When a bank is
 released, a stream pointer that still names it becomes invalid. That stream
-has already completed its declared count for the slot, so further symbols of
+has already completed its declared count for the slot, and further symbols of
 the slot leave as zeros in any case.
 
 5.4 Channel estimates
@@ -652,6 +654,13 @@ order, and each row takes ``NUM_ANT / 16`` consecutive beats with equal
 A slot is later than another by serial comparison modulo 256. A group arriving
 while no group is expected waits until one is. One lost or merged group
 therefore mutes only the groups that were lost.
+
+Beats that arrive outside a group, after ``tlast`` and before the next
+``group_start``, are dropped without an error. A ``group_start`` inside a
+group ends that group as malformed, and the beat opens the next group. A
+group that was completed or muted before its slot is abandoned still reaches
+the engine, and the weight store drops its writes because the bank has
+changed hands.
 
 A muted group is marked in the bank with zero weights, and its subcarriers
 leave as zeros.
@@ -690,8 +699,8 @@ lands in [2^14, 2^15), every other magnitude stays below 2^15, and no result
 saturates. ``G`` lies between -46 and 31. A muted group carries ``group_exp``
 zero.
 
-The example below shows one group with three rows (16 antennas, lane 0 real
-part and selected other components).
+The example below lists selected components of one group with three rows.
+All other components of the group are zero.
 
 .. list-table:: Normalization example, ``G = 0``
    :header-rows: 1
@@ -1044,7 +1053,8 @@ room for 1 symbol up to 12 layers and none above.
 ------------------------------
 
 The buffers of the array are listed below. Each one stalls its input when
-full, and none can overflow.
+full, and none can overflow. The stream input buffers are held in two-port
+RAM and the others in flops.
 
 .. list-table:: Apply array buffers
    :header-rows: 1
@@ -1256,6 +1266,11 @@ every module takes them as type parameters. The boundaries are listed below.
      - weight and side reads of the serving bank
 
 The weight store accepts a weight or side write only into a writing bank
-whose slot matches the write, so writes of an abandoned slot are dropped. The
+whose slot matches the write, so writes of an abandoned slot are dropped. An
+accepted side write marks its group scheduled and adds the gain and error of
+each active layer ``k`` (``k`` below the number of set bits of ``own_mask``)
+of an unmuted group to the bank's sums at position ``k``. When a bank clear
+and a side write meet in one cycle, the clear takes effect first and the
+write lands in the cleared bank. The
 engine never writes a bank that a stream can still read, so the single-port
 macros of a bank never see a read and a write together.
