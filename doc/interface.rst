@@ -483,9 +483,9 @@ descriptors, the push is answered SLVERR, the descriptor is dropped and error
 
 All other bits are reserved and ignored. The active layers of a group are the
 set bits of ``own_mask`` in ascending order, so layer ``k`` is the ``k``-th
-own user of the mask. ``dl_reg`` and ``ul_noise`` are unsigned, at the scale
-of the channel estimates, as defined in the Ivinghoe-MIMO Numerics
-Specification.
+own user of the mask. ``dl_reg`` and ``ul_noise`` are unsigned with 16
+fraction bits, in squared units of the channel estimates at ``row_exp = 0``
+(Ivinghoe-MIMO Numerics Specification, section 4).
 
 4.1 Acceptance
 --------------
@@ -516,13 +516,14 @@ stays unscheduled. The symbol counts of a slot are taken from its end-of-slot
 descriptor, even a rejected one. A slot closed without one has unknown symbol
 counts.
 
-The descriptor before it is the last accepted descriptor, so a rejected
-descriptor never moves the slot order. The checks are made when a descriptor
-reaches the head of the queue, and again in every cycle in which it waits
-there for a bank. A rejected end-of-slot descriptor closes the open slot only
-when it names that slot. Its symbol counts still go to its slot wherever that
-slot is held with unknown counts (in a bank, as a late slot or as the current
-slot of a stream). Otherwise it has no effect beyond its error.
+The descriptor before it and the previous descriptor of the open slot are
+both the last accepted ones, so a rejected descriptor never moves the slot or
+group order. The checks are made when a descriptor reaches the head of the
+queue, and again in every cycle in which it waits there for a bank. A rejected
+end-of-slot descriptor closes the open slot only when it names that slot. Its
+symbol counts still go to its slot wherever that slot is held with unknown
+counts (in a bank, as a late slot or as the current slot of a stream).
+Otherwise it has no effect beyond its error.
 
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
@@ -589,9 +590,9 @@ descriptor was taken before the declaration or is rejected after it. Queued
 descriptors of a late slot are rejected when they reach the head of the queue
 (section 4.1), so each is logged as ``DESC_REJECT``. The channel estimates of
 every late slot are drained without an error, whether or not a bank was being
-written for it. The two most recent late slots are remembered. A stream that
-reaches an older late slot after two later ones have been declared declares
-it late again.
+written for it. Up to two late slots that the other stream has yet to reach
+are remembered. When a third is declared, the oldest is forgotten, and a
+stream that reaches it afterwards declares it late again.
 
 Rule 4 also applies to the first symbol of a slot. A stream whose declared
 count for a slot is zero still switches to the bank of that slot, and every

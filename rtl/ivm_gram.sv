@@ -94,8 +94,9 @@ module ivm_gram
   // Regularization terms
   // --------------------------------------------------------------------------
 
-  // Programmed in squared s_chan units, the terms follow G into the
-  // normalized units by r = -2E, which may be negative
+  // Programmed in squared s_chan units with 16 fraction bits, the terms
+  // follow G into the normalized units by r = -2E - 16, which may be negative
+  localparam int REG_FRAC_W  = 16;
   localparam int REG_SHIFT_W = EXP_W + 2;
   localparam int TERM_WIDE_W = GRAM_W + REG_TERM_W;
   localparam logic [GRAM_W-1:0] TERM_LIMIT = {1'b0, {(GRAM_W - 1) {1'b1}}};
@@ -104,7 +105,7 @@ module ivm_gram
 
   reg_shift_t reg_shift;
 
-  assign reg_shift = -(reg_shift_t'(job_i.group_info.group_exp) <<< 1);
+  assign reg_shift = -(reg_shift_t'(job_i.group_info.group_exp) <<< 1) - reg_shift_t'(REG_FRAC_W);
 
   function automatic logic [GRAM_W-1:0] scale_term(logic [REG_TERM_W-1:0] term,
                                                    reg_shift_t shift);

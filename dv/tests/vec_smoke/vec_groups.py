@@ -60,7 +60,7 @@ STATUS = Layout("ivm_engine_status_t", [
 
 
 def scale_term(term, group_exp):
-    shift = -2 * group_exp
+    shift = -2 * group_exp - 16
     value = term << shift if shift >= 0 else rnd(term, -shift)
     return min(value, GRAM_LIMIT)
 
