@@ -1,0 +1,499 @@
+..
+   ===========================================================================
+   numerics.rst
+   Number formats, rounding and weight arithmetic
+   ===========================================================================
+
+##########################################
+Ivinghoe-MIMO Numerics Specification
+##########################################
+
+1. Overview
+===========
+
+The weight engine computes, for every unmuted group, the regularized
+zero-forcing downlink weights ``W`` and the MMSE uplink weights ``V`` of the
+active own layers in fixed point. Every value is an integer with a block
+exponent that is known from the group and the steps below, so a transaction
+model that follows this document matches the RTL bit for bit. The ports, the
+registers and the apply array arithmetic are specified in the Ivinghoe-MIMO
+Interface Specification.
+
+The group is solved in the following order.
+
+1. The own rows ``h`` of the group sit in the row file of the vector engine
+   (section 3).
+2. ``ivm_gram`` forms ``G = h h^H`` and the two regularization terms
+   (section 4).
+3. ``ivm_chol`` factors ``G + alpha I`` (downlink) and ``G + sigma^2 I``
+   (uplink) with the reciprocal square root of section 5 (section 6).
+4. ``ivm_solve`` runs the forward and backward substitutions on the row file
+   for both sets (section 7), normalizes the downlink set (section 8), forms
+   the uplink gains (section 9) and writes the weight store (section 10).
+
+1.1 Conventions
+---------------
+
+``K`` is the number of active layers of the group (the set bits of
+``own_mask``), and layer ``k`` (0 to ``K - 1``) is the ``k``-th set bit in
+ascending order. ``N`` is ``NUM_ANT``. Row ``k`` of the channel matrix ``H``
+(``K x N``) is the channel of layer ``k`` over the antennas, after the
+projection (``H_p``, equal to ``H`` with an empty nulling set).
+
+The weight sets are defined as follows.
+
+* Downlink: ``W = H_p^H (G + alpha I)^-1`` (``N x K``). User ``k`` receives
+  ``r_k = sum_a H[k][a] y[a]`` with ``y = W x``.
+* Uplink: the antennas receive ``s[a] = sum_k H[k][a] x_k + n[a]``, and
+  ``V = (G + sigma^2 I)^-1 H_p`` (``K x N``). The apply array forms
+  ``z_k = sum_a conj(V[k][a]) s[a]``.
+* Uplink gain and error: ``mu_k = [V H_p^H]_kk`` and
+  ``e_k = 1 - mu_k = sigma^2 [(G + sigma^2 I)^-1]_kk``.
+
+1.2 Integer operators
+---------------------
+
+The operators below are used throughout. All arithmetic is on unbounded
+integers unless a width is named, and ``>>`` on a signed value is an
+arithmetic shift (floor).
+
+.. list-table:: Integer operators
+   :header-rows: 1
+
+   * - Operator
+     - Definition
+   * - ``rnd(x, n)``
+     - ``x`` for ``n = 0``, otherwise ``(x + 2^(n-1)) >> n``, which rounds
+       half up
+   * - ``sat(x, w)``
+     - ``x`` clamped to ``[-2^(w-1), 2^(w-1) - 1]``
+   * - ``sats(x, w)``
+     - ``x`` clamped to ``[-(2^(w-1) - 1), 2^(w-1) - 1]``
+   * - ``bitlen(x)``
+     - for ``x >= 1`` the smallest ``n`` with ``x < 2^n``, and 0 for
+       ``x = 0``
+   * - ``even(n)``
+     - ``n + (n mod 2)``
+   * - ``conj(c)``
+     - ``(re, -im)``
+
+``rnd``, ``sat`` and ``sats`` act on the real and imaginary parts of a
+complex value separately. A complex product ``c a`` is formed exactly as
+``(c.re a.re - c.im a.im, c.re a.im + c.im a.re)`` before any rounding.
+
+2. Channel Rows
+===============
+
+The ingest normalizes every group as specified in the Ivinghoe-MIMO
+Interface Specification (sections 5.5 and 5.6), so that the channel in the units of
+``s_chan`` (a sample times ``2^row_exp``) equals ``h x 2^E``. ``h`` is the
+normalized integer, with every magnitude below ``2^15``, and ``E`` is
+``group_exp``. The load phase places
+each component sign-extended into an 18-bit lane, and own user ``u`` of the
+group goes to row ``ROW_OWN0 + u`` or ``ROW_OWN1 + u``, selected by the copy
+bit of the job. Rows are sparse by user index. The working rows of layer
+``k`` are ``ROW_DL + k`` and ``ROW_UL + k``, dense by layer index.
+
+3. Vector Engine Operations
+===========================
+
+A row holds ``N`` lanes, and lane ``l`` holds one complex value with an
+18-bit signed real and imaginary part. ``a`` is the row named by ``row_a``
+and ``b`` the row named by ``row_b``. The coefficient ``c`` is
+``(coef_re, coef_im)`` and ``s`` is ``shift``. Every operation of a request
+acts on all ``N`` lanes, except ``VOP_WRITE`` and ``VOP_READ``, which act on
+lanes ``16 quarter`` to ``16 quarter + 15``.
+
+The operations are listed below.
+
+.. list-table:: Vector engine operations
+   :header-rows: 1
+
+   * - Operation
+     - Reads
+     - Writes
+     - Result, for every lane ``l``
+   * - ``VOP_DOT``
+     - ``a``, ``b``
+     - none
+     - ``dot = sum_l a[l] conj(b[l])``, exact, in ``dot_re`` and ``dot_im``
+   * - ``VOP_UPDATE``
+     - ``a``, ``b``
+     - ``b``
+     - ``b[l] = sat(b[l] - rnd(c a[l], s), 18)``
+   * - ``VOP_SCALE``
+     - ``a``
+     - ``b``
+     - ``b[l] = sat(rnd(c a[l], s), 18)``
+   * - ``VOP_POWER``
+     - ``a``
+     - accumulators
+     - ``acc[l] = |a[l]|^2`` when ``first`` is set, otherwise
+       ``acc[l] = acc[l] + |a[l]|^2``
+   * - ``VOP_WRITE``
+     - none
+     - ``b``
+     - lanes of the quarter take ``data``
+   * - ``VOP_READ``
+     - ``a``
+     - none
+     - lanes of the quarter returned in ``data``
+   * - ``VOP_COPY``
+     - ``a``
+     - ``b``
+     - ``b[l] = a[l]``
+
+The rules below complete the table.
+
+* ``rnd`` and ``sat`` follow the exact complex product. ``row_a`` may equal
+  ``row_b``, in which case ``VOP_SCALE`` scales in place and ``VOP_UPDATE``
+  reads the row before the write.
+* ``VOP_DOT`` is exact. Its magnitude is below ``2^(35 + log2 N)``, which
+  fits the signed 48-bit ``dot_re`` and ``dot_im``. ``a`` is not conjugated
+  and ``b`` is.
+* ``|a[l]|^2`` is ``re^2 + im^2``, exact. The accumulators are unsigned and
+  ``VEC_POWER_W`` (40) bits wide, one per lane, and are kept between
+  requests. The response of a ``VOP_POWER`` request with ``last`` set carries
+  ``power_max``, the largest accumulator over the ``N`` lanes after that
+  request. Callers keep the sum of one sweep below ``2^40``.
+* ``data`` holds 16 lanes. Lane ``i`` of the quarter is ``data[36 i +: 36]``,
+  with the real part in bits 17:0 and the imaginary part in bits 35:18.
+* ``first`` and ``last`` matter only to ``VOP_POWER``. ``coef_re``,
+  ``coef_im`` and ``shift`` matter only to ``VOP_UPDATE`` and
+  ``VOP_SCALE``.
+* Every accepted request (``valid`` and ``ready`` high in one cycle) gives
+  exactly one response with its ``tag`` and ``op``, and responses return in
+  request order. A response of an operation that writes a row is given no
+  earlier than the write. Response fields that the operation does not define
+  are don't care.
+* An operation that reads a row waits until every earlier write of that row
+  has taken place, and an operation that writes a row waits until every
+  earlier read of that row has taken place. The result of any sequence of
+  requests is therefore that of executing them one at a time in order.
+
+4. Gram Matrix
+==============
+
+``ivm_gram`` sends the upper triangle of ``G = h h^H`` over the active layers
+on ``gram_o``, as ``G[k][j] = sum_a h_k[a] conj(h_j[a])`` for
+``0 <= k <= j < K``. This is ``VOP_DOT`` with ``row_a`` the own row of layer
+``k`` and ``row_b`` that of layer ``j``, so every entry is exact. Entries
+come in row-major order, ``(0, 0)``, ``(0, 1)`` and so on to
+``(K - 1, K - 1)``, one entry per valid cycle with any gaps. ``first`` marks
+``(0, 0)`` and ``last`` marks ``(K - 1, K - 1)``. ``row`` and ``col`` are
+``k`` and ``j``. Diagonal entries have ``im = 0``.
+
+Every entry carries the header below. The regularization terms are
+programmed in the descriptor at the scale of the channel estimates, that is
+in squared ``s_chan`` units, as unsigned numbers with 16 fraction bits
+(``dl_reg = 65536`` is 1.0). They follow ``G`` into the normalized units by
+twice the group exponent. The fraction bits let a noise term well below one
+squared unit be set for estimates near unit scale.
+
+.. list-table:: Gram header
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``num_layer``
+     - ``K``
+   * - ``dl_reg``
+     - ``alpha = scale(dl_reg of the descriptor)``
+   * - ``ul_noise``
+     - ``sigma^2 = scale(ul_noise of the descriptor)``
+
+``scale(t)`` of an unsigned 32-bit term ``t`` uses ``r = -2E - 16``. For
+``r >= 0`` it is ``t 2^r``, and for ``r < 0`` it is ``rnd(t, -r)``. The
+result is limited to ``2^47 - 1``. With 18-bit lanes every diagonal entry is
+below ``2^42``, so ``G[k][k] + alpha`` and ``G[k][k] + sigma^2`` fit in 48
+unsigned bits.
+
+A muted group has no Gram matrix. Its solve job writes only the side entry
+and takes no factorization.
+
+5. Reciprocal Square Root
+=========================
+
+``ivm_rsqrt`` returns, for an unsigned input ``x`` of up to 48 bits, a
+mantissa ``y`` and an exponent ``k`` with ``1 / sqrt(x) ~ y 2^(-16-k)``.
+``y`` is unsigned Q1.16 in ``[2^16, 2^17 - 1]``. The steps are exact in
+integers.
+
+1. ``k = even(bitlen(x)) / 2``, so that ``x / 4^k`` lies in ``[0.25, 1)``.
+2. ``m = x 2^(17-2k)``, truncated when ``2k > 17``. ``m`` lies in
+   ``[2^15, 2^17)``.
+3. ``y0 = TABLE[m >> 8]``, with the table below.
+4. ``u = (m y0) >> 16``.
+5. ``p = (u y0) >> 17``.
+6. ``t = 3 x 2^16 - p``.
+7. ``y = min((y0 t + 2^16) >> 17, 2^17 - 1)``.
+
+Steps 4 to 7 are one Newton step ``y0 (3 - x y0^2) / 2``. The table has 384
+entries for indices 128 to 511.
+
+``TABLE[i] = round(2^16 sqrt(512 / (i + 0.5)))``, rounded half up in exact
+arithmetic. The table is produced by a script in the repository, and every
+entry lies in ``[65568, 130817]``.
+
+For ``x = 0`` the result is ``y = 2^17 - 1`` and ``k = 0``. No step of this
+document feeds zero to a result that is used, except where stated.
+
+6. Cholesky Factorization
+=========================
+
+``ivm_chol`` factors both matrices of a group with the same steps, each with
+its own term ``r`` (``alpha`` for the downlink set, ``sigma^2`` for the uplink
+set).
+
+6.1 Block normalization
+-----------------------
+
+``A[k][k] = G[k][k] + r`` and ``A[k][j] = G[k][j]`` for ``k < j``. With
+``D = max_k A[k][k]``, the block shift of the set is
+``sh = 2 ceil((bitlen(D) - 34) / 2)``, an even number that may be negative.
+Each stored part is normalized to ``An = A >> sh`` for ``sh >= 0`` (floor) and
+``An = A 2^(-sh)`` otherwise, so ``D`` normalizes below ``2^34``. The lower
+entries are ``An[i][j] = conj(An[j][i])``, taken after the normalization.
+
+6.2 Columns
+-----------
+
+The pivot floor is ``f = max(PIVOT_FLOOR, 1)``, in the units of ``An``. The
+columns ``j = 0 .. K - 1`` are computed in order.
+
+1. ``d = An[j][j] - sum_{m<j} |L[j][m]|^2``.
+2. When ``d < f``, ``d`` is replaced by ``f`` and the pivot counts as a
+   floor hit.
+3. ``(y_j, k_j) = rsqrt(d)``.
+4. For every ``i > j``,
+   ``s = An[i][j] - sum_{m<j} L[i][m] conj(L[j][m])``, exact.
+5. ``L[i][j] = sats(rnd(sats(rnd(s, k_j), 18) y_j, 16), 18)``.
+
+``L`` holds 18-bit complex entries below the diagonal and ``1 / L[j][j]`` as
+``y_j 2^(-16-k_j)``. The diagonal itself is not kept. Symmetric saturation
+keeps ``conj(L)`` inside 18 bits.
+
+The outputs of a set are ``L``, ``y_j``, ``k_j``, ``sh`` and the number of
+floor hits. Layer ``k`` is collapsed when ``G[k][k] = 0``. Its row of ``h``
+is zero, so its rows of ``L`` and of both solutions are exactly zero.
+``kmin`` is the smallest ``k_j`` over the layers that are not collapsed, and
+17 when every layer is collapsed. ``pivot_hits_o`` gives the floor hits of
+both sets for each finished group.
+
+7. Triangular Solves
+====================
+
+Both sets run the same two substitutions on their own working rows ``R_k``
+(``ROW_DL + k`` or ``ROW_UL + k``), with ``L``, ``y``, ``k``, ``sh`` and
+``kmin`` of that set. First ``R_k`` is copied from the own row of layer
+``k`` (``VOP_COPY``). The shifts are the following.
+
+.. list-table:: Solve shifts
+   :header-rows: 1
+
+   * - Shift
+     - Value
+   * - forward scale of row ``j``
+     - ``fs_j = max(k_j + sh/2, 0)``
+   * - forward update
+     - ``fu = 16 - sh/2``
+   * - backward exponent
+     - ``Fb = max(14 + kmin, 16) - sh/2``
+   * - backward scale of row ``j``
+     - ``bs_j = 32 - sh/2 + k_j - Fb``
+   * - backward update
+     - ``bu = Fb - 16 + sh/2``
+
+Forward substitution solves ``Ln Y = h`` with ``Ln Ln^H = An``. For ``j``
+from 0 to ``K - 1``:
+
+1. ``VOP_SCALE`` of ``R_j`` in place with ``c = (y_j, 0)`` and ``s = fs_j``.
+2. For every ``i > j``, ``VOP_UPDATE`` with ``a = R_j``, ``b = R_i``,
+   ``c = L[i][j]`` and ``s = fu``.
+
+``R_k`` then holds ``Y_k 2^(16 - sh/2)``, and every lane is below ``2^16`` in
+exact arithmetic.
+
+Backward substitution solves ``Ln^H X = Y``. For ``j`` from ``K - 1`` down to
+0:
+
+1. ``VOP_SCALE`` of ``R_j`` in place with ``c = (y_j, 0)`` and ``s = bs_j``.
+2. For every ``i < j``, ``VOP_UPDATE`` with ``a = R_j``, ``b = R_i``,
+   ``c = conj(L[j][i])`` and ``s = bu``.
+
+``R_k`` then holds ``T_k = X_k 2^Fb``, with ``X = An^-1 h``. The bound
+``|X[k][a]| <= 2^(sh/2) / sqrt(lambda_min(An))`` and the smallest pivot put
+typical lanes near ``2^12``. A lane can only saturate when the smallest
+eigenvalue of ``An`` lies at least a factor of 16 below the smallest pivot.
+The updates of one step may be issued in any order, because they write
+different rows. ``ivm_solve`` interleaves the operations of the two sets and
+issues the measurements of sections 8 and 9 as soon as their rows are final.
+The results equal those of the order given here, because every row sees its
+own operations in this order and the sums of a power sweep are exact.
+
+8. Downlink Weights
+===================
+
+The downlink set ``T_k`` (rows ``ROW_DL + k``) is a scaled ``W^H``. It is
+normalized to unit power per layer, then scaled by one common factor for the
+antenna power limit. Antennas are never scaled separately, because that would
+break the nulls.
+
+1. ``P_k = dot_re`` of ``VOP_DOT`` with ``a = b = R_k``.
+2. ``VOP_SCALE`` of ``R_k`` in place with ``c = (yP, 0)`` and ``s = kP``,
+   where ``(yP, kP) = rsqrt(P_k)``. For ``P_k = 0`` the coefficient is
+   ``(0, 0)`` with ``s = 0``. ``R_k`` then holds ``U_k`` with
+   ``sum_a |U_k[a]|^2 ~ 2^32``, so ``2^16`` stands for 1.0.
+3. ``pmax`` is ``power_max`` of one ``VOP_POWER`` sweep over ``R_0`` to
+   ``R_{K-1}`` (``first`` on ``R_0``, ``last`` on ``R_{K-1}``), the largest
+   antenna power in units of ``2^32``.
+4. The limit is ``PL = DL_POWER_LIMIT 2^18``. ``DL_POWER_LIMIT`` is unsigned
+   Q2.14, so its reset value 0x4000 allows an antenna the power of one
+   unit-power layer.
+5. The common factor ``cb`` (Q1.16) is ``2^16`` when ``pmax <= PL``.
+   Otherwise it is computed as follows, with ``(yl, kl) = rsqrt(DL_POWER_LIMIT)``
+   and ``(yp, kp) = rsqrt(pmax)``.
+
+   * ``s2 = (DL_POWER_LIMIT yl) >> (kl + 8)``, which is
+     ``sqrt(DL_POWER_LIMIT) 2^8``.
+   * ``cb = min(rnd(s2 yp, kp - 1), 2^16)``.
+
+6. ``VOP_SCALE`` of every ``R_k`` in place with ``c = (cb, 0)`` and
+   ``s = 16``. ``R_k`` then holds ``Z_k``.
+7. With ``Pq = min(pmax, PL)``, the quantization shift is
+   ``qd = max(0, ceil((bitlen(Pq) - 22) / 2))`` and the exponent is
+   ``dl_exp = qd - 5``.
+8. The mantissa of antenna ``a`` and layer ``k`` is
+   ``w.re = sat(rnd(Z_k[a].re, qd), 12)`` and
+   ``w.im = sat(-rnd(Z_k[a].im, qd), 12)``, the conjugate of the row.
+
+The weights then satisfy ``W[a][k] ~ w 2^(dl_exp - 11)`` with
+``sum_a |W[a][k]|^2 = 1`` before the common factor. A collapsed layer has
+``P_k = 0`` and zero weights, and it adds nothing to ``pmax``. The downlink
+weights do not depend on ``E``.
+
+9. Uplink Weights
+=================
+
+The uplink set ``T_k`` (rows ``ROW_UL + k``) keeps its own scale. The true
+weights are ``V[k][a] = T_k[a] 2^(-Fb - sh - E)``.
+
+1. ``g_k = dot_re`` of ``VOP_DOT`` with ``a = R_k`` and ``b`` the own row of
+   layer ``k``.
+2. ``pmax`` is ``power_max`` of one ``VOP_POWER`` sweep over ``R_0`` to
+   ``R_{K-1}``.
+3. The quantization shift is
+   ``qu = max(0, ceil((bitlen(pmax) - 22) / 2))``, and the exponent is
+   ``ul_exp = sat(qu - Fb - sh - E + 11, 8)``.
+4. The mantissa is ``v.re = sat(rnd(T_k[a].re, qu), 12)`` and
+   ``v.im = sat(rnd(T_k[a].im, qu), 12)``, not conjugated.
+
+The gain is ``mu_k = g_k 2^(-Fb - sh)``. With ``gs = Fb + sh - 23``, the
+gain field is ``gain = rnd(g_k, gs)`` for ``gs >= 0`` and ``g_k 2^(-gs)``
+otherwise, clamped to ``[0, 2^23]``. The error field is
+``error = 2^23 - gain``. Both are unsigned Q1.23 (``GAIN_W`` bits, 1.0 is
+``2^23``). A collapsed layer has ``gain = error = 0``, so it adds nothing to
+the SINR sums.
+
+10. Weight Store Writes
+=======================
+
+For an unmuted group ``ivm_solve`` writes, in this order, the downlink words
+of layers 0 to ``K - 1``, the uplink words of layers 0 to ``K - 1``, and then
+the side entry. Each layer takes ``N / 16`` words, quarter 0 first, and each
+word holds 16 antennas. The fields of a weight word are listed below.
+
+.. list-table:: Weight word (``ws_wr``)
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``dir``
+     - ``DIR_DL`` or ``DIR_UL``
+   * - ``layer``
+     - active layer index ``k``
+   * - ``quarter``
+     - antennas ``16 quarter`` to ``16 quarter + 15``
+   * - ``data[24 i +: 12]``
+     - real mantissa of antenna ``16 quarter + i``
+   * - ``data[24 i + 12 +: 12]``
+     - imaginary mantissa of antenna ``16 quarter + i``
+   * - ``bank``, ``slot``, ``group``
+     - from the job
+
+The side entry is written once per group, one or more cycles after the last
+weight word. Its fields are listed below.
+
+.. list-table:: Side entry (``side_wr``)
+   :header-rows: 1
+
+   * - Field
+     - Unmuted group
+     - Muted group
+   * - ``side.muted``
+     - 0
+     - 1
+   * - ``side.own_mask``, ``side.layer_map``
+     - from the job
+     - from the job
+   * - ``side.dl_exp``, ``side.ul_exp``
+     - sections 8 and 9
+     - 0
+   * - ``side.collapsed``
+     - bit ``k`` set for collapsed layer ``k``
+     - 0
+   * - ``side.rank``
+     - neighbor rows kept, 0 while no orthonormalizer feeds the solve
+     - 0
+   * - ``gain[k]``, ``error[k]``
+     - section 9 for ``k < K``, zero above
+     - 0
+
+A muted group writes no weight words.
+
+11. Engine Interface
+====================
+
+``ivm_solve`` contains ``ivm_chol`` and serves the weight engine through the
+ports listed in the unit port list of ``ivm_weight_engine``. The rules that a
+testbench or the sequencer relies on are listed below.
+
+.. list-table:: Solve handshakes
+   :header-rows: 1
+
+   * - Signal
+     - Rule
+   * - ``factor_ready_o``
+     - high when a whole Gram matrix can be taken. Two matrices can wait for
+       the factorization, and two factored groups can wait for the solve.
+   * - ``gram_i``
+     - one matrix at a time, ``first`` to ``last``, only while
+       ``factor_ready_o`` was high at its first entry
+   * - ``job_i``
+     - jobs come in the order of their Gram matrices. A muted job takes no
+       matrix. A job is taken while ``job_ready_o`` is high.
+   * - ``done_o``
+     - a pulse once the last response of the group has been taken and its
+       weight word written, or with the side entry of a muted group. The
+       vector engine is then free.
+   * - ``side_wr_o``
+     - one cycle after ``done_o`` for an unmuted group, in the same cycle for
+       a muted one
+   * - ``pivot_hits_o``
+     - the floor hits of both sets, in the cycle of the side entry, zero
+       otherwise
+
+The solve waits for the factorization of its group inside the unit. The
+factorization of the next group runs while the current group is solved, so
+its latency is hidden when the Gram matrix of the next group arrives before
+the current solve ends.
+
+12. Accuracy
+============
+
+The factor keeps ``L`` at 18 bits relative to the largest diagonal entry of
+``An``, and the solves keep the rows at 18 bits. The weight error therefore
+grows with the condition number of ``G + r I``. A layer whose pivot lies
+close to the floor has few significant bits in its weights. Comparisons
+against a float64 model must use a tolerance that scales with this condition
+number, while the bit-accurate model of this document matches exactly.
