@@ -1,0 +1,208 @@
+// ============================================================================
+// ivm_solve_stream.sv
+// Substitution program of one weight set
+// ============================================================================
+
+module ivm_solve_stream
+  import ivm_pkg::*;
+  import ivm_num_pkg::*;
+#(
+    parameter ivm_cfg_t CFG    = CFG_FULL,
+    parameter bit       UPLINK = 1'b0,
+    localparam int      TRI    = tri_size(CFG.NUM_LAYER),
+    localparam int      TRI_AW = $clog2(TRI)
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                start_i,
+    input  logic [LAYER_W-1:0]                  last_layer_i,
+    input  logic [MAX_LAYER-1:0][VEC_ROW_W-1:0] own_row_i,
+    input  logic                                advance_i,
+    output logic                                valid_o,
+    output solve_step_t                         step_o,
+    output logic                                fac_read_o,
+    output logic [TRI_AW-1:0]                   fac_addr_o
+);
+
+  // --------------------------------------------------------------------------
+  // Program
+  // --------------------------------------------------------------------------
+
+  typedef logic [LAYER_W-1:0]   layer_t;
+  typedef logic [VEC_ROW_W-1:0] row_t;
+  typedef logic [TRI_AW-1:0]    tri_addr_t;
+
+  localparam int NL = CFG.NUM_LAYER;
+
+  // The backward pass measures each finished row right after its scale: the
+  // downlink its power, the uplink its gain and its share of the peak sweep
+  localparam int LAST_FILL = UPLINK ? 2 : 1;
+
+  typedef enum logic [1:0] {
+    STEP_COPY = 2'd0,
+    STEP_FWD  = 2'd1,
+    STEP_BWD  = 2'd2,
+    STEP_END  = 2'd3
+  } stream_phase_e;
+
+  function automatic tri_addr_t lower_index(layer_t row, layer_t col);
+    tri_addr_t base;
+    base = '0;
+    for (int r = 0; r < NL; r++) begin
+      if (row == layer_t'(r)) begin
+        base = tri_addr_t'(lower_base(r));
+      end
+    end
+    return base + tri_addr_t'(col);
+  endfunction
+
+  function automatic row_t work_row(layer_t layer);
+    return (UPLINK ? row_t'(ROW_UL) : row_t'(ROW_DL)) + row_t'(layer);
+  endfunction
+
+  stream_phase_e phase_q;
+  layer_t        col_q;
+  layer_t        row_q;
+  logic [1:0]    fill_q;
+  logic          last_row;
+
+  assign valid_o  = (phase_q != STEP_END);
+  assign last_row = (row_q == last_layer_i);
+
+  always_comb begin
+    step_o       = '0;
+    step_o.set   = UPLINK;
+    step_o.layer = row_q;
+    fac_read_o   = 1'b0;
+    fac_addr_o   = '0;
+    unique case (phase_q)
+      STEP_COPY: begin
+        step_o.op    = VOP_COPY;
+        step_o.row_a = own_row_i[row_q];
+        step_o.row_b = work_row(row_q);
+      end
+      STEP_FWD: begin
+        step_o.row_a = work_row(col_q);
+        step_o.row_b = work_row(row_q);
+        fac_read_o   = 1'b1;
+        if (row_q == col_q) begin
+          step_o.op   = VOP_SCALE;
+          step_o.coef = COEF_FWD_SCALE;
+          fac_addr_o  = lower_index(col_q, col_q);
+        end else begin
+          step_o.op   = VOP_UPDATE;
+          step_o.coef = COEF_FWD_UPDATE;
+          fac_addr_o  = lower_index(row_q, col_q);
+        end
+      end
+      STEP_BWD: begin
+        step_o.row_a = work_row(col_q);
+        step_o.row_b = work_row(row_q);
+        if (fill_q == 2'd0) begin
+          fac_read_o = 1'b1;
+          if (row_q == col_q) begin
+            step_o.op   = VOP_SCALE;
+            step_o.coef = COEF_BWD_SCALE;
+            fac_addr_o  = lower_index(col_q, col_q);
+          end else begin
+            step_o.op   = VOP_UPDATE;
+            step_o.coef = COEF_BWD_UPDATE;
+            fac_addr_o  = lower_index(col_q, row_q);
+          end
+        end else if (!UPLINK) begin
+          step_o.op  = VOP_DOT;
+          step_o.tag = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_LAYER_POWER,
+                                                layer: col_q});
+        end else if (fill_q == 2'd1) begin
+          step_o.op    = VOP_DOT;
+          step_o.row_b = own_row_i[col_q];
+          step_o.tag   = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_GAIN, layer: col_q});
+        end else begin
+          // The sweep runs from the last layer down, first and last follow it
+          step_o.op    = VOP_POWER;
+          step_o.first = (col_q == last_layer_i);
+          step_o.last  = (col_q == '0);
+          if (col_q == '0) begin
+            step_o.tag = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_UL_PEAK,
+                                                  layer: '0});
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= STEP_END;
+      col_q   <= '0;
+      row_q   <= '0;
+      fill_q  <= '0;
+    end else if (start_i) begin
+      phase_q <= STEP_COPY;
+      col_q   <= '0;
+      row_q   <= '0;
+      fill_q  <= '0;
+    end else if (advance_i) begin
+      unique case (phase_q)
+        STEP_COPY: begin
+          if (last_row) begin
+            phase_q <= STEP_FWD;
+            row_q   <= '0;
+          end else begin
+            row_q <= row_q + 1'b1;
+          end
+        end
+        STEP_FWD: begin
+          if (!last_row) begin
+            row_q <= row_q + 1'b1;
+          end else if (col_q == last_layer_i) begin
+            phase_q <= STEP_BWD;
+            row_q   <= last_layer_i;
+          end else begin
+            col_q <= col_q + 1'b1;
+            row_q <= col_q + 1'b1;
+          end
+        end
+        STEP_BWD: begin
+          if ((row_q == col_q) && (fill_q != 2'(LAST_FILL))) begin
+            fill_q <= fill_q + 1'b1;
+          end else begin
+            fill_q <= '0;
+            if (row_q != '0) begin
+              row_q <= row_q - 1'b1;
+            end else if (col_q == '0) begin
+              phase_q <= STEP_END;
+            end else begin
+              col_q <= col_q - 1'b1;
+              row_q <= col_q - 1'b1;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   advance_i |-> valid_o);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_o |-> (row_q <= last_layer_i) && (col_q <= last_layer_i));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fill_q != '0 |-> (phase_q == STEP_BWD) && (row_q == col_q));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,471 @@
+// ============================================================================
+// ivm_weight_engine.sv
+// Group pipeline over the shared vector engine
+// ============================================================================
+
+module ivm_weight_engine
+  import ivm_pkg::*;
+#(
+    parameter ivm_cfg_t CFG             = CFG_FULL,
+    parameter type      ctrl_t          = ivm_pkg::ivm_ctrl_t,
+    parameter type      group_req_t     = ivm_pkg::ivm_group_req_t,
+    parameter type      group_rsp_t     = ivm_pkg::ivm_group_rsp_t,
+    parameter type      buf_rd_req_t    = ivm_pkg::ivm_buf_rd_req_t,
+    parameter type      buf_rd_rsp_t    = ivm_pkg::ivm_buf_rd_rsp_t,
+    parameter type      buf_release_t   = ivm_pkg::ivm_buf_release_t,
+    parameter type      ws_wr_t         = ivm_pkg::ivm_ws_wr_t,
+    parameter type      side_wr_t       = ivm_pkg::ivm_side_wr_t,
+    parameter type      engine_status_t = ivm_pkg::ivm_engine_status_t
+) (
+    input  logic           clk,
+    input  logic           rst_n,
+    input  ctrl_t          ctrl_i,
+    input  group_req_t     group_req_i,
+    output group_rsp_t     group_rsp_o,
+    output buf_rd_req_t    buf_rd_req_o,
+    input  buf_rd_rsp_t    buf_rd_rsp_i,
+    output buf_release_t   buf_release_o,
+    output ws_wr_t         ws_wr_o,
+    output side_wr_t       side_wr_o,
+    output engine_status_t status_o
+);
+
+  // --------------------------------------------------------------------------
+  // Phases
+  // --------------------------------------------------------------------------
+
+  // Owner of the vector engine. The front of a group runs in the order of
+  // front_step_e, and solve then takes the oldest finished group.
+  typedef enum logic [1:0] {
+    OWNER_NONE  = 2'd0,
+    OWNER_LOAD  = 2'd1,
+    OWNER_GRAM  = 2'd2,
+    OWNER_SOLVE = 2'd3
+  } owner_e;
+
+  // Front phases in the order they run on a group
+  typedef enum logic {
+    STEP_LOAD = 1'b0,
+    STEP_GRAM = 1'b1
+  } front_step_e;
+
+  localparam int NUM_UNIT   = 4;
+  localparam int UNIT_VEC   = 0;
+  localparam int UNIT_LOAD  = 1;
+  localparam int UNIT_GRAM  = 2;
+  localparam int UNIT_SOLVE = 3;
+
+  // Groups that finished the front and wait for solve
+  localparam int SOLVE_SLOTS = 2;
+
+  localparam logic [MAX_LAYER-1:0] LAYER_MASK = MAX_LAYER'((1 << CFG.NUM_LAYER) - 1);
+
+  // --------------------------------------------------------------------------
+  // Sequencing state
+  // --------------------------------------------------------------------------
+
+  owner_e                            owner_q;
+  logic                              job_sent_q;
+  logic                              front_valid_q;
+  front_step_e                       front_step_q;
+  ivm_engine_job_t                   front_job_q;
+  logic                              next_copy_q;
+  ivm_engine_job_t [SOLVE_SLOTS-1:0] waiting_q;
+  logic            [1:0]             waiting_count_q;
+
+  ivm_engine_job_t                   load_job;
+  ivm_engine_job_t                   gram_job;
+  ivm_engine_job_t                   solve_job;
+  logic                              load_job_ready;
+  logic                              gram_job_ready;
+  logic                              solve_job_ready;
+  logic                              load_done;
+  logic                              gram_done;
+  logic                              solve_done;
+  logic                              factor_ready;
+
+  // --------------------------------------------------------------------------
+  // Phase choice
+  // --------------------------------------------------------------------------
+
+  // Solve drains the waiting group as soon as no new group can start, so
+  // the last group of a slot never waits for the next slot
+  logic   picking;
+  logic   front_empty;
+  logic   take_group;
+  owner_e next_owner;
+  logic   front_finish;
+
+  assign picking     = (owner_q == OWNER_NONE);
+  // A muted group, or one without a layer, has no Gram matrix
+  assign front_empty = front_job_q.group_info.muted
+                    || ((front_job_q.group_info.task_info.own_mask & LAYER_MASK) == '0);
+
+  always_comb begin
+    next_owner   = OWNER_NONE;
+    take_group   = 1'b0;
+    front_finish = 1'b0;
+    group_rsp_o  = '0;
+
+    if (picking) begin
+      if (front_valid_q) begin
+        unique case (front_step_q)
+          STEP_LOAD: next_owner = OWNER_LOAD;
+          STEP_GRAM: begin
+            if (front_empty) begin
+              front_finish = 1'b1;
+            end else if (factor_ready) begin
+              next_owner = OWNER_GRAM;
+            end else if (waiting_count_q != '0) begin
+              next_owner = OWNER_SOLVE;
+            end
+          end
+          default: ;
+        endcase
+      end else if (waiting_count_q == 2'(SOLVE_SLOTS)) begin
+        next_owner = OWNER_SOLVE;
+      end else begin
+        group_rsp_o.ready = 1'b1;
+        if (group_req_i.valid) begin
+          take_group = 1'b1;
+        end else if (waiting_count_q != '0) begin
+          next_owner = OWNER_SOLVE;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Group and phase state
+  // --------------------------------------------------------------------------
+
+  logic phase_done;
+  logic job_accept;
+
+  always_comb begin
+    unique case (owner_q)
+      OWNER_LOAD:  phase_done = load_done;
+      OWNER_GRAM:  phase_done = gram_done;
+      OWNER_SOLVE: phase_done = solve_done;
+      default:     phase_done = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    unique case (owner_q)
+      OWNER_LOAD:  job_accept = load_job.valid && load_job_ready;
+      OWNER_GRAM:  job_accept = gram_job.valid && gram_job_ready;
+      OWNER_SOLVE: job_accept = solve_job.valid && solve_job_ready;
+      default:     job_accept = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q         <= OWNER_NONE;
+      job_sent_q      <= 1'b0;
+      front_valid_q   <= 1'b0;
+      front_step_q    <= STEP_LOAD;
+      front_job_q     <= '0;
+      next_copy_q     <= 1'b0;
+      waiting_q       <= '0;
+      waiting_count_q <= '0;
+    end else begin
+      if (job_accept) begin
+        job_sent_q <= 1'b1;
+      end
+
+      // New group at the front
+      if (take_group) begin
+        front_valid_q          <= 1'b1;
+        front_step_q           <= STEP_LOAD;
+        front_job_q.group_info <= group_req_i.group_info;
+        front_job_q.copy       <= next_copy_q;
+        next_copy_q            <= !next_copy_q;
+      end
+
+      if (next_owner != OWNER_NONE) begin
+        owner_q    <= next_owner;
+        job_sent_q <= 1'b0;
+      end
+
+      // Phase finished: advance its group
+      if (phase_done) begin
+        owner_q <= OWNER_NONE;
+        unique case (owner_q)
+          OWNER_LOAD: front_step_q <= STEP_GRAM;
+          OWNER_GRAM: front_valid_q <= 1'b0;
+          default: ;
+        endcase
+      end
+
+      if (front_finish) begin
+        front_valid_q <= 1'b0;
+      end
+
+      // Waiting list: push at the end of the front, pop at the end of solve
+      if ((owner_q == OWNER_SOLVE) && phase_done) begin
+        waiting_q[0]    <= waiting_q[1];
+        waiting_count_q <= waiting_count_q - 1'b1;
+      end else if (((owner_q == OWNER_GRAM) && phase_done) || front_finish) begin
+        waiting_q[waiting_count_q[0]] <= front_job_q;
+        waiting_count_q               <= waiting_count_q + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Phase jobs
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    load_job        = front_job_q;
+    load_job.valid  = (owner_q == OWNER_LOAD) && !job_sent_q;
+    gram_job        = front_job_q;
+    gram_job.valid  = (owner_q == OWNER_GRAM) && !job_sent_q;
+    solve_job       = waiting_q[0];
+    solve_job.valid = (owner_q == OWNER_SOLVE) && !job_sent_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Vector engine ownership
+  // --------------------------------------------------------------------------
+
+  ivm_vop_req_t vop_req;
+  ivm_vop_rsp_t vop_rsp;
+  ivm_vop_req_t load_vop_req;
+  ivm_vop_req_t gram_vop_req;
+  ivm_vop_req_t solve_vop_req;
+  ivm_vop_rsp_t load_vop_rsp;
+  ivm_vop_rsp_t gram_vop_rsp;
+  ivm_vop_rsp_t solve_vop_rsp;
+
+  always_comb begin
+    unique case (owner_q)
+      OWNER_LOAD:  vop_req = load_vop_req;
+      OWNER_GRAM:  vop_req = gram_vop_req;
+      OWNER_SOLVE: vop_req = solve_vop_req;
+      default:     vop_req = '0;
+    endcase
+  end
+
+  always_comb begin
+    load_vop_rsp        = vop_rsp;
+    gram_vop_rsp        = vop_rsp;
+    solve_vop_rsp       = vop_rsp;
+    load_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_LOAD);
+    load_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_LOAD);
+    gram_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_GRAM);
+    gram_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_GRAM);
+    solve_vop_rsp.ready = vop_rsp.ready && (owner_q == OWNER_SOLVE);
+    solve_vop_rsp.valid = vop_rsp.valid && (owner_q == OWNER_SOLVE);
+  end
+
+  ivm_vec_engine #(
+      .CFG      (CFG),
+      .vop_req_t(ivm_vop_req_t),
+      .vop_rsp_t(ivm_vop_rsp_t)
+  ) u_vec_engine (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .vop_req_i(vop_req),
+      .vop_rsp_o(vop_rsp)
+  );
+
+  // --------------------------------------------------------------------------
+  // Load
+  // --------------------------------------------------------------------------
+
+  ivm_load #(
+      .CFG          (CFG),
+      .engine_job_t (ivm_engine_job_t),
+      .buf_rd_req_t (buf_rd_req_t),
+      .buf_rd_rsp_t (buf_rd_rsp_t),
+      .buf_release_t(buf_release_t),
+      .vop_req_t    (ivm_vop_req_t),
+      .vop_rsp_t    (ivm_vop_rsp_t)
+  ) u_load (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_i        (load_job),
+      .job_ready_o  (load_job_ready),
+      .done_o       (load_done),
+      .buf_rd_req_o (buf_rd_req_o),
+      .buf_rd_rsp_i (buf_rd_rsp_i),
+      .buf_release_o(buf_release_o),
+      .vop_req_o    (load_vop_req),
+      .vop_rsp_i    (load_vop_rsp)
+  );
+
+  // --------------------------------------------------------------------------
+  // Gram
+  // --------------------------------------------------------------------------
+
+  ivm_gram_entry_t gram_entry;
+
+  ivm_gram #(
+      .CFG         (CFG),
+      .ctrl_t      (ctrl_t),
+      .engine_job_t(ivm_engine_job_t),
+      .vop_req_t   (ivm_vop_req_t),
+      .vop_rsp_t   (ivm_vop_rsp_t),
+      .gram_entry_t(ivm_gram_entry_t)
+  ) u_gram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl_i        (ctrl_i),
+      .job_i         (gram_job),
+      .job_ready_o   (gram_job_ready),
+      .done_o        (gram_done),
+      .vop_req_o     (gram_vop_req),
+      .vop_rsp_i     (gram_vop_rsp),
+      .gram_o        (gram_entry),
+      .factor_ready_i(factor_ready)
+  );
+
+  // --------------------------------------------------------------------------
+  // Solve
+  // --------------------------------------------------------------------------
+
+  logic [5:0] pivot_hits;
+
+  ivm_solve #(
+      .CFG         (CFG),
+      .ctrl_t      (ctrl_t),
+      .engine_job_t(ivm_engine_job_t),
+      .vop_req_t   (ivm_vop_req_t),
+      .vop_rsp_t   (ivm_vop_rsp_t),
+      .gram_entry_t(ivm_gram_entry_t),
+      .ws_wr_t     (ws_wr_t),
+      .side_wr_t   (side_wr_t)
+  ) u_solve (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl_i        (ctrl_i),
+      .gram_i        (gram_entry),
+      .factor_ready_o(factor_ready),
+      .job_i         (solve_job),
+      .job_ready_o   (solve_job_ready),
+      .done_o        (solve_done),
+      .vop_req_o     (solve_vop_req),
+      .vop_rsp_i     (solve_vop_rsp),
+      .ws_wr_o       (ws_wr_o),
+      .side_wr_o     (side_wr_o),
+      .pivot_hits_o  (pivot_hits)
+  );
+
+  // --------------------------------------------------------------------------
+  // Activity and status
+  // --------------------------------------------------------------------------
+
+  // One enable per engine unit for the power manager. The vector engine
+  // holds its idle operands at zero on its own.
+  logic [NUM_UNIT-1:0] unit_active;
+
+  assign unit_active[UNIT_LOAD]  = (owner_q == OWNER_LOAD);
+  assign unit_active[UNIT_GRAM]  = (owner_q == OWNER_GRAM);
+  assign unit_active[UNIT_SOLVE] = (owner_q == OWNER_SOLVE) || (waiting_count_q != '0);
+  assign unit_active[UNIT_VEC]   = (owner_q != OWNER_NONE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_o <= '0;
+    end else begin
+      status_o.busy             <= (|unit_active) || front_valid_q;
+      status_o.rank_drops       <= '0;
+      status_o.collapsed_layers <= '0;
+      status_o.pivot_hits       <= (LAYER_W + 2)'(pivot_hits);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Only the owner drives the vector engine or finishes
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_vop_req.valid |-> (owner_q == OWNER_LOAD));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gram_vop_req.valid |-> (owner_q == OWNER_GRAM));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   solve_vop_req.valid |-> (owner_q == OWNER_SOLVE));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_done |-> (owner_q == OWNER_LOAD) && job_sent_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gram_done |-> (owner_q == OWNER_GRAM) && job_sent_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   solve_done |-> (owner_q == OWNER_SOLVE) && job_sent_q);
+
+  // A phase hands the engine on only once every op it issued has answered,
+  // so responses always reach the phase that asked
+  logic [4:0] in_flight_q;
+  logic [4:0] in_flight_next;
+
+  assign in_flight_next = in_flight_q + 5'(vop_rsp.ready) - 5'(vop_rsp.valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_next;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   phase_done |-> (in_flight_next == '0));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vop_rsp.valid |-> (in_flight_q != '0) && (owner_q != OWNER_NONE));
+
+  // Job offers hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_job.valid && !load_job_ready |=> load_job.valid && $stable(load_job));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gram_job.valid && !gram_job_ready |=> gram_job.valid && $stable(gram_job));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   solve_job.valid && !solve_job_ready |=> solve_job.valid && $stable(solve_job));
+
+  // The engine never idles with a group waiting for solve and nothing else to do
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   picking && !front_valid_q && (waiting_count_q != '0) && !group_req_i.valid
+                   |=> (owner_q == OWNER_SOLVE));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   waiting_count_q <= 2'(SOLVE_SLOTS));
+
+  // Two live groups never share an own-row copy
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   front_valid_q && (waiting_count_q != '0) && !front_empty
+                   && !waiting_q[0].group_info.muted
+                   |-> (front_job_q.copy != waiting_q[0].copy));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   group_req_i.valid && !group_rsp_o.ready |=> group_req_i.valid
+                                                              && $stable(group_req_i));
+
+  // Cover points
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  picking && !front_valid_q && (waiting_count_q != '0) && !group_req_i.valid);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  picking && front_valid_q && (front_step_q == STEP_GRAM) && !front_empty
+                  && !factor_ready);
+
+  cover property (@(posedge clk) disable iff (!rst_n) front_finish);
+
+  cover property (@(posedge clk) disable iff (!rst_n) waiting_count_q == 2'(SOLVE_SLOTS));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
