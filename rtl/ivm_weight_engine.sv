@@ -367,13 +367,25 @@ module ivm_weight_engine
   assign unit_active[UNIT_SOLVE] = (owner_q == OWNER_SOLVE) || (waiting_count_q != '0);
   assign unit_active[UNIT_VEC]   = (owner_q != OWNER_NONE);
 
+  // Collapsed layers of each written group
+  logic [LAYER_W:0] collapsed_count;
+
+  always_comb begin
+    collapsed_count = '0;
+    if (side_wr_o.valid) begin
+      for (int layer = 0; layer < MAX_LAYER; layer++) begin
+        collapsed_count = collapsed_count + (LAYER_W + 1)'(side_wr_o.side.collapsed[layer]);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_o <= '0;
     end else begin
       status_o.busy             <= (|unit_active) || front_valid_q;
       status_o.rank_drops       <= '0;
-      status_o.collapsed_layers <= '0;
+      status_o.collapsed_layers <= collapsed_count;
       status_o.pivot_hits       <= (LAYER_W + 2)'(pivot_hits);
     end
   end
