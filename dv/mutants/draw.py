@@ -38,13 +38,15 @@ OPERATORS = [
     (r"'0\b", "'1"),
 ]
 
+# Declarations, assertions and reset conditions are left alone
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|"
                   r"assert|assume|cover|typedef|function|endfunction|logic\s)")
+RESET = re.compile(r"\brst_n\b")
 
 
 def mutation(text):
     code = text.split("//")[0]
-    if not code.strip() or SKIP.match(code):
+    if not code.strip() or SKIP.match(code) or RESET.search(code):
         return None
     for pattern, replacement in OPERATORS:
         # Nonblocking assignment is not a comparison
