@@ -1,0 +1,82 @@
+// ============================================================================
+// ivm_job_seq_dispatch.sv
+// One task per group of an accepted descriptor
+// ============================================================================
+
+module ivm_job_seq_dispatch
+  import ivm_pkg::*;
+#(
+    parameter type task_req_t = ivm_pkg::ivm_task_req_t,
+    parameter type task_rsp_t = ivm_pkg::ivm_task_rsp_t,
+    parameter type abandon_t  = ivm_pkg::ivm_abandon_t
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  task_req_t                load_i,
+    input  logic       [GROUP_W-1:0] load_last_group_i,
+    output logic                     load_ready_o,
+    input  abandon_t                 kill_i,
+    output task_req_t                task_req_o,
+    input  task_rsp_t                task_rsp_i,
+    output logic                     issue_o,
+    output logic                     busy_o,
+    output logic                     busy_bank_o
+);
+
+  task_req_t          task_q;
+  logic [GROUP_W-1:0] last_group_q;
+  logic               issue;
+  logic               final_issue;
+  logic               kill;
+
+  assign issue       = task_q.valid && task_rsp_i.ready;
+  assign final_issue = issue && (task_q.task_info.group == last_group_q);
+  assign kill        = kill_i.valid && task_q.valid && (task_q.task_info.slot == kill_i.slot);
+
+  assign load_ready_o = !task_q.valid || final_issue;
+
+  // A task of an abandoned slot is withdrawn even when it has not been taken,
+  // in the cycle in which the abandon pulse reaches the ingest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      task_q       <= '0;
+      last_group_q <= '0;
+    end else if (kill) begin
+      task_q.valid <= 1'b0;
+    end else if (load_i.valid) begin
+      task_q       <= load_i;
+      last_group_q <= load_last_group_i;
+    end else if (final_issue) begin
+      task_q.valid <= 1'b0;
+    end else if (issue) begin
+      task_q.task_info.group <= task_q.task_info.group + 1'b1;
+    end
+  end
+
+  assign task_req_o  = task_q;
+  assign issue_o     = issue;
+  assign busy_o      = task_q.valid;
+  assign busy_bank_o = task_q.task_info.bank;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk) disable iff (!rst_n) load_i.valid |-> load_ready_o && !kill);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_i.valid |-> load_i.task_info.group <= load_last_group_i);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   task_q.valid |-> task_q.task_info.group <= last_group_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   task_req_o.valid && !task_rsp_i.ready && !kill_i.valid |=>
+                   task_req_o.valid && $stable(task_req_o.task_info));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
