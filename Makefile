@@ -5,6 +5,7 @@
 
 PYTHON      ?= python3
 BUILD       ?= build
+TEST_JOBS   ?= 4
 FILELIST    := rtl/ivm_top.f
 TOP         := ivm_top
 
@@ -16,11 +17,11 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all ci lint test elab tables clean
+.PHONY: all ci lint test elab mutants formal tables clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each preset of the shipped build
@@ -47,7 +48,7 @@ lint:
 # ----------------------------------------------------------------------------
 
 test:
-	$(PYTHON) -m pytest -q -ra dv/tests
+	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile dv/tests
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design
@@ -66,6 +67,21 @@ elab:
 	  $(PYTHON) syn/elab_check.py $(BUILD)/elab/yosys_$$preset.log \
 	    $(BUILD)/elab/latches_$$preset.txt || exit 1; \
 	done
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults on copies of rtl
+# ----------------------------------------------------------------------------
+
+mutants:
+	$(PYTHON) dv/mutants/run.py
+
+# ----------------------------------------------------------------------------
+# Formal: bounded proof of the job sequencer
+# ----------------------------------------------------------------------------
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	cd formal && sby -f -d ../$(BUILD)/formal/job_seq ivm_job_seq.sby bmc
 
 # ----------------------------------------------------------------------------
 # Generated constant tables

@@ -3,6 +3,7 @@
 # Verilator build and cocotb run helper for the tests
 # ============================================================================
 
+import fcntl
 import os
 import pathlib
 
@@ -64,15 +65,21 @@ def run(toplevel, test_module, sources, preset="full", params=None,
     if waves:
         build_args += ["--trace-fst", "--trace-structs"]
     runner = get_runner("verilator")
-    runner.build(
-        sources=srcs,
-        hdl_toplevel=toplevel,
-        parameters=parameters,
-        build_args=build_args,
-        build_dir=build_dir,
-        always=False,
-        waves=waves,
-    )
+
+    # Test files that share a build may run in parallel workers
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=srcs,
+            hdl_toplevel=toplevel,
+            parameters=parameters,
+            build_args=build_args,
+            build_dir=build_dir,
+            always=False,
+            waves=waves,
+        )
+        fcntl.flock(lock, fcntl.LOCK_UN)
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -80,7 +87,7 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         test_dir=build_dir / "run" / test_module,
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", *plusargs],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
         waves=waves,
     )
     return results

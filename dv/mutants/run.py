@@ -10,6 +10,7 @@ successful build. A survivor, a row whose text no longer matches, or a build
 error is reported, and the run fails unless the row carries a waiver note.
 """
 
+import concurrent.futures
 import csv
 import os
 import pathlib
@@ -56,9 +57,11 @@ def main():
     if not rows:
         print("mutants: no row of table.csv names a test")
         return 1
+    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(run_row, rows))
     failures = 0
-    for row in rows:
-        outcome = run_row(row)
+    for row, outcome in zip(rows, outcomes):
         waived = row["note"].startswith("waived")
         ok = outcome == "killed" or (outcome == "survived" and waived)
         failures += not ok
