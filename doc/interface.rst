@@ -498,6 +498,7 @@ holds.
 * ``first_group > last_group``, or ``last_group >= NUM_GROUP``.
 * ``own_mask`` is zero or has a bit at or above ``NUM_LAYER``.
 * Two active own users map to the same stream lane.
+* ``null_mask`` is not zero (this build forms no nulls).
 * Its slot is older than the slot of the descriptor before it.
 * Its slot is that of the descriptor before it, and that slot has been
   closed.
@@ -524,6 +525,9 @@ end-of-slot descriptor closes the open slot only when it names that slot. Its
 symbol counts still go to its slot wherever that slot is held with unknown
 counts (in a bank, as a late slot or as the current slot of a stream).
 Otherwise it has no effect beyond its error.
+
+The slot of the last accepted descriptor is forgotten when it leaves the slot
+record window (section 5.2). The next descriptor is then not compared with it.
 
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
@@ -597,7 +601,30 @@ stream that reaches it afterwards declares it late again.
 Rule 4 also applies to the first symbol of a slot. A stream whose declared
 count for a slot is zero still switches to the bank of that slot, and every
 symbol of that slot on that stream leaves as zeros with ``SYMBOL_COUNT``
-logged.
+logged. This holds even after the bank of that slot has been released. Each
+stream remembers the last slot that it finished on a declared count of zero
+without starting it. A symbol of that slot is then declared late as in rule 2,
+and it still leaves as zeros with ``SYMBOL_COUNT`` logged.
+
+Slot numbers are compared serially modulo 256, which is only valid for slots
+less than 128 apart. The sequencer therefore keeps a slot record only while
+its slot lies in a window from 63 slots before to 64 slots after the newest
+slot that either stream has begun. The records concerned are the following.
+
+* The current slot and bank pointer of each stream.
+* The slot of the last accepted descriptor.
+* The remembered late slots and their fallback banks.
+* The latest complete slot that either stream has started (the fallback).
+* The last slot that each stream finished on a declared count of zero.
+
+A record is dropped in the cycle in which a stream begins a slot that leaves
+the record outside the window, and that symbol is already decided without
+it. For example, a stream that begins slot 73 drops the records of slot 9
+and of slot 138, and keeps those of slots 10 and 137. When the record of a
+stream is dropped, the next symbol of that stream begins a new slot. When the
+fallback is dropped, a slot declared late afterwards has no fallback bank and
+its symbols leave as zeros. A complete bank whose slot lies outside the window
+is no longer held for a stream that has not reached it (section 5.3).
 
 5.3 Releasing a bank
 --------------------
@@ -607,7 +634,8 @@ of symbols of that slot, or when it has started a symbol of a later slot. A
 declared count of zero finishes the slot as soon as it is known. A bank is
 free again once both of the following hold.
 
-* Each stream is finished with the bank's slot.
+* Each stream is finished with the bank's slot, or the slot lies outside the
+  slot record window (section 5.2).
 * No stream is serving a late slot from this bank and not yet finished with
   that late slot.
 
@@ -619,8 +647,9 @@ does not hold that slot's bank once its declared count of zero is known.
 A bank is also held in the following two cases.
 
 * It holds the latest complete slot that either stream has started. It is
-  held until a stream switches to a later slot. A late slot therefore always
-  finds its fallback bank.
+  held until a stream switches to a later slot, or until that slot leaves the
+  slot record window (section 5.2). A late slot therefore finds its fallback
+  bank unless the fallback has left the window.
 * A symbol served from it has started and has not yet completed.
 
 A bank that is still being written is never released. When a bank is
@@ -655,6 +684,14 @@ order, and each row takes ``NUM_ANT / 16`` consecutive beats with equal
 A slot is later than another by serial comparison modulo 256. A group arriving
 while no group is expected waits until one is. One lost or merged group
 therefore mutes only the groups that were lost.
+
+The ingest remembers the last four distinct slots named by an abandon, and a
+group of any of them is drained silently, whether or not a group is expected.
+A remembered slot is forgotten once it is 64 or more slots behind the newest
+slot seen in a task, an abandon or a ``group_start`` beat, as with the slot
+records of the sequencer (section 5.2). A slot number that comes round again
+after the wrap is therefore taken as a new slot. A group of a forgotten slot
+is compared with the expected group like any other.
 
 Beats that arrive outside a group, after ``tlast`` and before the next
 ``group_start``, are dropped without an error. A ``group_start`` inside a

@@ -16,14 +16,17 @@ ivm_axil_cdc.sv
 ivm_chan_ingest.sv
 ivm_chan_ingest_buf.sv
 ivm_chan_ingest_exp.sv
+ivm_chan_ingest_match.sv
 ivm_chol.sv
 ivm_clock_gate.sv
 ivm_fifo.sv
 ivm_gram.sv
 ivm_job_seq.sv
+ivm_job_seq_bank.sv
 ivm_job_seq_dispatch.sv
 ivm_job_seq_err.sv
 ivm_job_seq_intake.sv
+ivm_job_seq_symbol.sv
 ivm_load.sv
 ivm_ram_1r1w.sv
 ivm_ram_1rw.sv

@@ -25,6 +25,7 @@ SOURCES = [
     "ivm_ram_1rw.sv",
     "ivm_chan_ingest_exp.sv",
     "ivm_chan_ingest_buf.sv",
+    "ivm_chan_ingest_match.sv",
     "ivm_chan_ingest.sv",
 ]
 
@@ -435,6 +436,97 @@ async def abandon_mid_group(dut):
     assert bench.errors == []
 
 
+def single_row_group(bench, slot, group, value=1):
+    return bench.group_beats(slot, group, 0, 0b1, {8: 0}, {8: one_row(bench, value)})
+
+
+def outcomes(bench):
+    return [(g["slot"], g["group"], g["muted"]) for g in bench.groups]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def abandoned_slots_drain(dut):
+    """Estimates of two abandoned slots drain silently, with and without a task queued."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    await bench.abandon(5)
+    await ClockCycles(dut.clk, 2)
+    await bench.abandon(6)
+    await ClockCycles(dut.clk, 2)
+    await bench.push_task(slot=7, group=0, own_mask=0b1)
+    for slot, group in [(5, 3), (5, 4), (6, 0), (7, 0)]:
+        bench.send(single_row_group(bench, slot, group))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(7, 0, 0)]
+    assert bench.errors == []
+
+    # Nothing expected: the stream must not wait for a task
+    await bench.abandon(20)
+    await ClockCycles(dut.clk, 2)
+    await bench.abandon(21)
+    await ClockCycles(dut.clk, 2)
+    sent = len(bench.accepted_cycles)
+    groups = [single_row_group(bench, 20, 1), single_row_group(bench, 21, 0)]
+    bench.send(groups[0] + groups[1])
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == len(groups[0]) + len(groups[1])
+    await bench.push_task(slot=22, group=0, own_mask=0b1)
+    bench.send(single_row_group(bench, 22, 0))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(7, 0, 0), (22, 0, 0)]
+    assert bench.errors == []
+    assert bench.malformed == 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def abandoned_slots_capacity(dut):
+    """Four abandoned slots are kept, a repeated abandon takes no entry."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    for slot in (30, 31, 32, 33, 34, 34):
+        await bench.abandon(slot)
+        await ClockCycles(dut.clk, 1)
+    bench.feed_tasks([dict(slot=35, group=0, own_mask=0b1)])
+    await ClockCycles(dut.clk, 4)
+    for slot in (31, 34, 30, 35):
+        bench.send(single_row_group(bench, slot, 0))
+    await ClockCycles(dut.clk, 80)
+    # Slot 30 was pushed out by the fifth abandon and counts as earlier than slot 35
+    assert outcomes(bench) == [(35, 0, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 30, 0)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def abandoned_slot_ages_out(dut):
+    """An abandoned slot is forgotten 64 slots on, and its number is live after the wrap."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    await bench.abandon(40)
+    await bench.push_task(slot=103, group=0, own_mask=0b1)
+    bench.send(single_row_group(bench, 40, 0))
+    bench.send(single_row_group(bench, 103, 0))
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(103, 0, 0)]
+    assert bench.errors == []
+
+    # Slot 104 puts slot 40 64 slots behind the newest one
+    await bench.push_task(slot=104, group=0, own_mask=0b1)
+    await bench.push_task(slot=104, group=1, own_mask=0b1)
+    for slot, group in [(104, 0), (40, 1), (104, 1)]:
+        bench.send(single_row_group(bench, slot, group))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench)[1:] == [(104, 0, 0), (104, 1, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 40, 1)]
+
+    # Slot numbers run on through 200 and wrap round to 40
+    for slot in (200, 40):
+        await bench.push_task(slot=slot, group=0, own_mask=0b1)
+        bench.send(single_row_group(bench, slot, 0, value=slot))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench)[3:] == [(200, 0, 0), (40, 0, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 40, 1)]
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def queues_full(dut):
     """A stalled engine fills the buffer and the group queue, and nothing is lost."""
@@ -722,6 +814,6 @@ def test_ingest_smoke(preset):
         "test_ingest_smoke",
         SOURCES,
         preset=preset,
-        build_name=f"ing_smoke_{preset}",
+        build_name=f"ingfix_smoke_{preset}",
         plusargs=[f"+preset={preset}"],
     )

@@ -1,0 +1,485 @@
+// ============================================================================
+// ivm_chan_ingest_match.sv
+// Channel group checks against the expected tasks
+// ============================================================================
+
+module ivm_chan_ingest_match
+  import ivm_pkg::*;
+#(
+    parameter ivm_cfg_t CFG       = CFG_FULL,
+    parameter type      abandon_t = ivm_pkg::ivm_abandon_t
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           beat_valid_i,
+    input  logic         [CHAN_USER_W-1:0] beat_user_i,
+    input  logic                           beat_last_i,
+    output logic                           beat_pop_o,
+    input  logic                           task_push_i,
+    input  logic         [     SLOT_W-1:0] task_push_slot_i,
+    input  logic                           head_valid_i,
+    input  ivm_task_t                      head_i,
+    output logic                           head_pop_o,
+    input  abandon_t                       abandon_i,
+    input  logic                           buffer_free_i,
+    input  logic                           group_ready_i,
+    output logic                           write_valid_o,
+    output logic                           write_first_o,
+    output logic         [ CHAN_ROW_W-1:0] write_row_o,
+    output logic         [            1:0] write_beat_o,
+    output logic signed  [  ROW_EXP_W-1:0] write_row_exp_o,
+    output logic                           commit_o,
+    output logic                           push_valid_o,
+    output ivm_task_t                      push_task_o,
+    output logic                           push_muted_o,
+    output ivm_err_evt_t                   err_o
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes and types
+  // --------------------------------------------------------------------------
+
+  localparam int BEATS_PER_ROW  = CFG.NUM_ANT / CHAN_ANT_BEAT;
+  localparam int ROW_MASK_W     = MAX_NULL + MAX_LAYER;
+  localparam int NUM_ABANDON    = 4;
+  localparam int SLOT_AGE_LIMIT = 64;
+
+  typedef logic [ROW_MASK_W-1:0] row_mask_t;
+  typedef logic [CHAN_ROW_W-1:0] row_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  typedef struct packed {
+    logic [4:0]                  reserved;
+    logic                        group_start;
+    logic signed [ROW_EXP_W-1:0] row_exp;
+    logic [3:0]                  row;
+    logic                        neighbor;
+    logic [GROUP_W-1:0]          group;
+    logic [SLOT_W-1:0]           slot;
+  } chan_user_t;
+
+  typedef enum logic [1:0] {
+    ST_IDLE  = 2'd0,
+    ST_RECV  = 2'd1,
+    ST_DRAIN = 2'd2
+  } rx_state_e;
+
+  // Active rows of a task, neighbor rows in bits 0 to 7, own rows above
+  function automatic row_mask_t task_rows(logic [MAX_NULL-1:0] null_mask,
+                                          logic [MAX_LAYER-1:0] own_mask);
+    row_mask_t rows;
+    rows = '0;
+    for (int n = 0; n < CFG.NUM_NULL; n++) begin
+      rows[n] = null_mask[n];
+    end
+    for (int u = 0; u < CFG.NUM_LAYER; u++) begin
+      rows[MAX_NULL+u] = own_mask[u];
+    end
+    return rows;
+  endfunction
+
+  function automatic row_t lowest_row(row_mask_t rows);
+    row_t row;
+    row = '0;
+    for (int index = ROW_MASK_W - 1; index >= 0; index--) begin
+      if (rows[index]) begin
+        row = row_t'(index);
+      end
+    end
+    return row;
+  endfunction
+
+  // Group start is the only bit allowed to differ inside a row
+  function automatic chan_user_t row_key(chan_user_t user);
+    chan_user_t key;
+    key             = user;
+    key.group_start = 1'b0;
+    return key;
+  endfunction
+
+  chan_user_t user;
+  assign user = chan_user_t'(beat_user_i);
+
+  // --------------------------------------------------------------------------
+  // Newest slot
+  // --------------------------------------------------------------------------
+
+  logic  newest_valid_q;
+  slot_t newest_slot_q;
+  logic  newest_valid;
+  slot_t newest_slot;
+  logic  start_taken;
+
+  assign start_taken = beat_pop_o && user.group_start;
+
+  always_comb begin
+    newest_valid = newest_valid_q;
+    newest_slot  = newest_slot_q;
+    if (task_push_i && (!newest_valid || slot_later(task_push_slot_i, newest_slot))) begin
+      newest_valid = 1'b1;
+      newest_slot  = task_push_slot_i;
+    end
+    if (start_taken && (!newest_valid || slot_later(user.slot, newest_slot))) begin
+      newest_valid = 1'b1;
+      newest_slot  = user.slot;
+    end
+    if (abandon_i.valid && (!newest_valid || slot_later(abandon_i.slot, newest_slot))) begin
+      newest_valid = 1'b1;
+      newest_slot  = abandon_i.slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_valid_q <= 1'b0;
+      newest_slot_q  <= '0;
+    end else begin
+      newest_valid_q <= newest_valid;
+      newest_slot_q  <= newest_slot;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Abandoned slots
+  // --------------------------------------------------------------------------
+
+  // Entries 64 or more slots behind the newest slot are dropped, so a slot
+  // number that comes round again after the wrap is never taken for an
+  // abandoned one
+  logic  [NUM_ABANDON-1:0] abandon_valid_q;
+  slot_t [NUM_ABANDON-1:0] abandon_slot_q;
+  logic  [NUM_ABANDON-1:0] abandon_live;
+  logic                    abandon_known;
+
+  always_comb begin
+    abandon_known = 1'b0;
+    for (int entry = 0; entry < NUM_ABANDON; entry++) begin
+      slot_t age;
+      age                 = newest_slot_q - abandon_slot_q[entry];
+      abandon_live[entry] = abandon_valid_q[entry] && (32'(age) < SLOT_AGE_LIMIT);
+      if (abandon_live[entry] && (abandon_slot_q[entry] == abandon_i.slot)) begin
+        abandon_known = 1'b1;
+      end
+    end
+  end
+
+  // Newest abandon in entry 0, the oldest falls out of the last entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandon_valid_q <= '0;
+      abandon_slot_q  <= '0;
+    end else if (abandon_i.valid && !abandon_known) begin
+      abandon_valid_q <= {abandon_live[NUM_ABANDON-2:0], 1'b1};
+      abandon_slot_q  <= {abandon_slot_q[NUM_ABANDON-2:0], abandon_i.slot};
+    end else begin
+      abandon_valid_q <= abandon_live;
+    end
+  end
+
+  function automatic logic slot_abandoned(slot_t slot, logic [NUM_ABANDON-1:0] live,
+                                          slot_t [NUM_ABANDON-1:0] slots, logic pulse_valid,
+                                          slot_t pulse_slot);
+    logic hit;
+    hit = pulse_valid && (slot == pulse_slot);
+    for (int entry = 0; entry < NUM_ABANDON; entry++) begin
+      hit = hit || (live[entry] && (slot == slots[entry]));
+    end
+    return hit;
+  endfunction
+
+  logic head_dead;
+  logic head_live;
+  logic arrival_dead;
+
+  assign head_dead    = head_valid_i && slot_abandoned(head_i.slot, abandon_live, abandon_slot_q,
+                                                       abandon_i.valid, abandon_i.slot);
+  assign head_live    = head_valid_i && !head_dead;
+  assign arrival_dead = slot_abandoned(user.slot, abandon_live, abandon_slot_q, abandon_i.valid,
+                                       abandon_i.slot);
+
+  // --------------------------------------------------------------------------
+  // Row checks
+  // --------------------------------------------------------------------------
+
+  rx_state_e                state_q;
+  ivm_task_t                current_q;
+  row_mask_t                remaining_q;
+  logic       [        1:0] beat_count_q;
+  chan_user_t               row_user_q;
+
+  logic                     at_start;
+  slot_t                    check_slot;
+  logic       [GROUP_W-1:0] check_group;
+  row_mask_t                check_rows;
+  logic       [        1:0] check_beat;
+  row_t                     expected_row;
+  row_t                     beat_row;
+  row_mask_t                rest_rows;
+  logic                     first_of_row;
+  logic                     last_of_row;
+  logic                     final_beat;
+  logic                     ids_ok;
+  logic                     row_ok;
+  logic                     beat_ok;
+
+  assign at_start    = (state_q == ST_IDLE);
+  assign check_slot  = at_start ? head_i.slot : current_q.slot;
+  assign check_group = at_start ? head_i.group : current_q.group;
+  assign check_rows  = at_start ? task_rows(head_i.null_mask, head_i.own_mask) : remaining_q;
+  assign check_beat  = at_start ? 2'd0 : beat_count_q;
+
+  assign expected_row = lowest_row(check_rows);
+  assign beat_row     = user.neighbor ? row_t'(user.row[2:0]) : row_t'(MAX_NULL) + row_t'(user.row);
+  assign rest_rows    = check_rows & ~(row_mask_t'(1) << expected_row);
+  assign first_of_row = (check_beat == 2'd0);
+  assign last_of_row  = (32'(check_beat) == BEATS_PER_ROW - 1);
+  assign final_beat   = last_of_row && (rest_rows == '0);
+
+  assign ids_ok = (user.slot == check_slot) && (user.group == check_group);
+
+  always_comb begin
+    if (first_of_row) begin
+      row_ok = (check_rows != '0) && !(user.neighbor && user.row[3]) && (beat_row == expected_row);
+    end else begin
+      row_ok = (row_key(user) == row_key(row_user_q));
+    end
+  end
+
+  assign beat_ok = ids_ok && row_ok && (!beat_last_i || final_beat);
+
+  // --------------------------------------------------------------------------
+  // Arrival against the expected group
+  // --------------------------------------------------------------------------
+
+  logic same_slot;
+  logic slot_ahead;
+  logic arrival_equal;
+  logic arrival_later;
+  logic commit_ready;
+
+  assign same_slot     = (user.slot == head_i.slot);
+  assign slot_ahead    = slot_later(user.slot, head_i.slot);
+  assign arrival_equal = same_slot && (user.group == head_i.group);
+  assign arrival_later = slot_ahead || (same_slot && (user.group > head_i.group));
+  assign commit_ready  = !beat_last_i || group_ready_i;
+
+  // --------------------------------------------------------------------------
+  // Receive control
+  // --------------------------------------------------------------------------
+
+  rx_state_e     state_next;
+  logic          take_beat;
+  logic          take_task;
+  logic          write_beat;
+  logic          write_first;
+  logic          commit;
+  logic          mute;
+  ivm_task_t     mute_task;
+  ivm_err_code_e mute_code;
+  logic          drain_error;
+
+  always_comb begin
+    state_next  = state_q;
+    take_beat   = 1'b0;
+    take_task   = 1'b0;
+    write_beat  = 1'b0;
+    write_first = 1'b0;
+    commit      = 1'b0;
+    mute        = 1'b0;
+    mute_task   = current_q;
+    mute_code   = ERR_GROUP_MALFORMED;
+    drain_error = 1'b0;
+
+    unique case (state_q)
+      ST_IDLE: begin
+        mute_task = head_i;
+        if (beat_valid_i && !user.group_start) begin
+          take_beat = 1'b1;
+        end else if (beat_valid_i && arrival_dead) begin
+          take_beat  = 1'b1;
+          state_next = beat_last_i ? ST_IDLE : ST_DRAIN;
+        end else if (beat_valid_i && head_live && arrival_equal) begin
+          // Matched group, checked from its first beat on
+          if (buffer_free_i && (beat_ok ? commit_ready : group_ready_i)) begin
+            take_beat = 1'b1;
+            take_task = 1'b1;
+            if (beat_ok) begin
+              write_beat  = 1'b1;
+              write_first = 1'b1;
+              commit      = beat_last_i;
+              state_next  = beat_last_i ? ST_IDLE : ST_RECV;
+            end else begin
+              mute       = 1'b1;
+              state_next = beat_last_i ? ST_IDLE : ST_DRAIN;
+            end
+          end
+        end else if (beat_valid_i && head_live && arrival_later) begin
+          // Expected group overtaken, written as muted
+          if (group_ready_i) begin
+            take_task = 1'b1;
+            mute      = 1'b1;
+            mute_code = ERR_GROUP_ORDER;
+          end
+        end else if (beat_valid_i && head_live) begin
+          take_beat   = 1'b1;
+          drain_error = 1'b1;
+          state_next  = beat_last_i ? ST_IDLE : ST_DRAIN;
+        end
+      end
+
+      ST_RECV: begin
+        if (abandon_i.valid && (abandon_i.slot == current_q.slot)) begin
+          state_next = ST_DRAIN;
+        end else if (beat_valid_i && user.group_start) begin
+          // Missing tlast, the start beat stays queued and opens the next group
+          if (group_ready_i) begin
+            mute       = 1'b1;
+            state_next = ST_IDLE;
+          end
+        end else if (beat_valid_i && beat_ok) begin
+          if (commit_ready) begin
+            take_beat  = 1'b1;
+            write_beat = 1'b1;
+            commit     = beat_last_i;
+            state_next = beat_last_i ? ST_IDLE : ST_RECV;
+          end
+        end else if (beat_valid_i) begin
+          if (group_ready_i) begin
+            take_beat  = 1'b1;
+            mute       = 1'b1;
+            state_next = beat_last_i ? ST_IDLE : ST_DRAIN;
+          end
+        end
+      end
+
+      ST_DRAIN: begin
+        if (beat_valid_i && user.group_start) begin
+          state_next = ST_IDLE;
+        end else if (beat_valid_i) begin
+          take_beat  = 1'b1;
+          state_next = beat_last_i ? ST_IDLE : ST_DRAIN;
+        end
+      end
+
+      default: begin
+        state_next = ST_IDLE;
+      end
+    endcase
+  end
+
+  assign beat_pop_o = take_beat;
+  assign head_pop_o = take_task || head_dead;
+
+  // --------------------------------------------------------------------------
+  // Row state
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= ST_IDLE;
+      remaining_q  <= '0;
+      beat_count_q <= '0;
+    end else begin
+      state_q <= state_next;
+      if (write_beat) begin
+        remaining_q  <= last_of_row ? rest_rows : check_rows;
+        beat_count_q <= last_of_row ? 2'd0 : check_beat + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_task && write_first) begin
+      current_q <= head_i;
+    end
+    if (write_beat && first_of_row) begin
+      row_user_q <= user;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Buffer writes, group push and error event
+  // --------------------------------------------------------------------------
+
+  assign write_valid_o   = write_beat;
+  assign write_first_o   = write_first;
+  assign write_row_o     = expected_row;
+  assign write_beat_o    = check_beat;
+  assign write_row_exp_o = user.row_exp;
+  assign commit_o        = commit;
+
+  assign push_valid_o    = commit || mute;
+  assign push_task_o     = mute ? mute_task : (at_start ? head_i : current_q);
+  assign push_muted_o    = mute;
+
+  always_comb begin
+    err_o = '0;
+    if (mute) begin
+      err_o.valid = 1'b1;
+      err_o.code  = mute_code;
+      err_o.slot  = mute_task.slot;
+      err_o.group = mute_task.group;
+    end else if (drain_error) begin
+      err_o.valid = 1'b1;
+      err_o.code  = ERR_GROUP_ORDER;
+      err_o.slot  = user.slot;
+      err_o.group = user.group;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop_o |-> head_valid_i);
+
+  assert property (@(posedge clk) disable iff (!rst_n) beat_pop_o |-> beat_valid_i);
+
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid_o |-> group_ready_i);
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_o |-> buffer_free_i);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({commit, err_o.valid}));
+
+  // No entry held twice, none without a newest slot
+  for (genvar entry = 0; entry < NUM_ABANDON; entry++) begin : g_abandon_assert
+    for (genvar other = entry + 1; other < NUM_ABANDON; other++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       abandon_live[entry] && abandon_live[other]
+                       |-> (abandon_slot_q[entry] != abandon_slot_q[other]));
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) abandon_valid_q[entry] |-> newest_valid_q);
+  end
+
+  // A group of an abandoned slot is never completed
+  logic commit_abandoned;
+
+  assign commit_abandoned = slot_abandoned(push_task_o.slot, abandon_live, abandon_slot_q,
+                                           abandon_i.valid, abandon_i.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit_o |-> !commit_abandoned);
+
+  // Stalls and rare paths
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  at_start && beat_valid_i && head_live && arrival_equal && !buffer_free_i);
+
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid_i && !group_ready_i);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (state_q == ST_RECV) && abandon_i.valid && (abandon_i.slot == current_q.slot));
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (state_q == ST_DRAIN) && beat_valid_i && user.group_start);
+
+  cover property (@(posedge clk) disable iff (!rst_n) head_dead);
+
+  cover property (@(posedge clk) disable iff (!rst_n) &abandon_valid_q);
+
+  cover property (@(posedge clk) disable iff (!rst_n) abandon_valid_q != abandon_live);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
