@@ -167,6 +167,21 @@ module ivm_job_seq_props
   assert property (@(posedge clk) !rst_n || !bank_ctrl[1].clear
                    || (bank_ctrl[1].state == BANK_WRITING));
 
+  // No task asks for nulls, which this build does not form
+  assert property (@(posedge clk) !rst_n || !task_req.valid
+                   || (task_req.task_info.null_mask == '0));
+
+  // A bank being cleared serves no stream
+  assert property (@(posedge clk) !rst_n || !bank_ctrl[0].clear
+                   || !((bank_valid[0] && !bank[0]) || (bank_valid[1] && !bank[1])));
+
+  assert property (@(posedge clk) !rst_n || !bank_ctrl[1].clear
+                   || !((bank_valid[0] && bank[0]) || (bank_valid[1] && bank[1])));
+
+  // A response names a bank that was complete when its symbol was decided
+  assert property (@(posedge clk) !rst_n || first_q || !(sym_rsp.valid && sym_rsp.bank_valid)
+                   || (bank_ctrl_q[sym_rsp.bank].state == BANK_COMPLETE));
+
   // The queue never holds more than its depth
   assert property (@(posedge clk) !rst_n
                    || (desc_push_rsp.level <= DESC_LEVEL_W'(DESC_QUEUE_DEPTH)));

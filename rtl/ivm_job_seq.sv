@@ -45,7 +45,7 @@ module ivm_job_seq
   localparam int NUM_LATE    = 2;
   localparam int PENDING_W   = GROUP_W + 1;
   localparam int TAG_DEPTH   = 4;
-  localparam int TAG_LEVEL_W = $clog2(TAG_DEPTH + 1);
+  localparam int INFLIGHT_W  = $clog2(TAG_DEPTH + 1);
 
   // Error sources in ascending code order
   localparam int EVT_LATE   = 0;
@@ -87,13 +87,7 @@ module ivm_job_seq
     counts_t           count;
   } late_t;
 
-  typedef struct packed {
-    logic              bank_valid;
-    logic              bank;
-    logic [SLOT_W-1:0] slot;
-  } tag_t;
-
-  typedef logic [TAG_LEVEL_W-1:0] inflight_t;
+  typedef logic [INFLIGHT_W-1:0] inflight_t;
 
   // The stream has started this slot or a later one
   function automatic logic reached(logic stream_valid, logic [SLOT_W-1:0] stream_slot,
@@ -105,18 +99,23 @@ module ivm_job_seq
     return (&value) ? value : value + 1'b1;
   endfunction
 
+  // Slot 64 or more behind, or 65 or more ahead of, the newest slot begun
+  function automatic logic slot_outside(logic [SLOT_W-1:0] newest, logic [SLOT_W-1:0] slot);
+    logic [SLOT_W-1:0] distance;
+    distance = newest - slot;
+    return distance[SLOT_W-1] ^ distance[SLOT_W-2];
+  endfunction
+
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
 
   bank_t     [NUM_BANK-1:0]               bank_q;
-  bank_t     [NUM_BANK-1:0]               bank_d;
   stream_t   [NUM_DIR-1:0]                stream_q;
   stream_t   [NUM_DIR-1:0]                stream_d;
   late_t     [NUM_LATE-1:0]               late_q;
   late_t     [NUM_LATE-1:0]               late_d;
-  inflight_t [NUM_DIR-1:0][NUM_BANK-1:0]  inflight_q;
-  inflight_t [NUM_DIR-1:0][NUM_BANK-1:0]  inflight_d;
+  inflight_t [NUM_DIR-1:0][NUM_BANK-1:0]  inflight;
 
   logic              recent_valid_q;
   logic              recent_valid_d;
@@ -138,6 +137,17 @@ module ivm_job_seq
   logic              last_valid_d;
   logic [SLOT_W-1:0] last_slot_q;
   logic [SLOT_W-1:0] last_slot_d;
+
+  logic              newest_valid_q;
+  logic              newest_valid_d;
+  logic [SLOT_W-1:0] newest_slot_q;
+  logic [SLOT_W-1:0] newest_slot_d;
+
+  // Slot that a stream finished on a declared count of zero without starting it
+  logic [NUM_DIR-1:0]             skipped_valid_q;
+  logic [NUM_DIR-1:0]             skipped_valid_d;
+  logic [NUM_DIR-1:0][SLOT_W-1:0] skipped_slot_q;
+  logic [NUM_DIR-1:0][SLOT_W-1:0] skipped_slot_d;
 
   // --------------------------------------------------------------------------
   // Descriptor intake
@@ -194,66 +204,49 @@ module ivm_job_seq
   // Symbol request stage
   // --------------------------------------------------------------------------
 
-  sym_req_t req_q;
-  logic     req_fire;
-  logic     req_take;
-  logic     err_room;
+  sym_req_t                       req_q;
+  logic                           req_fire;
+  logic                           err_room;
+  logic                           rsp_bank_valid;
+  logic                           rsp_bank;
+  logic                           req_stale;
+  logic [NUM_DIR-1:0]             sym_done;
+  logic [NUM_DIR-1:0][SLOT_W-1:0] sym_done_slot;
 
-  logic      [NUM_DIR-1:0] tag_push;
-  logic      [NUM_DIR-1:0] tag_ready;
-  logic      [NUM_DIR-1:0] tag_valid;
-  logic      [NUM_DIR-1:0] tag_pop;
-  tag_t      [NUM_DIR-1:0] tag_out;
-  tag_t                    tag_in;
-
-  logic [NUM_DIR-1:0][TAG_LEVEL_W-1:0] unused_tag_level;
-
-  assign req_fire = req_q.valid && tag_ready[req_q.dir] && err_room;
-  assign req_take = sym_req_i.valid && (!req_q.valid || req_fire);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_q <= '0;
-    end else if (!req_q.valid || req_fire) begin
-      req_q       <= sym_req_i;
-      req_q.valid <= sym_req_i.valid;
-    end
-  end
-
-  for (genvar d = 0; d < NUM_DIR; d++) begin : g_tag
-    ivm_fifo #(
-        .data_t(tag_t),
-        .DEPTH (TAG_DEPTH)
-    ) u_tags (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (tag_push[d]),
-        .in_ready (tag_ready[d]),
-        .in_data  (tag_in),
-        .out_valid(tag_valid[d]),
-        .out_ready(tag_pop[d]),
-        .out_data (tag_out[d]),
-        .level    (unused_tag_level[d])
-    );
-
-    assign tag_push[d] = req_fire && (req_q.dir == ivm_dir_e'(d));
-    assign tag_pop[d]  = sym_end_i.valid && (sym_end_i.dir == ivm_dir_e'(d)) && tag_valid[d];
-  end
+  ivm_job_seq_symbol #(
+      .sym_req_t(sym_req_t),
+      .sym_rsp_t(sym_rsp_t),
+      .sym_end_t(sym_end_t),
+      .NUM_BANK (NUM_BANK),
+      .NUM_DIR  (NUM_DIR),
+      .TAG_DEPTH(TAG_DEPTH)
+  ) u_symbol (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sym_req_i          (sym_req_i),
+      .sym_rsp_o          (sym_rsp_o),
+      .sym_end_i          (sym_end_i),
+      .room_i             (err_room),
+      .req_o              (req_q),
+      .fire_o             (req_fire),
+      .answer_bank_valid_i(rsp_bank_valid),
+      .answer_bank_i      (rsp_bank),
+      .answer_stale_i     (req_stale),
+      .end_o              (sym_done),
+      .end_slot_o         (sym_done_slot),
+      .inflight_o         (inflight)
+  );
 
   // --------------------------------------------------------------------------
   // Stream positions
   // --------------------------------------------------------------------------
 
   logic [NUM_DIR-1:0]                head_reached;
-  logic [NUM_BANK-1:0][NUM_DIR-1:0]  bank_reached;
   logic [NUM_LATE-1:0][NUM_DIR-1:0]  late_reached;
 
   always_comb begin
     for (int d = 0; d < NUM_DIR; d++) begin
       head_reached[d] = reached(stream_q[d].valid, stream_q[d].slot, head.desc.slot);
-      for (int b = 0; b < NUM_BANK; b++) begin
-        bank_reached[b][d] = reached(stream_q[d].valid, stream_q[d].slot, bank_q[b].slot);
-      end
       for (int i = 0; i < NUM_LATE; i++) begin
         late_reached[i][d] = reached(stream_q[d].valid, stream_q[d].slot, late_q[i].slot);
       end
@@ -271,7 +264,7 @@ module ivm_job_seq
   logic head_started;
   logic head_accept;
   logic head_go;
-  logic head_new_slot;
+  logic head_close;
   logic head_reject;
   logic head_commit;
   logic head_alloc;
@@ -305,12 +298,16 @@ module ivm_job_seq
     free_valid     = (bank_q[0].state == BANK_FREE) || (bank_q[1].state == BANK_FREE);
     free_bank      = (bank_q[0].state != BANK_FREE);
 
-    head_new_slot  = head_go && head_accept && !head_same_open;
     head_reject    = head_go && !head_accept;
     head_commit    = head_go && head_accept && load_ready && (head_same_open || free_valid);
     head_alloc     = head_commit && !head_same_open;
     head_bank      = head_same_open ? open_bank_q : free_bank;
     head_take      = head_reject || head_commit;
+
+    // A later slot closes the open slot even while it waits for a bank, so the
+    // open bank can complete in the meantime.
+    head_close     = open_valid_q && ((head_go && head_accept && !head_same_open)
+        || (head_reject && head.desc.end_of_slot && head_same_open));
   end
 
   always_comb begin
@@ -333,7 +330,6 @@ module ivm_job_seq
   ivm_dir_e          req_dir;
   logic [SLOT_W-1:0] req_slot;
   logic              req_new;
-  logic              req_stale;
   logic [NUM_BANK-1:0] complete_hit;
   logic [NUM_BANK-1:0] writing_hit;
   logic [NUM_LATE-1:0] late_hit;
@@ -342,7 +338,12 @@ module ivm_job_seq
   logic              declare;
   logic              late_alloc;
   logic              late_index;
+  logic              skip_hit;
   logic              excess;
+
+  logic                recent_kept;
+  logic [NUM_LATE-1:0] late_kept;
+  logic [NUM_DIR-1:0]  skipped_kept;
 
   always_comb begin
     req_dir    = req_q.dir;
@@ -350,25 +351,50 @@ module ivm_job_seq
     req_new    = !stream_q[req_dir].valid || slot_later(req_slot, stream_q[req_dir].slot);
     req_stale  = stream_q[req_dir].valid && slot_later(stream_q[req_dir].slot, req_slot);
 
+    // Newest slot begun on either stream
+    newest_valid_d = newest_valid_q;
+    newest_slot_d  = newest_slot_q;
+    if (req_fire && req_new && (!newest_valid_q || slot_later(req_slot, newest_slot_q))) begin
+      newest_valid_d = 1'b1;
+      newest_slot_d  = req_slot;
+    end
+
+    // Records that a new slot pushes out of the window are not used for it.
+    // Stream records need no such filter, because no request of either stream
+    // can meet one before it is dropped at the end of this cycle.
+    recent_kept = recent_valid_q
+        && !(newest_valid_d && slot_outside(newest_slot_d, recent_slot_q));
+    for (int i = 0; i < NUM_LATE; i++) begin
+      late_kept[i] = late_q[i].valid
+          && !(newest_valid_d && slot_outside(newest_slot_d, late_q[i].slot));
+    end
+    for (int d = 0; d < NUM_DIR; d++) begin
+      skipped_kept[d] = skipped_valid_q[d]
+          && !(newest_valid_d && slot_outside(newest_slot_d, skipped_slot_q[d]));
+    end
+
     for (int b = 0; b < NUM_BANK; b++) begin
       complete_hit[b] = (bank_q[b].state == BANK_COMPLETE) && (bank_q[b].slot == req_slot);
       writing_hit[b]  = (bank_q[b].state == BANK_WRITING) && (bank_q[b].slot == req_slot);
     end
     for (int i = 0; i < NUM_LATE; i++) begin
-      late_hit[i] = late_q[i].valid && (late_q[i].slot == req_slot);
+      late_hit[i] = late_kept[i] && (late_q[i].slot == req_slot);
     end
 
     swap      = req_fire && req_new && (complete_hit != '0);
     join_late = req_fire && req_new && (complete_hit == '0) && (late_hit != '0);
     declare   = req_fire && req_new && (complete_hit == '0) && (late_hit == '0);
 
+    skip_hit  = req_fire && req_new && skipped_kept[req_dir]
+        && (skipped_slot_q[req_dir] == req_slot);
+
     // Only a stream that has yet to reach the late slot needs its entry.
     late_alloc = declare && !reached(stream_q[!req_dir].valid, stream_q[!req_dir].slot, req_slot);
 
     // A full late table gives up its older slot.
-    if (!late_q[0].valid) begin
+    if (!late_kept[0]) begin
       late_index = 1'b0;
-    end else if (!late_q[1].valid) begin
+    end else if (!late_kept[1]) begin
       late_index = 1'b1;
     end else begin
       late_index = slot_later(late_q[0].slot, late_q[1].slot);
@@ -379,58 +405,67 @@ module ivm_job_seq
   assign kill.slot  = req_slot;
 
   // --------------------------------------------------------------------------
-  // Bank holds
+  // Banks
   // --------------------------------------------------------------------------
 
-  logic [NUM_BANK-1:0] hold;
-  logic [NUM_BANK-1:0] release_bank;
-  logic [NUM_BANK-1:0] complete_bank;
+  logic [NUM_BANK-1:0]              release_bank;
+  logic [NUM_BANK-1:0][NUM_DIR-1:0] bank_unreached;
+  logic                             slot_ready;
 
-  always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) begin
-      // Latest complete slot started by either stream, kept for a late fallback
-      hold[b] = recent_valid_q && (recent_bank_q == 1'(b));
-
-      for (int d = 0; d < NUM_DIR; d++) begin
-        // Current slot served from this bank and not yet completed
-        hold[b] |= stream_q[d].bank_valid && (stream_q[d].bank == 1'(b))
-            && !(stream_q[d].count_known && (stream_q[d].completed >= stream_q[d].count));
-
-        // Symbols served from this bank still in the apply array
-        hold[b] |= (inflight_q[d][b] != '0);
-
-        // Bank slot not yet reached by a stream that carries symbols of it
-        hold[b] |= !bank_reached[b][d] && !(bank_q[b].count_known && (bank_q[b].count[d] == '0));
-
-        // Late slot served from this bank, not yet reached by a stream
-        for (int i = 0; i < NUM_LATE; i++) begin
-          hold[b] |= late_q[i].valid && late_q[i].fallback_valid
-              && (late_q[i].fallback_bank == 1'(b))
-              && !late_reached[i][d]
-              && !(late_q[i].count_known && (late_q[i].count[d] == '0));
-        end
-      end
-
-      release_bank[b]  = (bank_q[b].state == BANK_COMPLETE) && !hold[b];
-      complete_bank[b] = (bank_q[b].state == BANK_WRITING) && bank_q[b].closed
-          && (bank_q[b].pending == '0) && !(dispatch_busy && (dispatch_bank == 1'(b)));
-    end
-  end
+  ivm_job_seq_bank #(
+      .NUM_BANK    (NUM_BANK),
+      .NUM_DIR     (NUM_DIR),
+      .NUM_LATE    (NUM_LATE),
+      .INFLIGHT_W  (INFLIGHT_W),
+      .bank_t      (bank_t),
+      .stream_t    (stream_t),
+      .late_t      (late_t),
+      .counts_t    (counts_t),
+      .bank_ctrl_t (bank_ctrl_t),
+      .group_done_t(group_done_t)
+  ) u_bank (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .issue_i        (issue),
+      .issue_bank_i   (task_req_o.task_info.bank),
+      .dispatch_busy_i(dispatch_busy),
+      .dispatch_bank_i(dispatch_bank),
+      .group_done_i   (group_done_i),
+      .alloc_i        (head_alloc),
+      .alloc_bank_i   (free_bank),
+      .close_i        (head_close),
+      .close_bank_i   (open_bank_q),
+      .end_i          (head_commit && head.desc.end_of_slot),
+      .end_bank_i     (head_bank),
+      .late_end_i     (head_reject && head.desc.end_of_slot),
+      .desc_slot_i    (head.desc.slot),
+      .desc_counts_i  (head_counts),
+      .abandon_i      (declare),
+      .abandon_slot_i (req_slot),
+      .stream_i       (stream_q),
+      .late_i         (late_q),
+      .inflight_i     (inflight),
+      .recent_valid_i (recent_valid_q),
+      .recent_bank_i  (recent_bank_q),
+      .newest_valid_i (newest_valid_q),
+      .newest_slot_i  (newest_slot_q),
+      .bank_o         (bank_q),
+      .bank_ctrl_o    (bank_ctrl_o),
+      .slot_ready_o   (slot_ready),
+      .release_o      (release_bank),
+      .unreached_o    (bank_unreached)
+  );
 
   // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
 
-  logic group_done_hit;
   logic fallback_ok;
-  logic rsp_bank_valid;
 
   always_comb begin
-    bank_d         = bank_q;
     stream_d       = stream_q;
     late_d         = late_q;
-    inflight_d     = inflight_q;
-    recent_valid_d = recent_valid_q;
+    recent_valid_d = recent_kept;
     recent_bank_d  = recent_bank_q;
     recent_slot_d  = recent_slot_q;
     open_valid_d   = open_valid_q;
@@ -439,48 +474,42 @@ module ivm_job_seq
     open_last_d    = open_last_q;
     last_valid_d   = last_valid_q;
     last_slot_d    = last_slot_q;
-    fallback_ok    = 1'b0;
+    skipped_valid_d = skipped_kept;
+    skipped_slot_d  = skipped_slot_q;
+    fallback_ok     = 1'b0;
 
-    // Groups dispatched and written back
-    group_done_hit = group_done_i.valid
-        && (bank_q[group_done_i.bank].state == BANK_WRITING)
-        && (bank_q[group_done_i.bank].slot == group_done_i.slot)
-        && (bank_q[group_done_i.bank].pending != '0);
-    for (int b = 0; b < NUM_BANK; b++) begin
-      if (issue && (task_req_o.task_info.bank == 1'(b))) begin
-        bank_d[b].pending = bank_d[b].pending + 1'b1;
+    // Slot records outside the window are dropped before the serial
+    // comparison can turn them round. A record written later in this block
+    // outside the window is dropped in the next cycle.
+    for (int i = 0; i < NUM_LATE; i++) begin
+      late_d[i].valid = late_kept[i];
+    end
+    if (newest_valid_d) begin
+      for (int d = 0; d < NUM_DIR; d++) begin
+        if (slot_outside(newest_slot_d, stream_q[d].slot)) begin
+          stream_d[d].valid      = 1'b0;
+          stream_d[d].bank_valid = 1'b0;
+        end
       end
-      if (group_done_hit && (group_done_i.bank == 1'(b))) begin
-        bank_d[b].pending = bank_d[b].pending - 1'b1;
+      if (slot_outside(newest_slot_d, last_slot_q)) begin
+        last_valid_d = 1'b0;
       end
     end
 
-    // Completion and release
+    // A stream released from a slot by a count of zero remembers it, so that
+    // a stray symbol of that slot is still counted as excess.
     for (int b = 0; b < NUM_BANK; b++) begin
-      if (complete_bank[b]) begin
-        bank_d[b].state = BANK_COMPLETE;
-      end
-      if (release_bank[b]) begin
-        bank_d[b].state = BANK_FREE;
+      for (int d = 0; d < NUM_DIR; d++) begin
+        if (release_bank[b] && bank_unreached[b][d]) begin
+          skipped_valid_d[d] = 1'b1;
+          skipped_slot_d[d]  = bank_q[b].slot;
+        end
       end
     end
 
-    // Descriptor at the head. A later slot closes the open slot even while it
-    // waits for a bank, so the open bank can complete in the meantime.
-    if (head_new_slot && open_valid_q) begin
-      bank_d[open_bank_q].closed = 1'b1;
+    // Descriptor at the head
+    if (head_close) begin
       open_valid_d = 1'b0;
-    end
-
-    if (head_alloc) begin
-      bank_d[free_bank] = '{
-          state: BANK_WRITING,
-          slot: head.desc.slot,
-          closed: 1'b0,
-          count_known: 1'b0,
-          count: '0,
-          pending: '0
-      };
     end
 
     if (head_commit) begin
@@ -490,27 +519,10 @@ module ivm_job_seq
       open_last_d  = head.desc.last_group;
       last_valid_d = 1'b1;
       last_slot_d  = head.desc.slot;
-      if (head.desc.end_of_slot) begin
-        bank_d[head_bank].closed      = 1'b1;
-        bank_d[head_bank].count_known = 1'b1;
-        bank_d[head_bank].count       = head_counts;
-      end
     end
 
-    // A rejected end-of-slot descriptor closes the open slot of its number and
-    // gives its symbol counts to every place that holds that slot.
+    // Counts of a rejected end-of-slot descriptor
     if (head_reject && head.desc.end_of_slot) begin
-      if (head_same_open) begin
-        bank_d[open_bank_q].closed = 1'b1;
-        open_valid_d = 1'b0;
-      end
-      for (int b = 0; b < NUM_BANK; b++) begin
-        if ((bank_q[b].state != BANK_FREE) && (bank_q[b].slot == head.desc.slot)
-            && !bank_q[b].count_known) begin
-          bank_d[b].count_known = 1'b1;
-          bank_d[b].count       = head_counts;
-        end
-      end
       for (int i = 0; i < NUM_LATE; i++) begin
         if (late_q[i].valid && (late_q[i].slot == head.desc.slot) && !late_q[i].count_known) begin
           late_d[i].count_known = 1'b1;
@@ -535,11 +547,8 @@ module ivm_job_seq
 
     // Symbol ends
     for (int d = 0; d < NUM_DIR; d++) begin
-      if (tag_pop[d]) begin
-        if (tag_out[d].bank_valid) begin
-          inflight_d[d][tag_out[d].bank] = inflight_d[d][tag_out[d].bank] - 1'b1;
-        end
-        if (stream_q[d].valid && (tag_out[d].slot == stream_q[d].slot)) begin
+      if (sym_done[d]) begin
+        if (stream_q[d].valid && (sym_done_slot[d] == stream_q[d].slot)) begin
           stream_d[d].completed = increment(stream_q[d].completed);
         end
       end
@@ -564,7 +573,7 @@ module ivm_job_seq
       stream_d[req_dir].bank        = complete_hit[1];
       stream_d[req_dir].count_known = bank_q[complete_hit[1]].count_known;
       stream_d[req_dir].count       = bank_q[complete_hit[1]].count[req_dir];
-      if ((!recent_valid_q || slot_later(req_slot, recent_slot_q))
+      if ((!recent_kept || slot_later(req_slot, recent_slot_q))
           && !release_bank[complete_hit[1]]) begin
         recent_valid_d = 1'b1;
         recent_bank_d  = complete_hit[1];
@@ -583,7 +592,7 @@ module ivm_job_seq
     end
 
     if (declare) begin
-      stream_d[req_dir].bank_valid = recent_valid_q;
+      stream_d[req_dir].bank_valid = recent_kept;
       stream_d[req_dir].bank       = recent_bank_q;
 
       // The bank being written for the late slot is abandoned.
@@ -591,14 +600,6 @@ module ivm_job_seq
         if (writing_hit[b]) begin
           stream_d[req_dir].count_known = bank_q[b].count_known;
           stream_d[req_dir].count       = bank_q[b].count[req_dir];
-          bank_d[b] = '{
-              state: BANK_FREE,
-              slot: bank_q[b].slot,
-              closed: 1'b0,
-              count_known: 1'b0,
-              count: '0,
-              pending: '0
-          };
         end
       end
       if (open_valid_q && (open_slot_q == req_slot)) begin
@@ -609,13 +610,18 @@ module ivm_job_seq
         late_d[late_index] = '{
             valid: 1'b1,
             slot: req_slot,
-            fallback_valid: recent_valid_q,
+            fallback_valid: recent_kept,
             fallback_bank: recent_bank_q,
             fallback_slot: recent_slot_q,
             count_known: (writing_hit != '0) && bank_q[writing_hit[1]].count_known,
             count: bank_q[writing_hit[1]].count
         };
       end
+    end
+
+    if (skip_hit) begin
+      stream_d[req_dir].count_known = 1'b1;
+      stream_d[req_dir].count       = '0;
     end
 
     if (req_fire && !req_new && !req_stale) begin
@@ -636,23 +642,13 @@ module ivm_job_seq
           && (stream_q[req_dir].started >= stream_q[req_dir].count);
     end
     rsp_bank_valid = !req_stale && !excess && stream_d[req_dir].bank_valid;
-
-    if (req_fire && rsp_bank_valid) begin
-      inflight_d[req_dir][stream_d[req_dir].bank] =
-          inflight_d[req_dir][stream_d[req_dir].bank] + 1'b1;
-    end
+    rsp_bank       = stream_d[req_dir].bank;
   end
-
-  assign tag_in.bank_valid = rsp_bank_valid;
-  assign tag_in.bank       = rsp_bank_valid && stream_d[req_dir].bank;
-  assign tag_in.slot       = req_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_q         <= '0;
       stream_q       <= '0;
       late_q         <= '0;
-      inflight_q     <= '0;
       recent_valid_q <= 1'b0;
       recent_bank_q  <= 1'b0;
       recent_slot_q  <= '0;
@@ -662,11 +658,13 @@ module ivm_job_seq
       open_last_q    <= '0;
       last_valid_q   <= 1'b0;
       last_slot_q    <= '0;
+      newest_valid_q <= 1'b0;
+      newest_slot_q  <= '0;
+      skipped_valid_q <= '0;
+      skipped_slot_q  <= '0;
     end else begin
-      bank_q         <= bank_d;
       stream_q       <= stream_d;
       late_q         <= late_d;
-      inflight_q     <= inflight_d;
       recent_valid_q <= recent_valid_d;
       recent_bank_q  <= recent_bank_d;
       recent_slot_q  <= recent_slot_d;
@@ -676,6 +674,10 @@ module ivm_job_seq
       open_last_q    <= open_last_d;
       last_valid_q   <= last_valid_d;
       last_slot_q    <= last_slot_d;
+      newest_valid_q <= newest_valid_d;
+      newest_slot_q  <= newest_slot_d;
+      skipped_valid_q <= skipped_valid_d;
+      skipped_slot_q  <= skipped_slot_d;
     end
   end
 
@@ -725,65 +727,36 @@ module ivm_job_seq
   // Outputs
   // --------------------------------------------------------------------------
 
-  logic [NUM_BANK-1:0] clear_q;
-  logic                slot_ready_q;
   logic [NUM_DIR-1:0]  swap_q;
   logic                late_job_q;
   logic                desc_reject_q;
   abandon_t            abandon_q;
-  sym_rsp_t            rsp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_q       <= '0;
-      slot_ready_q  <= 1'b0;
       swap_q        <= '0;
       late_job_q    <= 1'b0;
       desc_reject_q <= 1'b0;
       abandon_q     <= '0;
-      rsp_q         <= '0;
     end else begin
-      for (int b = 0; b < NUM_BANK; b++) begin
-        clear_q[b] <= head_alloc && (free_bank == 1'(b));
-      end
-      slot_ready_q <= ((bank_q[0].state == BANK_WRITING) && (bank_d[0].state == BANK_COMPLETE))
-          || ((bank_q[1].state == BANK_WRITING) && (bank_d[1].state == BANK_COMPLETE));
       for (int d = 0; d < NUM_DIR; d++) begin
         swap_q[d] <= swap && (req_dir == ivm_dir_e'(d));
       end
-      late_job_q       <= declare;
-      desc_reject_q    <= head_reject;
-      abandon_q.valid  <= declare;
-      abandon_q.slot   <= req_slot;
-      rsp_q.valid      <= req_fire;
-      rsp_q.bank_valid <= req_fire && rsp_bank_valid;
-      rsp_q.bank       <= req_fire && rsp_bank_valid && stream_d[req_dir].bank;
-      rsp_q.stale      <= req_fire && req_stale;
+      late_job_q      <= declare;
+      desc_reject_q   <= head_reject;
+      abandon_q.valid <= declare;
+      abandon_q.slot  <= req_slot;
     end
-  end
-
-  always_comb begin
-    sym_rsp_o       = rsp_q;
-    sym_rsp_o.ready = req_take;
   end
 
   assign abandon_o = abandon_q;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANK; b++) begin
-      bank_ctrl_o[b]       = '0;
-      bank_ctrl_o[b].state = bank_q[b].state;
-      bank_ctrl_o[b].slot  = bank_q[b].slot;
-      bank_ctrl_o[b].clear = clear_q[b];
-    end
-  end
 
   always_comb begin
     status_o               = '0;
     status_o.err           = err;
     status_o.late_job      = late_job_q;
     status_o.desc_reject   = desc_reject_q;
-    status_o.slot_ready    = slot_ready_q;
+    status_o.slot_ready    = slot_ready;
     status_o.dl_swap       = swap_q[DIR_DL];
     status_o.ul_swap       = swap_q[DIR_UL];
     status_o.queue_level   = desc_push_rsp_o.level;
@@ -804,7 +777,7 @@ module ivm_job_seq
   // --------------------------------------------------------------------------
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i, group_done_i.group};
+  assign unused_inputs = ^ctrl_i;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -813,15 +786,33 @@ module ivm_job_seq
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
-  // Never two banks for one slot, so never two complete ones
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !((bank_q[0].state != BANK_FREE) && (bank_q[1].state != BANK_FREE)
-                     && (bank_q[0].slot == bank_q[1].slot)));
+  // A free or writing bank, including one just released or cleared, has no
+  // symbol in flight and no stream pointer naming it
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank_assert
+    for (genvar d = 0; d < NUM_DIR; d++) begin : g_dir
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       bank_q[b].state != BANK_COMPLETE
+                       |-> (inflight[d][b] == '0)
+                       && !(stream_q[d].bank_valid && (stream_q[d].bank == 1'(b))));
+    end
+  end
 
-  // A stream is served only from a complete bank
   for (genvar d = 0; d < NUM_DIR; d++) begin : g_stream_assert
+    // No stream is past the newest slot
     assert property (@(posedge clk) disable iff (!rst_n)
-                     stream_q[d].bank_valid |-> bank_q[stream_q[d].bank].state == BANK_COMPLETE);
+                     stream_q[d].valid
+                     |-> newest_valid_q && !slot_later(stream_q[d].slot, newest_slot_q));
+
+    // Records outside the window last one cycle at most
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     newest_valid_q
+                     && stream_q[d].valid && slot_outside(newest_slot_q, stream_q[d].slot)
+                     |=> !stream_q[d].valid || (stream_q[d].slot != $past(stream_q[d].slot)));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     newest_valid_q
+                     && skipped_valid_q[d] && slot_outside(newest_slot_q, skipped_slot_q[d])
+                     |=> !skipped_valid_q[d] || (skipped_slot_q[d] != $past(skipped_slot_q[d])));
 
     // The serving bank never changes inside a slot, and a lost bank stays lost
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -832,9 +823,6 @@ module ivm_job_seq
     assert property (@(posedge clk) disable iff (!rst_n)
                      stream_q[d].valid && !stream_q[d].bank_valid
                      |=> (stream_q[d].slot != $past(stream_q[d].slot)) || !stream_q[d].bank_valid);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     sym_end_i.valid && (sym_end_i.dir == ivm_dir_e'(d)) |-> tag_valid[d]);
   end
 
   // The latest started complete slot stays in its bank
@@ -842,16 +830,27 @@ module ivm_job_seq
                    recent_valid_q |-> (bank_q[recent_bank_q].state == BANK_COMPLETE)
                    && (bank_q[recent_bank_q].slot == recent_slot_q));
 
-  // One response per request, in order, two cycles after acceptance
-  assert property (@(posedge clk) disable iff (!rst_n) sym_rsp_o.ready |-> sym_req_i.valid);
+  for (genvar i = 0; i < NUM_LATE; i++) begin : g_late_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     newest_valid_q
+                     && late_q[i].valid && slot_outside(newest_slot_q, late_q[i].slot)
+                     |=> !late_q[i].valid || (late_q[i].slot != $past(late_q[i].slot)));
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   req_q.valid && !req_fire |=> req_q.valid && $stable(req_q));
-
-  assert property (@(posedge clk) disable iff (!rst_n) sym_rsp_o.valid == $past(req_fire));
+                   newest_valid_q
+                   && recent_valid_q && slot_outside(newest_slot_q, recent_slot_q)
+                   |=> !recent_valid_q || (recent_slot_q != $past(recent_slot_q)));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sym_req_i.valid && !sym_rsp_o.ready |=> $stable(sym_req_i));
+                   newest_valid_q
+                   && last_valid_q && slot_outside(newest_slot_q, last_slot_q)
+                   |=> !last_valid_q || (last_slot_q != $past(last_slot_q)));
+
+  // A symbol is given only a complete bank that stays for it
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_fire && rsp_bank_valid
+                   |-> (bank_q[rsp_bank].state == BANK_COMPLETE) && !release_bank[rsp_bank]);
 
   // Tasks go only into the writing bank of their slot
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -859,15 +858,9 @@ module ivm_job_seq
                    |-> (bank_q[task_req_o.task_info.bank].state == BANK_WRITING)
                    && (bank_q[task_req_o.task_info.bank].slot == task_req_o.task_info.slot));
 
-  assert property (@(posedge clk) disable iff (!rst_n) head_alloc |-> free_valid);
-
-  assert property (@(posedge clk) disable iff (!rst_n) !(head_take && req_q.valid));
-
-  // A group comes back only for a group dispatched into its bank
+  // No task asks for nulls
   assert property (@(posedge clk) disable iff (!rst_n)
-                   group_done_i.valid && (bank_q[group_done_i.bank].state == BANK_WRITING)
-                   && (bank_q[group_done_i.bank].slot == group_done_i.slot)
-                   |-> bank_q[group_done_i.bank].pending != '0);
+                   task_req_o.valid |-> (task_req_o.task_info.null_mask == '0));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

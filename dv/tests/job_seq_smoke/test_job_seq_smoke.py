@@ -25,6 +25,8 @@ SOURCES = [
     "ivm_job_seq_intake.sv",
     "ivm_job_seq_dispatch.sv",
     "ivm_job_seq_err.sv",
+    "ivm_job_seq_symbol.sv",
+    "ivm_job_seq_bank.sv",
     "ivm_job_seq.sv",
 ]
 
@@ -80,10 +82,10 @@ def unpack(fields, word):
     return values
 
 
-def descriptor(slot, first, last, eos=False, dl=0, ul=0):
-    return pack(DESC_FIELDS, dict(slot=slot, end_of_slot=int(eos), first_group=first,
-                                  last_group=last, own_mask=0x0003, null_mask=0x01,
-                                  dl_reg=0x100, ul_noise=0x80, layer_map=0x10,
+def descriptor(slot, first, last, eos=False, dl=0, ul=0, null=0, lanes=0x10):
+    return pack(DESC_FIELDS, dict(slot=slot % 256, end_of_slot=int(eos), first_group=first,
+                                  last_group=last, own_mask=0x0003, null_mask=null,
+                                  dl_reg=0x100, ul_noise=0x80, layer_map=lanes,
                                   num_dl_symbols=dl, num_ul_symbols=ul))
 
 
@@ -233,9 +235,15 @@ async def normal_swap(dut):
     bench = Bench(dut)
     await bench.start()
     await bench.push(descriptor(1, 0, 3))
+
+    # Every group is written, but the slot is still open
+    await bench.settle(40)
+    bank = bench.bank_of(1)
+    assert bench.banks[bank]["state"] == BANK_WRITING and bench.counts["slot_ready"] == 0
+
     await bench.push(descriptor(1, 4, 7, eos=True, dl=2, ul=1))
     await bench.wait_for(lambda: bench.counts["slot_ready"] == 1, "slot 1 complete")
-    bank = bench.bank_of(1)
+    assert bench.bank_of(1) == bank
     assert [(t["slot"], t["group"], t["bank"]) for t in bench.tasks] == \
         [(1, g, bank) for g in range(8)]
     assert bench.clears == [(bank, 1)]
@@ -426,6 +434,108 @@ async def on_time_frames(dut):
     assert len(bench.responses) == sum(dl + ul for dl, ul in counts.values())
 
 
+@cocotb.test()
+async def field_rejections(dut):
+    """Descriptors that ask for nulls or put two users on one lane are rejected."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.push(descriptor(40, 0, 3, null=0x04))
+    await bench.push(descriptor(40, 1, 3, lanes=0x00))
+    await bench.push(descriptor(40, 0, 3, eos=True, dl=1, ul=1))
+    await bench.wait_for(lambda: bench.counts["slot_ready"] == 1, "slot 40 complete")
+    assert [(t["slot"], t["group"], t["null_mask"]) for t in bench.tasks] == \
+        [(40, g, 0) for g in range(4)]
+    assert bench.counts["desc_reject"] == 2
+    await bench.settle()
+    assert bench.errors == [(ERR_DESC_REJECT, 40, 0), (ERR_DESC_REJECT, 40, 1)]
+
+
+@cocotb.test()
+async def zero_count_after_release(dut):
+    """A stray uplink symbol of a released slot with an uplink count of zero leaves as zeros."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.push(descriptor(20, 0, 3, eos=True, dl=1, ul=0))
+    await bench.push(descriptor(21, 0, 3, eos=True, dl=1, ul=1))
+    await bench.wait_for(lambda: bench.counts["slot_ready"] == 2, "slots 20 and 21 complete")
+    bank_a = bench.bank_of(20)
+    bank_b = bench.bank_of(21)
+    assert await bench.symbol(DL, 20) == (1, bank_a, 0)
+    await bench.symbol_end(DL)
+    assert await bench.symbol(DL, 21) == (1, bank_b, 0)
+    await bench.symbol_end(DL)
+    await bench.settle()
+    assert bench.banks[bank_a]["state"] == BANK_FREE
+
+    # Slot 20 has no bank left, so it is late, and its uplink count of zero still applies
+    assert await bench.symbol(UL, 20) == (0, 0, 0)
+    assert await bench.symbol(UL, 20) == (0, 0, 0)
+    assert await bench.symbol(UL, 21) == (1, bank_b, 0)
+    await bench.settle()
+    assert bench.errors == [(ERR_LATE_JOB, 20, 0), (ERR_SYMBOL_COUNT, 20, 0),
+                            (ERR_SYMBOL_COUNT, 20, 0)]
+    assert bench.abandons == [20]
+
+
+async def one_slot(bench, slot, directions, push=True, dl=1, ul=1):
+    """Pushes a slot if asked, then plays one symbol per direction; returns the responses."""
+    if push:
+        ready = bench.counts["slot_ready"]
+        await bench.push(descriptor(slot, 0, 0, eos=True, dl=dl, ul=ul))
+        await bench.wait_for(lambda: bench.counts["slot_ready"] == ready + 1, f"slot {slot}")
+    responses = []
+    for direction in directions:
+        responses.append(await bench.symbol(direction, slot % 256))
+        await bench.symbol_end(direction)
+    return responses
+
+
+@cocotb.test()
+async def idle_uplink_ages_out(dut):
+    """The uplink stops after slot 0. Its record leaves the window at slot 64, and the
+    downlink runs through the slot number wrap without a rejected descriptor."""
+    bench = Bench(dut)
+    await bench.start()
+    num_slots = 300
+    for slot in range(num_slots):
+        directions = (DL, UL) if slot == 0 else (DL,)
+        responses = await one_slot(bench, slot, directions, ul=int(slot == 0))
+        bank = bench.bank_of(slot % 256)
+        for response in responses:
+            assert response == (1, bank, 0), f"slot {slot}: {response}"
+    await bench.settle()
+    assert bench.errors == []
+    assert bench.counts["dl_swap"] == num_slots and bench.counts["ul_swap"] == 1
+    assert bench.counts["slot_ready"] == num_slots
+
+
+@cocotb.test()
+async def descriptor_gap_ages_out(dut):
+    """Software skips slots 10 to 149 while both streams run. Slot 9 serves as fallback
+    until slot 72 and leaves the window at slot 73, and the last accepted slot 9 no
+    longer blocks slot 150."""
+    bench = Bench(dut)
+    await bench.start()
+    fallback = None
+    for slot in range(170):
+        pushed = slot < 10 or slot >= 150
+        responses = await one_slot(bench, slot, (DL, UL), push=pushed)
+        if slot == 9:
+            fallback = bench.bank_of(9)
+        if pushed:
+            expected = (1, bench.bank_of(slot % 256), 0)
+        elif slot <= 72:
+            expected = (1, fallback, 0)
+        else:
+            expected = (0, 0, 0)
+        assert responses == [expected, expected], f"slot {slot}: {responses}"
+    await bench.settle()
+    assert bench.errors == [(ERR_LATE_JOB, slot, 0) for slot in range(10, 150)]
+    assert bench.abandons == list(range(10, 150))
+    assert bench.counts["desc_reject"] == 0
+    assert bench.counts["slot_ready"] == 30
+
+
 # ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
@@ -437,5 +547,5 @@ def test_job_seq_smoke(preset):
         "test_job_seq_smoke",
         SOURCES,
         preset=preset,
-        build_name=f"seq_smoke_{preset}",
+        build_name=f"seqfix_smoke_{preset}",
     )
