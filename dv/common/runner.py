@@ -37,8 +37,13 @@ def read_filelist(name):
 
 def run(toplevel, test_module, sources, preset="full", params=None,
         build_name=None, testcase=None, seed=12345, extra_args=(),
-        plusargs=(), waves=False):
-    """Build toplevel once per build name and run one cocotb test module."""
+        plusargs=(), waves=False, arm="rst_n"):
+    """Build toplevel once per build name and run one cocotb test module.
+
+    Assertions stay off until the first rising edge of ``arm``, a reset input
+    of the toplevel, so that random initial state before the first reset is
+    never checked. ``arm=None`` leaves them on from time zero.
+    """
     build_name = build_name or f"{toplevel}_{preset}"
     build_dir = BUILD / "sim" / build_name
     parameters = dict(params or {})
@@ -50,6 +55,11 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         else:
             path = pathlib.Path(src)
             srcs.append(str(path if path.is_absolute() else RTL / src))
+    if arm:
+        build_dir.mkdir(parents=True, exist_ok=True)
+        bind = build_dir / "ivm_assert_bind.sv"
+        bind.write_text(f"bind {toplevel} ivm_assert_ctl u_assert_ctl (.clk(clk), .arm({arm}));\n")
+        srcs += [str(ROOT / "dv" / "common" / "ivm_assert_ctl.sv"), str(bind)]
     build_args = [
         "--assert",
         "-Wno-fatal",
