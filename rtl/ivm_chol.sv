@@ -316,11 +316,8 @@ module ivm_chol
 
   l_word_t                     pivot_row_q [NL];
   l_word_t                     other;
-  logic [NUM_SET-1:0][A_W-1:0] reg_term;
 
-  assign other            = p1_pivot_q ? l_read_data : pivot_row_q[p1_term_q];
-  assign reg_term[SET_DL] = A_W'(meta_q.dl_reg);
-  assign reg_term[SET_UL] = A_W'(meta_q.ul_noise);
+  assign other = p1_pivot_q ? l_read_data : pivot_row_q[p1_term_q];
 
   always_ff @(posedge clk) begin
     if (p1_valid_q && p1_pivot_q && p1_has_term_q) begin
@@ -328,22 +325,18 @@ module ivm_chol
     end
   end
 
-  // L[i][m] conj(L[j][m]), four real products per set
-  prod_t [NUM_SET-1:0][3:0] p2_prod_q;
-  a_value_t [NUM_SET-1:0]   p2_a_re_q;
-  a_value_t [NUM_SET-1:0]   p2_a_im_q;
-  logic                     p2_valid_q;
-  logic                     p2_first_q;
-  logic                     p2_last_q;
-  logic                     p2_pivot_q;
-  logic                     p2_has_term_q;
-  layer_t                   p2_row_q;
-
-  logic signed [GRAM_W-1:0] a_re;
-  logic signed [GRAM_W-1:0] a_im;
-
-  assign a_re = a_read_data[GRAM_W-1:0];
-  assign a_im = a_read_data[A_WORD_W-1:GRAM_W];
+  // Register the RAM outputs and the selected operand before the products.
+  // At the full preset the factor RAM is a macro with no output register, and
+  // its read path has no room left for the operand mux and a multiply.
+  l_word_t             p2_l_q;
+  l_word_t             p2_other_q;
+  logic [A_WORD_W-1:0] p2_a_word_q;
+  logic                p2_valid_q;
+  logic                p2_first_q;
+  logic                p2_last_q;
+  logic                p2_pivot_q;
+  logic                p2_has_term_q;
+  layer_t              p2_row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,31 +352,29 @@ module ivm_chol
     p2_pivot_q    <= p1_pivot_q;
     p2_has_term_q <= p1_has_term_q;
     p2_row_q      <= p1_row_q;
-    for (int set = 0; set < NUM_SET; set++) begin
-      p2_prod_q[set][0] <= l_read_data[set].re * other[set].re;
-      p2_prod_q[set][1] <= l_read_data[set].im * other[set].im;
-      p2_prod_q[set][2] <= l_read_data[set].im * other[set].re;
-      p2_prod_q[set][3] <= l_read_data[set].re * other[set].im;
-      if (p1_pivot_q) begin
-        p2_a_re_q[set] <= A_W'(a_re) + $signed(reg_term[set]);
-        p2_a_im_q[set] <= '0;
-      end else begin
-        p2_a_re_q[set] <= A_W'(a_re);
-        p2_a_im_q[set] <= A_W'(a_im);
-      end
-    end
+    p2_l_q        <= l_read_data;
+    p2_other_q    <= other;
+    p2_a_word_q   <= a_read_data;
   end
 
-  sum_t [NUM_SET-1:0]      p3_sum_re_q;
-  sum_t [NUM_SET-1:0]      p3_sum_im_q;
-  an_value_t [NUM_SET-1:0] p3_an_re_q;
-  an_value_t [NUM_SET-1:0] p3_an_im_q;
-  logic                    p3_valid_q;
-  logic                    p3_first_q;
-  logic                    p3_last_q;
-  logic                    p3_pivot_q;
-  logic                    p3_has_term_q;
-  layer_t                  p3_row_q;
+  // L[i][m] conj(L[j][m]), four real products per set
+  prod_t [NUM_SET-1:0][3:0]    p3_prod_q;
+  a_value_t [NUM_SET-1:0]      p3_a_re_q;
+  a_value_t [NUM_SET-1:0]      p3_a_im_q;
+  logic                        p3_valid_q;
+  logic                        p3_first_q;
+  logic                        p3_last_q;
+  logic                        p3_pivot_q;
+  logic                        p3_has_term_q;
+  layer_t                      p3_row_q;
+  logic [NUM_SET-1:0][A_W-1:0] reg_term;
+  logic signed [GRAM_W-1:0]    a_re;
+  logic signed [GRAM_W-1:0]    a_im;
+
+  assign reg_term[SET_DL] = A_W'(meta_q.dl_reg);
+  assign reg_term[SET_UL] = A_W'(meta_q.ul_noise);
+  assign a_re             = p2_a_word_q[GRAM_W-1:0];
+  assign a_im             = p2_a_word_q[A_WORD_W-1:GRAM_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,11 +391,51 @@ module ivm_chol
     p3_has_term_q <= p2_has_term_q;
     p3_row_q      <= p2_row_q;
     for (int set = 0; set < NUM_SET; set++) begin
-      p3_sum_re_q[set] <= SUM_W'(p2_prod_q[set][0]) + SUM_W'(p2_prod_q[set][1]);
-      p3_sum_im_q[set] <= SUM_W'(p2_prod_q[set][2]) - SUM_W'(p2_prod_q[set][3]);
-      p3_an_re_q[set]  <= normalize(p2_a_re_q[set], sh_q[set]);
+      p3_prod_q[set][0] <= p2_l_q[set].re * p2_other_q[set].re;
+      p3_prod_q[set][1] <= p2_l_q[set].im * p2_other_q[set].im;
+      p3_prod_q[set][2] <= p2_l_q[set].im * p2_other_q[set].re;
+      p3_prod_q[set][3] <= p2_l_q[set].re * p2_other_q[set].im;
+      if (p2_pivot_q) begin
+        p3_a_re_q[set] <= A_W'(a_re) + $signed(reg_term[set]);
+        p3_a_im_q[set] <= '0;
+      end else begin
+        p3_a_re_q[set] <= A_W'(a_re);
+        p3_a_im_q[set] <= A_W'(a_im);
+      end
+    end
+  end
+
+  sum_t [NUM_SET-1:0]      p4_sum_re_q;
+  sum_t [NUM_SET-1:0]      p4_sum_im_q;
+  an_value_t [NUM_SET-1:0] p4_an_re_q;
+  an_value_t [NUM_SET-1:0] p4_an_im_q;
+  logic                    p4_valid_q;
+  logic                    p4_first_q;
+  logic                    p4_last_q;
+  logic                    p4_pivot_q;
+  logic                    p4_has_term_q;
+  layer_t                  p4_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_valid_q <= 1'b0;
+    end else begin
+      p4_valid_q <= p3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p4_first_q    <= p3_first_q;
+    p4_last_q     <= p3_last_q;
+    p4_pivot_q    <= p3_pivot_q;
+    p4_has_term_q <= p3_has_term_q;
+    p4_row_q      <= p3_row_q;
+    for (int set = 0; set < NUM_SET; set++) begin
+      p4_sum_re_q[set] <= SUM_W'(p3_prod_q[set][0]) + SUM_W'(p3_prod_q[set][1]);
+      p4_sum_im_q[set] <= SUM_W'(p3_prod_q[set][2]) - SUM_W'(p3_prod_q[set][3]);
+      p4_an_re_q[set]  <= normalize(p3_a_re_q[set], sh_q[set]);
       // Conjugate after the normalization, which rounds towards minus infinity
-      p3_an_im_q[set]  <= -normalize(p2_a_im_q[set], sh_q[set]);
+      p4_an_im_q[set]  <= -normalize(p3_a_im_q[set], sh_q[set]);
     end
   end
 
@@ -417,16 +448,16 @@ module ivm_chol
 
   always_comb begin
     for (int set = 0; set < NUM_SET; set++) begin
-      if (p3_first_q) begin
-        acc_next[set].re = ACC_W'(p3_an_re_q[set]);
-        acc_next[set].im = ACC_W'(p3_an_im_q[set]);
-        if (p3_has_term_q) begin
-          acc_next[set].re = acc_next[set].re - ACC_W'(p3_sum_re_q[set]);
-          acc_next[set].im = acc_next[set].im - ACC_W'(p3_sum_im_q[set]);
+      if (p4_first_q) begin
+        acc_next[set].re = ACC_W'(p4_an_re_q[set]);
+        acc_next[set].im = ACC_W'(p4_an_im_q[set]);
+        if (p4_has_term_q) begin
+          acc_next[set].re = acc_next[set].re - ACC_W'(p4_sum_re_q[set]);
+          acc_next[set].im = acc_next[set].im - ACC_W'(p4_sum_im_q[set]);
         end
       end else begin
-        acc_next[set].re = acc_q[set].re - ACC_W'(p3_sum_re_q[set]);
-        acc_next[set].im = acc_q[set].im - ACC_W'(p3_sum_im_q[set]);
+        acc_next[set].re = acc_q[set].re - ACC_W'(p4_sum_re_q[set]);
+        acc_next[set].im = acc_q[set].im - ACC_W'(p4_sum_im_q[set]);
       end
     end
   end
@@ -435,18 +466,18 @@ module ivm_chol
     if (!rst_n) begin
       result_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= p3_valid_q && p3_last_q;
+      result_valid_q <= p4_valid_q && p4_last_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (p3_valid_q) begin
+    if (p4_valid_q) begin
       acc_q <= acc_next;
     end
-    if (p3_valid_q && p3_last_q) begin
+    if (p4_valid_q && p4_last_q) begin
       result_q       <= acc_next;
-      result_pivot_q <= p3_pivot_q;
-      result_row_q   <= p3_row_q;
+      result_pivot_q <= p4_pivot_q;
+      result_row_q   <= p4_row_q;
     end
   end
 
