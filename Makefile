@@ -93,3 +93,9 @@ tables:
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing through the OpenROAD flow, outside CI
+# ----------------------------------------------------------------------------
+
+include syn/synth.mk

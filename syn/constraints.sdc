@@ -1,0 +1,130 @@
+# ============================================================================
+# constraints.sdc
+# Clocks, port delays and exceptions for ASAP7
+# ============================================================================
+
+# The same file constrains ivm_top and each unit synthesized on its own, so
+# every port, cell and clock below is looked up with -quiet.
+
+# ----------------------------------------------------------------------------
+# Clocks
+# ----------------------------------------------------------------------------
+
+set clk_period        2713
+set bus_period        10000
+
+# The register port is taken as a 100 MHz host bus. Its period only sets the
+# budget of the s_axil ports, because every crossing is limited to one core
+# period below.
+create_clock -name clk -period $clk_period [get_ports clk]
+if {[llength [get_ports -quiet s_axil_aclk]] > 0} {
+  create_clock -name s_axil_aclk -period $bus_period [get_ports s_axil_aclk]
+}
+
+# ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+
+# Outside logic gets 30 percent of each period. The far flop is given a
+# 20 ps hold requirement.
+set core_in_max       800
+set core_in_min       50
+set core_out_max      800
+set core_out_min      -20
+set bus_in_max        3000
+set bus_in_min        100
+set bus_out_max       3000
+set bus_out_min       -20
+
+set clock_ports       {clk s_axil_aclk}
+set core_inputs       {}
+set bus_inputs        {}
+set core_outputs      {}
+set bus_outputs       {}
+
+foreach port [get_ports -quiet *] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $clock_ports $name] >= 0} {
+    continue
+  }
+  set on_bus [string match s_axil_* $name]
+  if {[get_property $port direction] == "input"} {
+    if {$on_bus} { lappend bus_inputs $port } else { lappend core_inputs $port }
+  } else {
+    if {$on_bus} { lappend bus_outputs $port } else { lappend core_outputs $port }
+  }
+}
+
+if {[llength $core_inputs] > 0} {
+  set_input_delay  -clock clk -max $core_in_max  $core_inputs
+  set_input_delay  -clock clk -min $core_in_min  $core_inputs
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay -clock clk -max $core_out_max $core_outputs
+  set_output_delay -clock clk -min $core_out_min $core_outputs
+}
+if {[llength $bus_inputs] > 0} {
+  set_input_delay  -clock s_axil_aclk -max $bus_in_max  $bus_inputs
+  set_input_delay  -clock s_axil_aclk -min $bus_in_min  $bus_inputs
+}
+if {[llength $bus_outputs] > 0} {
+  set_output_delay -clock s_axil_aclk -max $bus_out_max $bus_outputs
+  set_output_delay -clock s_axil_aclk -min $bus_out_min $bus_outputs
+}
+
+# ----------------------------------------------------------------------------
+# Resets
+# ----------------------------------------------------------------------------
+
+# Reset inputs are asserted asynchronously and released through ivm_reset_sync
+set_false_path -from [get_ports -quiet {rst_n s_axil_aresetn}]
+
+# A reset synchronizer takes its own reset asynchronously by design
+set reset_sync_pins [get_pins -hierarchical -quiet {*reset_sync.stage_q*/RESETN}]
+if {[llength $reset_sync_pins] > 0} {
+  set_false_path -to $reset_sync_pins
+}
+
+# ----------------------------------------------------------------------------
+# Register bridge crossings
+# ----------------------------------------------------------------------------
+
+# clk and s_axil_aclk are asynchronous. They are not declared as clock groups
+# because OpenSTA then drops the limits below as well. Every intended crossing
+# is listed instead, so an unlisted one shows up as a setup failure.
+# OpenSTA has no -datapath_only, and -ignore_clock_latency is its equivalent.
+if {[llength [get_clocks -quiet s_axil_aclk]] > 0} {
+
+  # Hold has no meaning between unrelated edges
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks s_axil_aclk]
+  set_false_path -hold -from [get_clocks s_axil_aclk] -to [get_clocks clk]
+
+  # Request fields are held from the toggle until the answer
+  set request_cells  [get_cells -hierarchical -quiet \
+    {*request_write_q* *request_addr_q* *request_wdata_q* *request_wstrb_q*}]
+  set core_cells     [get_cells -hierarchical -quiet \
+    {*core_write_q* *core_addr_q* *core_wdata_q* *core_wstrb_q*}]
+  if {[llength $request_cells] > 0 && [llength $core_cells] > 0} {
+    set_max_delay -ignore_clock_latency $clk_period -from $request_cells -to $core_cells
+  }
+
+  # Response fields are held from the ack until the next request. The bus-side
+  # flops can take the names of the ports they drive, so the clock is the target.
+  set response_cells [get_cells -hierarchical -quiet {*response_rdata_q* *response_err_q*}]
+  if {[llength $response_cells] > 0} {
+    set_max_delay -ignore_clock_latency $clk_period -from $response_cells \
+      -to [get_clocks s_axil_aclk]
+  }
+
+  # First stage of each synchronizer
+  set to_core_sync   [get_cells -hierarchical -quiet {*u_request_sync.stage_q[0]*}]
+  set to_bus_sync    [get_cells -hierarchical -quiet {*u_ack_sync.stage_q[0]* *u_ready_sync.stage_q[0]*}]
+  if {[llength $to_core_sync] > 0} {
+    set_max_delay -ignore_clock_latency $clk_period \
+      -from [get_clocks s_axil_aclk] -to $to_core_sync
+  }
+  if {[llength $to_bus_sync] > 0} {
+    set_max_delay -ignore_clock_latency $clk_period \
+      -from [get_clocks clk] -to $to_bus_sync
+  }
+}
