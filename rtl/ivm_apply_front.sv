@@ -384,7 +384,8 @@ module ivm_apply_front
 
   assert property (@(posedge clk) disable iff (!rst_n) group_in_valid |-> group_in_ready);
 
-  assert property (@(posedge clk) disable iff (!rst_n) err_in_valid |-> err_in_ready);
+  // A held length event may wait for room, a fresh event never does
+  assert property (@(posedge clk) disable iff (!rst_n) err_in_valid && !pending_q |-> err_in_ready);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state_q != ST_IDLE) |-> (group_q <= group_last_q));

@@ -7,6 +7,7 @@ import os
 import pathlib
 import sys
 
+import numpy as np
 import pytest
 
 import cocotb
@@ -18,7 +19,7 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 
 import runner  # noqa: E402
 from apply_bench import (DL, UL, ERR_PORT_MISMATCH, ERR_SYMBOL_LENGTH,  # noqa: E402
-                         ERR_WATCHDOG, SUBCARRIERS, Bench, Group)
+                         ERR_WATCHDOG, SUBCARRIERS, Bench, Group, Symbol)
 
 SOURCES = [
     "ivm_pkg.sv",
@@ -42,8 +43,10 @@ REPORT = pathlib.Path(os.environ.get("IVM_APPLY_REPORT", HERE.parents[2] / "buil
 
 
 TESTS = {
-    "full": ["rate_16", "rate_12", "rate_6", "column_duty", "overlap_16", "mixed_layers"],
-    "layout": ["rate_4", "mixed_streams", "symbol_faults", "column_duty", "reset_in_traffic"],
+    "full": ["rate_16", "rate_12", "rate_6", "column_duty", "overlap_16", "mixed_layers",
+             "saturation_edge"],
+    "layout": ["rate_4", "mixed_streams", "symbol_faults", "column_duty", "reset_in_traffic",
+               "saturation_edge"],
 }
 
 
@@ -105,6 +108,11 @@ async def rate_run(dut, layers, symbols=2, groups=4):
                 f"({per_sub:.3f} per subcarrier)")
         dut._log.info(text)
         record("rate", text)
+
+        # One pass per cycle, ceil(K / NUM_COLUMN) passes per subcarrier
+        passes = -(-layers // num_col)
+        assert abs(max(inner) - passes) < 0.01, \
+            f"{name}: {max(inner):.3f} cycles per subcarrier, expected {passes}"
     return bench
 
 
@@ -337,6 +345,46 @@ async def reset_in_traffic(dut):
     second.check_uplink()
     assert second.sym_ends[DL] == 1 and second.sym_ends[UL] == 1
     assert not second.errors
+
+
+@cocotb.test()
+async def saturation_edge(dut):
+    """Outputs of exactly 32767 and -32768 pass unsaturated, 32768 saturates."""
+    num_ant, num_col = sizes(dut)
+    bench = Bench(dut, num_ant, num_col, seed=99)
+    bench.num_layer = 16 if num_ant == 64 else 4
+    bench.num_group = 1
+    group = Group(bench.rng, num_ant, 1, list(range(16)), 11, 11)
+    group.re[:] = 0
+    group.im[:] = 0
+    group.re[DL, 0, :] = 1
+    group.re[UL, 0, 0] = 1
+    group.re[UL, 0, 1] = 1
+    bench.banks[0].groups[0] = group
+    dut.gain_sum_i.value = 0
+    await bench.start()
+
+    # Lane 0 carries 32767, -32768, then 32767 again on every subcarrier
+    count = SUBCARRIERS
+    edge = np.resize(np.array([32767, -32768, 32767]), count)
+    layer_re = np.zeros((count, 16), dtype=np.int64)
+    layer_re[:, 0] = edge
+    bench.send(Symbol(DL, 5, layer_re, np.zeros_like(layer_re)))
+    await bench.wait_idle()
+
+    # Antennas 0 and 1 sum to 32767, -32768 and 32768
+    ant_re = np.zeros((count, num_ant), dtype=np.int64)
+    ant_re[:, 0] = np.resize(np.array([32767, -32768, 32767]), count)
+    ant_re[:, 1] = np.resize(np.array([0, 0, 1]), count)
+    bench.send(Symbol(UL, 5, ant_re, np.zeros_like(ant_re)))
+    await bench.wait_idle()
+
+    sat = bench.check_downlink()
+    assert sum(sat.values()) == 0, "downlink edge values must not saturate"
+    assert [bench.sat_ant[p] for p in range(bench.ports)] == [0] * bench.ports
+    sat = bench.check_uplink()
+    assert sat[0] == count // 3, "only the sum of 32768 saturates"
+    assert [bench.sat_lane[i] for i in range(16)] == [sat[i] for i in range(16)]
 
 
 # ----------------------------------------------------------------------------
