@@ -1,0 +1,238 @@
+# ============================================================================
+# packed.py
+# Packed struct layouts of the control boundaries
+# ============================================================================
+
+"""Pack and unpack the ivm_pkg structs that the control testbenches drive.
+
+Every layout lists its fields from the most significant end, exactly as they
+are declared in ivm_pkg. A field is a name and a width, or a name and a nested
+layout. Packed arrays of a struct are handled by ``Array``.
+"""
+
+from dataclasses import dataclass
+
+
+@dataclass(frozen=True)
+class Array:
+    element: object
+    count: int
+
+
+class Layout:
+    """Field list of one packed struct, most significant field first."""
+
+    def __init__(self, name, fields):
+        self.name = name
+        self.fields = list(fields)
+        self.offsets = {}
+        position = 0
+        for field_name, kind in reversed(self.fields):
+            width = _width(kind)
+            self.offsets[field_name] = (position, width, kind)
+            position += width
+        self.width = position
+
+    def pack(self, **values):
+        word = 0
+        for name, value in values.items():
+            if name not in self.offsets:
+                raise KeyError(f"{self.name} has no field {name}")
+            lsb, width, kind = self.offsets[name]
+            word |= _pack_kind(kind, value, width) << lsb
+        return word
+
+    def unpack(self, word):
+        word = int(word)
+        result = {}
+        for name, (lsb, width, kind) in self.offsets.items():
+            result[name] = _unpack_kind(kind, (word >> lsb) & ((1 << width) - 1))
+        return result
+
+    def check_width(self, signal):
+        if len(signal) != self.width:
+            raise ValueError(
+                f"{signal._name}: {len(signal)} bits, {self.name} has {self.width}")
+
+
+def _width(kind):
+    if isinstance(kind, int):
+        return kind
+    if isinstance(kind, Layout):
+        return kind.width
+    return _width(kind.element) * kind.count
+
+
+def _pack_kind(kind, value, width):
+    if isinstance(kind, int):
+        return int(value) & ((1 << width) - 1)
+    if isinstance(kind, Layout):
+        return value if isinstance(value, int) else kind.pack(**value)
+    element_width = _width(kind.element)
+    word = 0
+    for index, item in enumerate(value):
+        word |= _pack_kind(kind.element, item, element_width) << (index * element_width)
+    return word
+
+
+def _unpack_kind(kind, word):
+    if isinstance(kind, int):
+        return word
+    if isinstance(kind, Layout):
+        return kind.unpack(word)
+    element_width = _width(kind.element)
+    mask = (1 << element_width) - 1
+    return [_unpack_kind(kind.element, (word >> (i * element_width)) & mask)
+            for i in range(kind.count)]
+
+
+# ----------------------------------------------------------------------------
+# Sizes from ivm_pkg
+# ----------------------------------------------------------------------------
+
+SLOT_W        = 8
+GROUP_W       = 7
+LANE_W        = 4
+MAX_LAYER     = 16
+MAX_NULL      = 8
+REG_TERM_W    = 32
+SYMBOL_CNT_W  = 8
+DESC_LEVEL_W  = 5
+AXIL_ADDR_W   = 12
+AXIL_DATA_W   = 32
+
+# ----------------------------------------------------------------------------
+# Layouts
+# ----------------------------------------------------------------------------
+
+ERR_EVT = Layout("ivm_err_evt_t", [
+    ("valid", 1),
+    ("code",  4),
+    ("slot",  SLOT_W),
+    ("group", GROUP_W),
+])
+
+DESC = Layout("ivm_desc_t", [
+    ("reserved_hi",    192),
+    ("dest_addr",      64),
+    ("reserved_w7",    32),
+    ("reserved_w6",    16),
+    ("num_ul_symbols", SYMBOL_CNT_W),
+    ("num_dl_symbols", SYMBOL_CNT_W),
+    ("layer_map",      Array(LANE_W, MAX_LAYER)),
+    ("ul_noise",       REG_TERM_W),
+    ("dl_reg",         REG_TERM_W),
+    ("reserved_w1",    8),
+    ("null_mask",      MAX_NULL),
+    ("own_mask",       MAX_LAYER),
+    ("reserved_w0b",   1),
+    ("last_group",     GROUP_W),
+    ("reserved_w0a",   1),
+    ("first_group",    GROUP_W),
+    ("reserved_w0",    7),
+    ("end_of_slot",    1),
+    ("slot",           SLOT_W),
+])
+
+DESC_PUSH = Layout("ivm_desc_push_t", [
+    ("valid", 1),
+    ("desc",  DESC),
+])
+
+DESC_PUSH_RSP = Layout("ivm_desc_push_rsp_t", [
+    ("ready", 1),
+    ("level", DESC_LEVEL_W),
+])
+
+CTRL = Layout("ivm_ctrl_t", [
+    ("enable",           1),
+    ("num_group_active", GROUP_W),
+    ("rank_threshold",   16),
+    ("collapse_ratio",   16),
+    ("pivot_floor",      32),
+    ("dl_power_limit",   16),
+    ("watchdog_limit",   24),
+])
+
+TASK = Layout("ivm_task_t", [
+    ("slot",      SLOT_W),
+    ("group",     GROUP_W),
+    ("bank",      1),
+    ("own_mask",  MAX_LAYER),
+    ("null_mask", MAX_NULL),
+    ("dl_reg",    REG_TERM_W),
+    ("ul_noise",  REG_TERM_W),
+    ("layer_map", Array(LANE_W, MAX_LAYER)),
+])
+
+TASK_REQ = Layout("ivm_task_req_t", [
+    ("valid",     1),
+    ("task_info", TASK),
+])
+
+TASK_RSP = Layout("ivm_task_rsp_t", [
+    ("ready", 1),
+])
+
+ABANDON = Layout("ivm_abandon_t", [
+    ("valid", 1),
+    ("slot",  SLOT_W),
+])
+
+BANK_CTRL = Layout("ivm_bank_ctrl_t", [
+    ("state", 2),
+    ("slot",  SLOT_W),
+    ("clear", 1),
+])
+
+BANK_CTRL_PAIR = Array(BANK_CTRL, 2)
+
+GROUP_DONE = Layout("ivm_group_done_t", [
+    ("valid", 1),
+    ("bank",  1),
+    ("slot",  SLOT_W),
+    ("group", GROUP_W),
+])
+
+SYM_REQ = Layout("ivm_sym_req_t", [
+    ("valid", 1),
+    ("dir",   1),
+    ("slot",  SLOT_W),
+])
+
+SYM_RSP = Layout("ivm_sym_rsp_t", [
+    ("ready",      1),
+    ("valid",      1),
+    ("bank_valid", 1),
+    ("bank",       1),
+    ("stale",      1),
+])
+
+SYM_END = Layout("ivm_sym_end_t", [
+    ("valid", 1),
+    ("dir",   1),
+])
+
+SEQ_STATUS = Layout("ivm_seq_status_t", [
+    ("err",           ERR_EVT),
+    ("late_job",      1),
+    ("desc_reject",   1),
+    ("slot_ready",    1),
+    ("dl_swap",       1),
+    ("ul_swap",       1),
+    ("queue_level",   DESC_LEVEL_W),
+    ("bank_state",    Array(2, 2)),
+    ("bank_slot",     Array(SLOT_W, 2)),
+    ("dl_bank_valid", 1),
+    ("dl_bank",       1),
+    ("ul_bank_valid", 1),
+    ("ul_bank",       1),
+    ("dl_slot",       SLOT_W),
+    ("ul_slot",       SLOT_W),
+])
+
+
+def unpack_pair(layout, word):
+    """Split a two-element packed array of ``layout`` into [element 0, element 1]."""
+    mask = (1 << layout.width) - 1
+    return [layout.unpack(int(word) & mask), layout.unpack((int(word) >> layout.width) & mask)]

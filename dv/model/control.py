@@ -1,0 +1,675 @@
+# ============================================================================
+# control.py
+# Transaction model of the control plane
+# ============================================================================
+
+"""Control plane of Ivinghoe-MIMO as specified in the Interface Specification,
+sections 3 to 5 and 8.
+
+The model is driven by transactions in the order in which the design sees
+them. Every method settles the descriptor queue before it returns, so the
+model shows the state that the design reaches once it is idle.
+"""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+DL = 0
+UL = 1
+DIRECTIONS = (DL, UL)
+DIR_NAME = {DL: "downlink", UL: "uplink"}
+
+FREE = 0
+WRITING = 1
+COMPLETE = 2
+STATE_NAME = {FREE: "free", WRITING: "writing", COMPLETE: "complete"}
+
+SLOT_MOD = 256
+QUEUE_DEPTH = 16
+
+# Error codes
+ERR_LATE_JOB        = 1
+ERR_DESC_REJECT     = 2
+ERR_QUEUE_FULL      = 3
+ERR_GROUP_MALFORMED = 4
+ERR_GROUP_ORDER     = 5
+ERR_SYMBOL_LENGTH   = 6
+ERR_PORT_MISMATCH   = 7
+ERR_STALE_SLOT      = 8
+ERR_SYMBOL_COUNT    = 9
+ERR_WATCHDOG        = 10
+ERR_AXI             = 11
+
+ERR_NAME = {
+    ERR_LATE_JOB: "LATE_JOB", ERR_DESC_REJECT: "DESC_REJECT", ERR_QUEUE_FULL: "QUEUE_FULL",
+    ERR_GROUP_MALFORMED: "GROUP_MALFORMED", ERR_GROUP_ORDER: "GROUP_ORDER",
+    ERR_SYMBOL_LENGTH: "SYMBOL_LENGTH", ERR_PORT_MISMATCH: "PORT_MISMATCH",
+    ERR_STALE_SLOT: "STALE_SLOT", ERR_SYMBOL_COUNT: "SYMBOL_COUNT",
+    ERR_WATCHDOG: "WATCHDOG", ERR_AXI: "AXI",
+}
+
+# Interrupt bits
+IRQ_ERROR      = 0
+IRQ_SLOT_READY = 1
+IRQ_DL_SWAP    = 2
+IRQ_UL_SWAP    = 3
+
+COUNTER_MAX = 0xFFFFFFFF
+
+
+def slot_later(a, b):
+    """True when slot a is later than slot b, by serial comparison modulo 256."""
+    diff = (a - b) % SLOT_MOD
+    return diff != 0 and diff < SLOT_MOD // 2
+
+
+def slot_older(a, b):
+    return slot_later(b, a)
+
+
+# ----------------------------------------------------------------------------
+# Records
+# ----------------------------------------------------------------------------
+
+@dataclass(frozen=True)
+class ErrorEvent:
+    code: int
+    slot: int
+    group: int
+
+    def __str__(self):
+        return f"{ERR_NAME.get(self.code, self.code)}(slot {self.slot}, group {self.group})"
+
+
+@dataclass(frozen=True)
+class Task:
+    slot: int
+    group: int
+    bank: int
+    own_mask: int
+    null_mask: int
+    dl_reg: int
+    ul_noise: int
+    layer_map: tuple
+
+
+@dataclass
+class Decision:
+    """Outcome of one symbol start."""
+
+    direction: int
+    slot: int
+    bank: object = None
+    serving_slot: object = None
+    stale: bool = False
+    excess: bool = False
+    late: bool = False
+    swap: bool = False
+
+    @property
+    def zero(self):
+        return self.bank is None
+
+
+@dataclass
+class SlotRecord:
+    number: int
+    bank: object = None
+    closed: bool = False
+    counts: dict = field(default_factory=lambda: {DL: None, UL: None})
+    accepted_groups: list = field(default_factory=list)
+    done_groups: set = field(default_factory=set)
+    last_group: object = None
+    late: bool = False
+    fallback: object = None
+    started: dict = field(default_factory=lambda: {DL: False, UL: False})
+    completed: dict = field(default_factory=lambda: {DL: 0, UL: 0})
+
+
+@dataclass
+class Bank:
+    state: int = FREE
+    slot: int = 0
+
+
+@dataclass
+class Stream:
+    slot: object = None
+    bank: object = None
+    started: int = 0
+    open_symbols: deque = field(default_factory=deque)
+
+
+# ----------------------------------------------------------------------------
+# Error log, interrupts and counters
+# ----------------------------------------------------------------------------
+
+class RegisterModel:
+    """ERR_STATUS, ERR_FIRST, ERR_COUNT, the RC counters and IRQ_STATUS."""
+
+    COUNTERS = ("CNT_LATE_JOB", "CNT_DESC_REJECT", "CNT_GROUP_MALFORMED", "CNT_RANK_DROP",
+                "CNT_LAYER_COLLAPSE", "CNT_PIVOT_FLOOR", "CNT_SATURATION")
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.err_status = 0
+        self.err_first = None
+        self.err_count = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.counters = {name: 0 for name in self.COUNTERS}
+        self.log = []
+
+    def errors(self, events):
+        """Log the error events of one cycle."""
+        events = list(events)
+        if not events:
+            return
+        if self.err_status == 0 and self.err_first is None:
+            self.err_first = min(events, key=lambda event: event.code)
+        for event in events:
+            self.err_status |= 1 << event.code
+            self.err_count = min(self.err_count + 1, COUNTER_MAX)
+            self.log.append(event)
+        self.irq_status |= 1 << IRQ_ERROR
+
+    def count(self, name, amount=1):
+        self.counters[name] = min(self.counters[name] + amount, COUNTER_MAX)
+
+    def interrupt(self, bit):
+        self.irq_status |= 1 << bit
+
+    def write_err_status(self, value):
+        self.err_status &= ~value
+        if self.err_status == 0:
+            self.err_first = None
+
+    def write_irq_status(self, value):
+        self.irq_status &= ~value
+
+    def read_counter(self, name):
+        return self.counters[name]
+
+    def clear_counter(self, name):
+        self.counters[name] = 0
+
+    @property
+    def irq(self):
+        return (self.irq_status & self.irq_enable) != 0
+
+    @property
+    def err_first_word(self):
+        if self.err_first is None:
+            return 0
+        event = self.err_first
+        return (event.code & 0xF) | (event.slot & 0xFF) << 8 | (event.group & 0x7F) << 16 | 1 << 31
+
+
+# ----------------------------------------------------------------------------
+# Sequencer: descriptors, slots, banks and streams
+# ----------------------------------------------------------------------------
+
+class ControlModel:
+    """Job sequencer of Interface Specification sections 4 and 5.
+
+    ``events`` collects what the design reports, in order, as tuples:
+    ("error", ErrorEvent), ("assign", bank, slot), ("complete", bank, slot),
+    ("release", bank, slot), ("abandon", slot, bank), ("swap", direction, bank),
+    ("reject", descriptor), ("drop", descriptor). ``take_events`` empties it.
+    """
+
+    def __init__(self, num_group=68, num_layer=16, regs=None):
+        self.num_group = num_group
+        self.num_layer = num_layer
+        self.regs = regs if regs is not None else RegisterModel()
+        self.choose_bank = min
+        self.reset()
+
+    def reset(self):
+        self.enable = False
+        self.queue = deque()
+        self.banks = [Bank(), Bank()]
+        self.streams = {DL: Stream(), UL: Stream()}
+        self.slots = {}
+        self.open_slot = None
+        self.previous_slot = None
+        self.pending_tasks = deque()
+        self.events = []
+        self.late_slots = []
+        self.regs.reset()
+
+    # ---- records -----------------------------------------------------------
+
+    def slot(self, number):
+        number %= SLOT_MOD
+        if number not in self.slots:
+            self.slots[number] = SlotRecord(number)
+        return self.slots[number]
+
+    def take_events(self):
+        events, self.events = self.events, []
+        return events
+
+    def _error(self, code, slot, group=0):
+        event = ErrorEvent(code, slot % SLOT_MOD, group)
+        self.regs.errors([event])
+        self.events.append(("error", event))
+        return event
+
+    @property
+    def queue_level(self):
+        return len(self.queue)
+
+    def bank_holding(self, slot, state=None):
+        for index, bank in enumerate(self.banks):
+            if bank.state != FREE and bank.slot == slot and (state is None or bank.state == state):
+                return index
+        return None
+
+    # ---- descriptors -------------------------------------------------------
+
+    def push(self, descriptor):
+        """Push one descriptor. Returns False when the queue was full."""
+        if len(self.queue) >= QUEUE_DEPTH:
+            self._error(ERR_QUEUE_FULL, descriptor.slot, descriptor.first_group)
+            return False
+        self.queue.append(descriptor)
+        self.settle()
+        return True
+
+    def set_enable(self, value):
+        self.enable = bool(value)
+        self.settle()
+
+    def reject_reason(self, desc):
+        if desc.first_group > desc.last_group:
+            return "first group above last group"
+        if desc.last_group >= self.num_group:
+            return "last group beyond NUM_GROUP"
+        if desc.own_mask & 0xFFFF == 0:
+            return "empty own mask"
+        if desc.own_mask >> self.num_layer:
+            return "own mask above NUM_LAYER"
+        lanes = [desc.layer_map[user] for user in desc.active_users()]
+        if len(set(lanes)) != len(lanes):
+            return "two users on one lane"
+        if desc.null_mask & 0xFF:
+            return "null mask in a build without nulling"
+        slot = desc.slot % SLOT_MOD
+        if self.previous_slot is not None and slot_older(slot, self.previous_slot):
+            return "slot older than the previous descriptor"
+        if slot == self.previous_slot and self.slot(slot).closed:
+            return "slot of the previous descriptor already closed"
+        if slot != self.open_slot and self.bank_holding(slot) is not None:
+            return "slot still held by a bank"
+        if slot == self.open_slot:
+            record = self.slot(slot)
+            if record.last_group is not None and desc.first_group <= record.last_group:
+                return "range not above the previous range of the slot"
+        for direction in DIRECTIONS:
+            current = self.streams[direction].slot
+            if current is not None and not slot_later(slot, current):
+                return "slot already started"
+        return None
+
+    def _close(self, record, desc=None):
+        if record.closed:
+            return
+        record.closed = True
+        if desc is not None:
+            record.counts = {DL: desc.num_dl_symbols, UL: desc.num_ul_symbols}
+        if self.open_slot == record.number:
+            self.open_slot = None
+
+    def _held_with_unknown_counts(self, slot):
+        record = self.slots.get(slot)
+        if record is None or record.counts[DL] is not None:
+            return None
+        in_bank = record.bank is not None
+        current = any(self.streams[d].slot == slot for d in DIRECTIONS)
+        return record if (in_bank or record.late or current) else None
+
+    def _rejected(self, desc, reason):
+        slot = desc.slot % SLOT_MOD
+        self.queue.popleft()
+        self._error(ERR_DESC_REJECT, slot, desc.first_group)
+        self.regs.count("CNT_DESC_REJECT")
+        self.events.append(("reject", desc, reason))
+        if not desc.end_of_slot:
+            return
+        if slot == self.open_slot:
+            self._close(self.slot(slot), desc)
+            return
+        record = self._held_with_unknown_counts(slot)
+        if record is not None:
+            record.counts = {DL: desc.num_dl_symbols, UL: desc.num_ul_symbols}
+
+    def settle(self):
+        """Take descriptors from the queue until it is empty or the head waits for a bank."""
+        while True:
+            progressed = False
+            while self.enable and self.queue:
+                desc = self.queue[0]
+                reason = self.reject_reason(desc)
+                slot = desc.slot % SLOT_MOD
+                if reason is not None:
+                    self._rejected(desc, reason)
+                    progressed = True
+                    continue
+
+                # A later slot closes the open slot at the head of the queue
+                if self.open_slot is not None and slot_later(slot, self.open_slot):
+                    self._close(self.slot(self.open_slot))
+                    progressed = True
+
+                record = self.slot(slot)
+                if record.bank is None:
+                    free = [index for index, bank in enumerate(self.banks) if bank.state == FREE]
+                    if not free:
+                        break
+                    bank = self.choose_bank(free)
+                    self.banks[bank] = Bank(WRITING, slot)
+                    record.bank = bank
+                    self.events.append(("assign", bank, slot))
+
+                self.queue.popleft()
+                self.open_slot = slot
+                self.previous_slot = slot
+                record.last_group = desc.last_group
+                for group in desc.groups():
+                    record.accepted_groups.append(group)
+                    self.pending_tasks.append(Task(
+                        slot, group, record.bank, desc.own_mask, desc.null_mask,
+                        desc.dl_reg, desc.ul_noise, tuple(desc.layer_map)))
+                if desc.end_of_slot:
+                    self._close(record, desc)
+                progressed = True
+
+            progressed |= self._update_banks()
+            if not progressed:
+                return
+
+    def _update_banks(self):
+        changed = False
+        for index, bank in enumerate(self.banks):
+            if bank.state != WRITING:
+                continue
+            record = self.slot(bank.slot)
+            if record.closed and set(record.accepted_groups) <= record.done_groups \
+                    and not any(task.slot == bank.slot for task in self.pending_tasks):
+                bank.state = COMPLETE
+                self.regs.interrupt(IRQ_SLOT_READY)
+                self.events.append(("complete", index, bank.slot))
+                changed = True
+        for index, bank in enumerate(self.banks):
+            if bank.state == COMPLETE and self._releasable(index):
+                self.events.append(("release", index, bank.slot))
+                self.banks[index] = Bank(FREE, bank.slot)
+                self.slot(bank.slot).bank = None
+                for stream in self.streams.values():
+                    if stream.bank == index:
+                        stream.bank = None
+                changed = True
+        return changed
+
+    # ---- release -----------------------------------------------------------
+
+    def finished(self, direction, slot):
+        """True when the stream is finished with the slot (section 5.3)."""
+        stream = self.streams[direction]
+        if stream.slot is not None and slot_later(stream.slot, slot):
+            return True
+        record = self.slots.get(slot)
+        if record is None:
+            return False
+        count = record.counts[direction]
+        if count is None:
+            return False
+        return record.completed[direction] >= count
+
+    def _releasable(self, index):
+        slot = self.banks[index].slot
+        if not all(self.finished(direction, slot) for direction in DIRECTIONS):
+            return False
+        for record in self.slots.values():
+            if record.late and record.fallback == (index, slot):
+                if not all(self.finished(direction, record.number) for direction in DIRECTIONS):
+                    return False
+        for stream in self.streams.values():
+            if any(bank == index for _, bank in stream.open_symbols):
+                return False
+        if index == self.fallback_bank():
+            return False
+        return True
+
+    # ---- tasks and groups --------------------------------------------------
+
+    def task_dispatched(self):
+        """The next expected task, removed from the pending list, or None."""
+        if not self.pending_tasks:
+            return None
+        return self.pending_tasks.popleft()
+
+    def group_done(self, bank, slot, group):
+        """A group written into a bank. Returns False if the weight store would drop it."""
+        if self.banks[bank].state != WRITING or self.banks[bank].slot != slot:
+            return False
+        self.slot(slot).done_groups.add(group)
+        self.settle()
+        return True
+
+    # ---- symbols -----------------------------------------------------------
+
+    def fallback_bank(self):
+        best = None
+        for index, bank in enumerate(self.banks):
+            if bank.state != COMPLETE:
+                continue
+            record = self.slots.get(bank.slot)
+            if record is None or not (record.started[DL] or record.started[UL]):
+                continue
+            if best is None or slot_later(bank.slot, self.banks[best].slot):
+                best = index
+        return best
+
+    def _abandon(self, record):
+        self.events.append(("abandon", record.number, record.bank))
+        self.pending_tasks = deque(t for t in self.pending_tasks if t.slot != record.number)
+        index = record.bank
+        if index is None or self.banks[index].state != WRITING:
+            return
+        self.banks[index] = Bank(FREE, record.number)
+        record.bank = None
+
+    def _reached(self, direction, slot):
+        current = self.streams[direction].slot
+        return current is not None and not slot_later(slot, current)
+
+    def _declare_late(self, record):
+        # Only late slots that a stream has yet to reach are remembered, two at most
+        record.late = True
+        self.late_slots = [slot for slot in self.late_slots
+                           if not all(self._reached(d, slot) for d in DIRECTIONS)]
+        if not all(self._reached(d, record.number) for d in DIRECTIONS):
+            self.late_slots.append(record.number)
+            if len(self.late_slots) > 2:
+                self.late_slots.pop(0)
+        fallback = self.fallback_bank()
+        record.fallback = None if fallback is None else (fallback, self.banks[fallback].slot)
+        self._error(ERR_LATE_JOB, record.number, 0)
+        self.regs.count("CNT_LATE_JOB")
+        self._abandon(record)
+        return fallback
+
+    def _fallback_of(self, record):
+        if record.fallback is None:
+            return None
+        index, slot = record.fallback
+        bank = self.banks[index]
+        return index if bank.state == COMPLETE and bank.slot == slot else None
+
+    def sym_start(self, direction, slot):
+        """A symbol starts on one stream. Returns the Decision."""
+        slot %= SLOT_MOD
+        stream = self.streams[direction]
+        decision = Decision(direction, slot)
+
+        if stream.slot is None or slot_later(slot, stream.slot):
+            stream.slot = slot
+            stream.started = 0
+            record = self.slot(slot)
+            record.started[direction] = True
+            if record.late and slot in self.late_slots:
+                stream.bank = self._fallback_of(record)
+            else:
+                ready = self.bank_holding(slot, COMPLETE)
+                if ready is not None:
+                    stream.bank = ready
+                    decision.swap = True
+                    self.regs.interrupt(IRQ_DL_SWAP if direction == DL else IRQ_UL_SWAP)
+                    self.events.append(("swap", direction, ready))
+                else:
+                    decision.late = True
+                    stream.bank = self._declare_late(record)
+        elif slot != stream.slot:
+            decision.stale = True
+            self._error(ERR_STALE_SLOT, slot, 0)
+            stream.open_symbols.append((None, None))
+            self.settle()
+            return decision
+
+        stream.started += 1
+        count = self.slot(slot).counts[direction]
+        if count is not None and stream.started > count:
+            decision.excess = True
+            self._error(ERR_SYMBOL_COUNT, slot, 0)
+        else:
+            decision.bank = stream.bank
+            if stream.bank is not None:
+                decision.serving_slot = self.banks[stream.bank].slot
+        stream.open_symbols.append((None if decision.excess else slot, decision.bank))
+        self.settle()
+        return decision
+
+    def sym_end(self, direction):
+        """The oldest open symbol of the stream has completed."""
+        stream = self.streams[direction]
+        if not stream.open_symbols:
+            raise AssertionError(f"{DIR_NAME[direction]} symbol end without an open symbol")
+        slot, _ = stream.open_symbols.popleft()
+        if slot is not None:
+            self.slot(slot).completed[direction] += 1
+        self.settle()
+
+    # ---- views -------------------------------------------------------------
+
+    def bank_states(self):
+        return [(bank.state, bank.slot) for bank in self.banks]
+
+    def serving(self, direction, bank):
+        """True while an open symbol or the stream pointer can still read the bank."""
+        stream = self.streams[direction]
+        if stream.bank != bank or stream.slot is None:
+            return False
+        return not self.finished(direction, stream.slot)
+
+
+# ----------------------------------------------------------------------------
+# Channel ingest matching
+# ----------------------------------------------------------------------------
+
+@dataclass
+class GroupOutcome:
+    kind: str
+    slot: int
+    group: int
+
+
+class IngestModel:
+    """Matching of arriving channel groups with dispatched groups (section 5.4).
+
+    ``dispatch`` appends a task in dispatch order, ``abandon`` marks a late
+    slot, and ``arrive`` queues one arriving group. A group is classified only
+    while a group is expected, as the ingest holds an arrival until then.
+    Outcomes are "accept", "muted" (malformed, or skipped by a later arrival),
+    "drain" and "silent", collected in ``outcomes``.
+    """
+
+    def __init__(self, regs=None):
+        self.regs = regs if regs is not None else RegisterModel()
+        self.reset()
+
+    def reset(self):
+        self.expected = deque()
+        self.arrivals = deque()
+        self.abandoned = set()
+        self.dispatched_slots = set()
+        self.outcomes = []
+
+    def dispatch(self, slot, group):
+        self.expected.append((slot % SLOT_MOD, group))
+        self.dispatched_slots.add(slot % SLOT_MOD)
+        self._process()
+
+    def abandon(self, slot):
+        slot %= SLOT_MOD
+        self.abandoned.add(slot)
+        self.expected = deque(item for item in self.expected if item[0] != slot)
+        self._process()
+
+    def arrive(self, slot, group, well_formed=True):
+        """Queue one arriving group. Returns the outcomes it caused so far."""
+        first = len(self.outcomes)
+        self.arrivals.append((slot % SLOT_MOD, group, well_formed))
+        self._process()
+        return self.outcomes[first:]
+
+    @property
+    def waiting(self):
+        return len(self.arrivals)
+
+    def _log(self, code, slot, group):
+        self.regs.errors([ErrorEvent(code, slot, group)])
+        self.regs.count("CNT_GROUP_MALFORMED")
+
+    @staticmethod
+    def later(a, b):
+        if a[0] != b[0]:
+            return slot_later(a[0], b[0])
+        return a[1] > b[1]
+
+    def _process(self):
+        while self.arrivals:
+            slot, group, well_formed = self.arrivals[0]
+            arrival = (slot, group)
+            if slot in self.abandoned:
+                self.arrivals.popleft()
+                self.outcomes.append(GroupOutcome("silent", slot, group))
+                continue
+            if not self.expected:
+                return
+            self.arrivals.popleft()
+            if slot not in self.dispatched_slots:
+                self._log(ERR_GROUP_ORDER, slot, group)
+                self.outcomes.append(GroupOutcome("drain", slot, group))
+                continue
+            while self.expected and self.later(arrival, self.expected[0]):
+                skipped = self.expected.popleft()
+                self._log(ERR_GROUP_ORDER, *skipped)
+                self.outcomes.append(GroupOutcome("muted", *skipped))
+            if self.expected and self.expected[0] == arrival:
+                self.expected.popleft()
+                if well_formed:
+                    self.outcomes.append(GroupOutcome("accept", slot, group))
+                else:
+                    self._log(ERR_GROUP_MALFORMED, slot, group)
+                    self.outcomes.append(GroupOutcome("muted", slot, group))
+            elif self.expected:
+                self._log(ERR_GROUP_ORDER, slot, group)
+                self.outcomes.append(GroupOutcome("drain", slot, group))
+            else:
+                # every expected group was skipped; the arrival waits for the next
+                self.arrivals.appendleft((slot, group, well_formed))
+                return

@@ -1,0 +1,718 @@
+# ============================================================================
+# numerics.py
+# Bit-exact model of the weight engine numerics
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# ----------------------------------------------------------------------------
+# Formats
+# ----------------------------------------------------------------------------
+
+VEC_ELEM_W   = 18
+VEC_POWER_W  = 40
+WEIGHT_W     = 12
+EXP_W        = 8
+GAIN_W       = 24
+GAIN_ONE     = 1 << 23
+GRAM_W       = 48
+TERM_LIMIT   = (1 << 47) - 1
+TERM_FRAC_W  = 16
+RSQRT_Y_MAX  = (1 << 17) - 1
+NUM_ROW      = 72
+
+ROW_BASIS    = 0
+ROW_OWN0     = 8
+ROW_OWN1     = 24
+ROW_DL       = 40
+ROW_UL       = 56
+
+LANE_MASK    = (1 << VEC_ELEM_W) - 1
+
+
+# ----------------------------------------------------------------------------
+# Integer operators
+# ----------------------------------------------------------------------------
+
+def rnd(x, n):
+    """Round half up by n bits, on ints or int64 arrays."""
+    if n < 0:
+        raise ValueError(f"negative rounding shift {n}")
+    if n == 0:
+        return x
+    return (x + (1 << (n - 1))) >> n
+
+
+def sat(x, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    if isinstance(x, np.ndarray):
+        return np.clip(x, low, high)
+    return min(max(x, low), high)
+
+
+def sats(x, width):
+    high = (1 << (width - 1)) - 1
+    if isinstance(x, np.ndarray):
+        return np.clip(x, -high, high)
+    return min(max(x, -high), high)
+
+
+def bitlen(x):
+    return int(x).bit_length()
+
+
+def even(n):
+    return n + (n % 2)
+
+
+def ceil_half(n):
+    return -((-n) // 2)
+
+
+def shift_left(x, n):
+    """x 2^n for a signed n, with floor for right shifts."""
+    return x << n if n >= 0 else x >> -n
+
+
+def cmul(c_re, c_im, a_re, a_im):
+    return c_re * a_re - c_im * a_im, c_re * a_im + c_im * a_re
+
+
+def to_signed(value, width):
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+# ----------------------------------------------------------------------------
+# Reciprocal square root
+# ----------------------------------------------------------------------------
+
+def rsqrt_table_entry(index):
+    """round(2^16 sqrt(512 / (index + 0.5))), half up, in exact integers."""
+    # n is the largest integer with (2n - 1)^2 (2 index + 1) <= 2^44
+    bound = (1 << 44) // (2 * index + 1)
+    odd = int(np.floor(np.sqrt(float(bound))))
+    while odd * odd > bound:
+        odd -= 1
+    while (odd + 1) * (odd + 1) <= bound:
+        odd += 1
+    return (odd + 1) // 2
+
+
+RSQRT_TABLE = {index: rsqrt_table_entry(index) for index in range(128, 512)}
+
+
+def rsqrt(x):
+    """Mantissa y (Q1.16) and exponent k with 1/sqrt(x) ~ y 2^(-16-k)."""
+    x = int(x)
+    if x < 0:
+        raise ValueError("rsqrt of a negative value")
+    if x == 0:
+        return RSQRT_Y_MAX, 0
+    k = even(bitlen(x)) // 2
+    m = shift_left(x, 17 - 2 * k)
+    y0 = RSQRT_TABLE[m >> 8]
+    u = (m * y0) >> 16
+    p = (u * y0) >> 17
+    t = 3 * (1 << 16) - p
+    y = min((y0 * t + (1 << 16)) >> 17, RSQRT_Y_MAX)
+    return y, k
+
+
+# ----------------------------------------------------------------------------
+# Ingest normalization
+# ----------------------------------------------------------------------------
+
+SAMPLE_MIN = -(1 << 15)
+
+
+def group_exponent(rows, row_exps):
+    """Group exponent of rows of 16-bit mantissas with their row exponents."""
+    keys = []
+    for (re, im), exponent in zip(rows, row_exps):
+        parts = np.abs(np.maximum(np.concatenate([re, im]), SAMPLE_MIN + 1))
+        peak = int(parts.max()) if len(parts) else 0
+        if peak:
+            keys.append(bitlen(peak) - 1 + exponent)
+    if not keys:
+        return max(row_exps)
+    return max(keys) - 14
+
+
+def normalize_component(mantissa, shift):
+    if shift >= 0:
+        return mantissa << shift
+    return (mantissa + (1 << (-shift - 1))) >> -shift
+
+
+def normalize_group(rows, row_exps):
+    """Rows as the engine reads them from the buffer, and the group exponent."""
+    group_exp = group_exponent(rows, row_exps)
+    result = []
+    for (re, im), exponent in zip(rows, row_exps):
+        re = np.maximum(np.asarray(re, dtype=np.int64), SAMPLE_MIN + 1)
+        im = np.maximum(np.asarray(im, dtype=np.int64), SAMPLE_MIN + 1)
+        shift = exponent - group_exp
+        result.append((normalize_component(re, shift), normalize_component(im, shift)))
+    return result, group_exp
+
+
+# ----------------------------------------------------------------------------
+# Vector engine
+# ----------------------------------------------------------------------------
+
+def pack_lanes(re, im):
+    """Sixteen 18-bit I/Q lanes into the 576-bit data field."""
+    word = 0
+    for lane, (part_re, part_im) in enumerate(zip(re, im)):
+        word |= ((int(part_re) & LANE_MASK) | (int(part_im) & LANE_MASK) << 18) << (36 * lane)
+    return word
+
+
+def unpack_lanes(word, count=16):
+    word = int(word)
+    re = np.zeros(count, dtype=np.int64)
+    im = np.zeros(count, dtype=np.int64)
+    for lane in range(count):
+        chunk = word >> (36 * lane)
+        re[lane] = to_signed(chunk, 18)
+        im[lane] = to_signed(chunk >> 18, 18)
+    return re, im
+
+
+class VectorEngine:
+    """Row file and accumulators, one operation at a time in request order."""
+
+    def __init__(self, num_ant, num_row=NUM_ROW):
+        self.num_ant = num_ant
+        self.re = np.zeros((num_row, num_ant), dtype=np.int64)
+        self.im = np.zeros((num_row, num_ant), dtype=np.int64)
+        self.acc = np.zeros(num_ant, dtype=np.int64)
+        self.trace = None
+
+    def log(self, *entry):
+        if self.trace is not None:
+            self.trace.append(entry)
+
+    def load_row(self, row, re, im):
+        self.re[row] = np.asarray(re, dtype=np.int64)
+        self.im[row] = np.asarray(im, dtype=np.int64)
+
+    def row(self, row):
+        return self.re[row].copy(), self.im[row].copy()
+
+    def dot(self, row_a, row_b):
+        a_re, a_im = self.re[row_a], self.im[row_a]
+        b_re, b_im = self.re[row_b], self.im[row_b]
+        dot_re = int(np.sum(a_re * b_re + a_im * b_im))
+        dot_im = int(np.sum(a_im * b_re - a_re * b_im))
+        return dot_re, dot_im
+
+    def update(self, row_a, row_b, coef_re, coef_im, shift):
+        self.log("VOP_UPDATE", row_a, row_b, coef_re, coef_im, shift)
+        prod_re, prod_im = cmul(coef_re, coef_im, self.re[row_a], self.im[row_a])
+        new_re = sat(self.re[row_b] - rnd(prod_re, shift), VEC_ELEM_W)
+        new_im = sat(self.im[row_b] - rnd(prod_im, shift), VEC_ELEM_W)
+        self.re[row_b], self.im[row_b] = new_re, new_im
+
+    def scale(self, row_a, row_b, coef_re, coef_im, shift):
+        self.log("VOP_SCALE", row_a, row_b, coef_re, coef_im, shift)
+        prod_re, prod_im = cmul(coef_re, coef_im, self.re[row_a], self.im[row_a])
+        new_re = sat(rnd(prod_re, shift), VEC_ELEM_W)
+        new_im = sat(rnd(prod_im, shift), VEC_ELEM_W)
+        self.re[row_b], self.im[row_b] = new_re, new_im
+
+    def power(self, row_a, first):
+        lane_power = self.re[row_a] ** 2 + self.im[row_a] ** 2
+        self.acc = lane_power if first else self.acc + lane_power
+        if int(self.acc.max()) >> VEC_POWER_W:
+            raise OverflowError("power accumulator beyond 40 bits")
+        return int(self.acc.max())
+
+    def write(self, row_b, quarter, data):
+        re, im = unpack_lanes(data)
+        lanes = slice(16 * quarter, 16 * quarter + 16)
+        self.re[row_b, lanes] = re
+        self.im[row_b, lanes] = im
+
+    def read(self, row_a, quarter):
+        lanes = slice(16 * quarter, 16 * quarter + 16)
+        return pack_lanes(self.re[row_a, lanes], self.im[row_a, lanes])
+
+    def copy(self, row_a, row_b):
+        self.re[row_b] = self.re[row_a]
+        self.im[row_b] = self.im[row_a]
+
+    def execute(self, op, row_a=0, row_b=0, coef_re=0, coef_im=0, shift=0,
+                first=False, last=False, quarter=0, data=0):
+        """One request by its ivm_vop_e name; returns the defined response fields."""
+        if op == "VOP_DOT":
+            dot_re, dot_im = self.dot(row_a, row_b)
+            return {"dot_re": dot_re, "dot_im": dot_im}
+        if op == "VOP_UPDATE":
+            self.update(row_a, row_b, coef_re, coef_im, shift)
+        elif op == "VOP_SCALE":
+            self.scale(row_a, row_b, coef_re, coef_im, shift)
+        elif op == "VOP_POWER":
+            power_max = self.power(row_a, first)
+            return {"power_max": power_max} if last else {}
+        elif op == "VOP_WRITE":
+            self.write(row_b, quarter, data)
+        elif op == "VOP_READ":
+            return {"data": self.read(row_a, quarter)}
+        elif op == "VOP_COPY":
+            self.copy(row_a, row_b)
+        else:
+            raise ValueError(op)
+        return {}
+
+
+# ----------------------------------------------------------------------------
+# Gram matrix and regularization
+# ----------------------------------------------------------------------------
+
+def scale_term(term, group_exp):
+    """Descriptor term, squared s_chan units with 16 fraction bits, into the units of G."""
+    shift = -2 * group_exp - TERM_FRAC_W
+    value = term << shift if shift >= 0 else rnd(term, -shift)
+    return min(value, TERM_LIMIT)
+
+
+def gram_upper(engine, rows):
+    """Entries (k, j, re, im) for k <= j in row-major order."""
+    entries = []
+    for k in range(len(rows)):
+        for j in range(k, len(rows)):
+            dot_re, dot_im = engine.dot(rows[k], rows[j])
+            entries.append((k, j, dot_re, 0 if k == j else dot_im))
+    return entries
+
+
+def gram_matrix(entries, num_layer):
+    matrix = [[(0, 0)] * num_layer for _ in range(num_layer)]
+    for k, j, re, im in entries:
+        matrix[k][j] = (re, im)
+    return matrix
+
+
+# ----------------------------------------------------------------------------
+# Cholesky
+# ----------------------------------------------------------------------------
+
+@dataclass
+class Factor:
+    lower: list
+    y: list
+    k: list
+    sh: int
+    hits: int
+    kmin: int
+    pivots: list = field(default_factory=list)
+
+
+def block_shift(max_diagonal):
+    return 2 * ceil_half(bitlen(max_diagonal) - 34)
+
+
+def cholesky(gram, term, pivot_floor, collapsed=None):
+    """Factor of G + term I from the upper triangle of G (pairs of ints)."""
+    num_layer = len(gram)
+    if collapsed is None:
+        collapsed = [gram[k][k][0] == 0 for k in range(num_layer)]
+
+    # Block normalization
+    sh = block_shift(max(gram[k][k][0] + term for k in range(num_layer)))
+    upper = [[None] * num_layer for _ in range(num_layer)]
+    for k in range(num_layer):
+        for j in range(k, num_layer):
+            re, im = gram[k][j]
+            if j == k:
+                re, im = re + term, 0
+            upper[k][j] = (shift_left(re, -sh), shift_left(im, -sh))
+
+    # Columns
+    floor = max(int(pivot_floor), 1)
+    lower = [[(0, 0)] * num_layer for _ in range(num_layer)]
+    y_list, k_list, pivots = [], [], []
+    hits = 0
+    for j in range(num_layer):
+        d = upper[j][j][0] - sum(re * re + im * im for re, im in lower[j][:j])
+        if d < floor:
+            d = floor
+            hits += 1
+        pivots.append(d)
+        y_j, k_j = rsqrt(d)
+        y_list.append(y_j)
+        k_list.append(k_j)
+        for i in range(j + 1, num_layer):
+            s_re, s_im = upper[j][i][0], -upper[j][i][1]
+            for m in range(j):
+                p_re, p_im = cmul(lower[i][m][0], lower[i][m][1], lower[j][m][0], -lower[j][m][1])
+                s_re -= p_re
+                s_im -= p_im
+            lower[i][j] = tuple(
+                sats(rnd(sats(rnd(part, k_j), 18) * y_j, 16), 18) for part in (s_re, s_im))
+
+    live = [k_list[k] for k in range(num_layer) if not collapsed[k]]
+    kmin = min(live) if live else 17
+    return Factor(lower, y_list, k_list, sh, hits, kmin, pivots)
+
+
+# ----------------------------------------------------------------------------
+# Triangular solves
+# ----------------------------------------------------------------------------
+
+def solve_shifts(factor):
+    half = factor.sh // 2
+    fb = max(14 + factor.kmin, 16) - half
+    return {
+        "fs": [max(k_j + half, 0) for k_j in factor.k],
+        "fu": 16 - half,
+        "fb": fb,
+        "bs": [32 - half + k_j - fb for k_j in factor.k],
+        "bu": fb - 16 + half,
+    }
+
+
+def substitute(engine, rows, factor):
+    """Forward then backward substitution on the working rows, in place."""
+    shifts = solve_shifts(factor)
+    num_layer = len(rows)
+    lower = factor.lower
+
+    # Forward
+    for j in range(num_layer):
+        engine.scale(rows[j], rows[j], factor.y[j], 0, shifts["fs"][j])
+        for i in range(j + 1, num_layer):
+            engine.update(rows[j], rows[i], lower[i][j][0], lower[i][j][1], shifts["fu"])
+
+    # Backward
+    for j in reversed(range(num_layer)):
+        engine.scale(rows[j], rows[j], factor.y[j], 0, shifts["bs"][j])
+        for i in range(j):
+            engine.update(rows[j], rows[i], lower[j][i][0], -lower[j][i][1], shifts["bu"])
+    return shifts
+
+
+# ----------------------------------------------------------------------------
+# Weight forming
+# ----------------------------------------------------------------------------
+
+def quant_shift(power):
+    return max(0, ceil_half(bitlen(power) - 22))
+
+
+def power_sweep(engine, rows):
+    power_max = 0
+    for index, row in enumerate(rows):
+        power_max = engine.power(row, first=(index == 0))
+    return power_max
+
+
+def common_factor(pmax, dl_power_limit):
+    if pmax <= dl_power_limit << 18:
+        return 1 << 16
+    y_limit, k_limit = rsqrt(dl_power_limit)
+    y_peak, k_peak = rsqrt(pmax)
+    s2 = (dl_power_limit * y_limit) >> (k_limit + 8)
+    return min(rnd(s2 * y_peak, k_peak - 1), 1 << 16)
+
+
+def downlink_weights(engine, rows):
+    """Per-layer and common power normalization, then 12-bit quantization."""
+    layer_power = []
+    for row in rows:
+        power, _ = engine.dot(row, row)
+        layer_power.append(power)
+        if power == 0:
+            engine.scale(row, row, 0, 0, 0)
+        else:
+            y, k = rsqrt(power)
+            engine.scale(row, row, y, 0, k)
+    return layer_power
+
+
+def downlink_finish(engine, rows, dl_power_limit):
+    pmax = power_sweep(engine, rows)
+    cb = common_factor(pmax, dl_power_limit)
+    for row in rows:
+        engine.scale(row, row, cb, 0, 16)
+    qd = quant_shift(min(pmax, dl_power_limit << 18))
+    mant_re = np.array([sat(rnd(engine.re[row], qd), WEIGHT_W) for row in rows])
+    mant_im = np.array([sat(-rnd(engine.im[row], qd), WEIGHT_W) for row in rows])
+    return mant_re, mant_im, qd - 5, pmax, cb
+
+
+def uplink_finish(engine, rows, own_rows, shifts, sh, group_exp, collapsed):
+    gains = [engine.dot(row, own)[0] for row, own in zip(rows, own_rows)]
+    pmax = power_sweep(engine, rows)
+    qu = quant_shift(pmax)
+    ul_exp = sat(qu - shifts["fb"] - sh - group_exp + 11, EXP_W)
+    mant_re = np.array([sat(rnd(engine.re[row], qu), WEIGHT_W) for row in rows])
+    mant_im = np.array([sat(rnd(engine.im[row], qu), WEIGHT_W) for row in rows])
+
+    gain_shift = shifts["fb"] + sh - 23
+    gain, error = [], []
+    for k, g_k in enumerate(gains):
+        if collapsed[k]:
+            gain.append(0)
+            error.append(0)
+            continue
+        value = rnd(g_k, gain_shift) if gain_shift >= 0 else g_k << -gain_shift
+        value = min(max(value, 0), GAIN_ONE)
+        gain.append(value)
+        error.append(GAIN_ONE - value)
+    return mant_re, mant_im, ul_exp, gain, error, gains, pmax
+
+
+# ----------------------------------------------------------------------------
+# One group
+# ----------------------------------------------------------------------------
+
+@dataclass
+class GroupResult:
+    num_layer: int
+    dl_re: np.ndarray
+    dl_im: np.ndarray
+    ul_re: np.ndarray
+    ul_im: np.ndarray
+    dl_exp: int
+    ul_exp: int
+    gain: list
+    error: list
+    collapsed: list
+    pivot_hits: int
+    alpha: int = 0
+    sigma2: int = 0
+    gram: list = None
+    dl_factor: Factor = None
+    ul_factor: Factor = None
+    detail: dict = field(default_factory=dict)
+
+    def collapsed_mask(self):
+        return sum(1 << k for k, flag in enumerate(self.collapsed) if flag)
+
+    def dl_float(self):
+        """W as antennas by layers."""
+        return ((self.dl_re + 1j * self.dl_im) * 2.0 ** (self.dl_exp - 11)).T
+
+    def ul_float(self):
+        """V as layers by antennas."""
+        return (self.ul_re + 1j * self.ul_im) * 2.0 ** (self.ul_exp - 11)
+
+
+def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_power_limit):
+    """Weights of one unmuted group from its normalized own rows, layer order."""
+    own_re = np.asarray(own_re, dtype=np.int64)
+    own_im = np.asarray(own_im, dtype=np.int64)
+    num_layer, num_ant = own_re.shape
+    engine = VectorEngine(num_ant)
+    own_rows = [ROW_OWN0 + k for k in range(num_layer)]
+    dl_rows = [ROW_DL + k for k in range(num_layer)]
+    ul_rows = [ROW_UL + k for k in range(num_layer)]
+    for k in range(num_layer):
+        engine.load_row(own_rows[k], own_re[k], own_im[k])
+
+    # Gram and terms
+    entries = gram_upper(engine, own_rows)
+    gram = gram_matrix(entries, num_layer)
+    alpha = scale_term(int(dl_reg), group_exp)
+    sigma2 = scale_term(int(ul_noise), group_exp)
+    collapsed = [gram[k][k][0] == 0 for k in range(num_layer)]
+
+    # Factors
+    dl_factor = cholesky(gram, alpha, pivot_floor, collapsed)
+    ul_factor = cholesky(gram, sigma2, pivot_floor, collapsed)
+
+    # Solves
+    for k in range(num_layer):
+        engine.copy(own_rows[k], dl_rows[k])
+        engine.copy(own_rows[k], ul_rows[k])
+    dl_shifts = substitute(engine, dl_rows, dl_factor)
+    ul_shifts = substitute(engine, ul_rows, ul_factor)
+
+    # Weights
+    layer_power = downlink_weights(engine, dl_rows)
+    dl_re, dl_im, dl_exp, dl_pmax, cb = downlink_finish(engine, dl_rows, dl_power_limit)
+    ul_re, ul_im, ul_exp, gain, error, raw_gain, ul_pmax = uplink_finish(
+        engine, ul_rows, own_rows, ul_shifts, ul_factor.sh, group_exp, collapsed)
+
+    return GroupResult(
+        num_layer=num_layer,
+        dl_re=dl_re, dl_im=dl_im, ul_re=ul_re, ul_im=ul_im,
+        dl_exp=dl_exp, ul_exp=ul_exp, gain=gain, error=error,
+        collapsed=collapsed, pivot_hits=dl_factor.hits + ul_factor.hits,
+        alpha=alpha, sigma2=sigma2, gram=gram,
+        dl_factor=dl_factor, ul_factor=ul_factor,
+        detail={"dl_shifts": dl_shifts, "ul_shifts": ul_shifts,
+                "layer_power": layer_power, "dl_pmax": dl_pmax, "cb": cb,
+                "ul_pmax": ul_pmax, "raw_gain": raw_gain})
+
+
+# ----------------------------------------------------------------------------
+# Weight store words and side entry
+# ----------------------------------------------------------------------------
+
+def weight_words(mant_re, mant_im):
+    """Per layer, the N/16 weight words of 16 antennas, quarter 0 first."""
+    words = []
+    for layer in range(mant_re.shape[0]):
+        layer_words = []
+        for quarter in range(mant_re.shape[1] // 16):
+            word = 0
+            for lane in range(16):
+                antenna = 16 * quarter + lane
+                word |= (int(mant_re[layer, antenna]) & 0xFFF) << (24 * lane)
+                word |= (int(mant_im[layer, antenna]) & 0xFFF) << (24 * lane + 12)
+            layer_words.append(word)
+        words.append(layer_words)
+    return words
+
+
+def unpack_weight_word(word):
+    re = [to_signed(int(word) >> (24 * lane), 12) for lane in range(16)]
+    im = [to_signed(int(word) >> (24 * lane + 12), 12) for lane in range(16)]
+    return re, im
+
+
+# ----------------------------------------------------------------------------
+# Engine job
+# ----------------------------------------------------------------------------
+
+def active_users(own_mask):
+    return [user for user in range(16) if own_mask >> user & 1]
+
+
+@dataclass
+class GroupWeights:
+    """Everything one group writes into the weight store."""
+    muted: bool
+    own_mask: int
+    layer_map: list
+    dl_words: list
+    ul_words: list
+    dl_exp: int = 0
+    ul_exp: int = 0
+    collapsed: int = 0
+    rank: int = 0
+    gain: list = field(default_factory=lambda: [0] * 16)
+    error: list = field(default_factory=lambda: [0] * 16)
+    pivot_hits: int = 0
+    group_exp: int = 0
+    result: GroupResult = None
+
+    @property
+    def lanes(self):
+        return [self.layer_map[user] for user in active_users(self.own_mask)]
+
+    def side(self):
+        return {"muted": int(self.muted), "own_mask": self.own_mask,
+                "layer_map": list(self.layer_map), "dl_exp": self.dl_exp & 0xFF,
+                "ul_exp": self.ul_exp & 0xFF, "collapsed": self.collapsed, "rank": self.rank}
+
+
+def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
+                 pivot_floor, dl_power_limit, muted=False):
+    """Weights of one job with an empty nulling set.
+
+    rows maps own user u to its normalized (re, im) lanes.
+    """
+    if muted:
+        return GroupWeights(True, own_mask, list(layer_map), [], [])
+    users = active_users(own_mask)
+    own_re = np.array([rows[user][0] for user in users], dtype=np.int64)
+    own_im = np.array([rows[user][1] for user in users], dtype=np.int64)
+    result = solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor,
+                         dl_power_limit)
+    gain = result.gain + [0] * (16 - len(users))
+    error = result.error + [0] * (16 - len(users))
+    return GroupWeights(
+        muted=False, own_mask=own_mask, layer_map=list(layer_map),
+        dl_words=weight_words(result.dl_re, result.dl_im),
+        ul_words=weight_words(result.ul_re, result.ul_im),
+        dl_exp=result.dl_exp, ul_exp=result.ul_exp,
+        collapsed=result.collapsed_mask(), gain=gain, error=error,
+        pivot_hits=result.pivot_hits, group_exp=group_exp, result=result)
+
+
+# ----------------------------------------------------------------------------
+# Apply array
+# ----------------------------------------------------------------------------
+
+def apply_scale(acc, exponent):
+    """sat16(round(acc 2^(exponent - 11))), exponent signed."""
+    shift = 11 - exponent
+    if shift > 0:
+        return sat(rnd(acc, shift), 16)
+
+    # Clamp first so that a large left shift cannot overflow int64
+    acc = np.clip(acc, -(1 << 16), 1 << 16)
+    return sat(acc * (1 << min(-shift, 16)), 16)
+
+
+def apply_downlink(w_re, w_im, dl_exp, x_re, x_im):
+    """Antenna samples from layer samples (layer order), one subcarrier or many.
+
+    w_re, w_im are layers by antennas mantissas, x_re, x_im layers by subcarriers.
+    """
+    w_re = np.asarray(w_re, dtype=np.int64)
+    w_im = np.asarray(w_im, dtype=np.int64)
+    acc_re = w_re.T @ x_re - w_im.T @ x_im
+    acc_im = w_re.T @ x_im + w_im.T @ x_re
+    return apply_scale(acc_re, dl_exp), apply_scale(acc_im, dl_exp)
+
+
+def apply_uplink(v_re, v_im, ul_exp, s_re, s_im):
+    """Layer samples from antenna samples (antennas by subcarriers)."""
+    v_re = np.asarray(v_re, dtype=np.int64)
+    v_im = np.asarray(v_im, dtype=np.int64)
+    acc_re = v_re @ s_re + v_im @ s_im
+    acc_im = v_re @ s_im - v_im @ s_re
+    return apply_scale(acc_re, ul_exp), apply_scale(acc_im, ul_exp)
+
+
+# ----------------------------------------------------------------------------
+# SINR estimate
+# ----------------------------------------------------------------------------
+
+SINR_NONE = 0x80
+SINR_TABLE = [int(np.floor(256 * np.log2(1 + (2 * m + 1) / 64) + 0.5)) for m in range(32)]
+
+
+def sinr_log(value):
+    position = bitlen(value) - 1
+    fraction = ((value << (31 - position)) >> 26) & 0x1F
+    return 256 * position + SINR_TABLE[fraction]
+
+
+def sinr_code(gain_sum, error_sum):
+    """8-bit SINR estimate in 0.5 dB units from the bank sums of one layer."""
+    if gain_sum == 0 or error_sum == 0:
+        return SINR_NONE
+    difference = sinr_log(gain_sum) - sinr_log(error_sum)
+    value = (1541 * difference + (1 << 15)) >> 16
+    return min(max(value, -127), 127) & 0xFF
+
+
+def sinr_lanes(groups, lane_map_group):
+    """Per stream lane SINR codes for a bank of scheduled groups.
+
+    groups lists the GroupWeights of the bank, and lane_map_group is the last
+    computed group of the symbol, whose layer map places the layers.
+    """
+    gain_sum = [0] * 16
+    error_sum = [0] * 16
+    for weights in groups:
+        if weights is None or weights.muted:
+            continue
+        for k in range(16):
+            gain_sum[k] += weights.gain[k]
+            error_sum[k] += weights.error[k]
+    codes = [SINR_NONE] * 16
+    if lane_map_group is None:
+        return codes
+    for k, lane in enumerate(lane_map_group.lanes):
+        codes[lane] = sinr_code(gain_sum[k] & 0xFFFFFFFF, error_sum[k] & 0xFFFFFFFF)
+    return codes

@@ -1,0 +1,541 @@
+# ============================================================================
+# test_job_seq.py
+# Unit tests of the job sequencer
+# ============================================================================
+
+import os
+import pathlib
+import random
+import sys
+
+import pytest
+
+DV = pathlib.Path(__file__).resolve().parents[2]
+if str(DV) not in sys.path:
+    sys.path.insert(0, str(DV))
+
+import cocotb  # noqa: E402
+
+from common import packed  # noqa: E402
+from common.descriptor import Descriptor  # noqa: E402
+from model.control import COMPLETE, DL, UL, slot_later  # noqa: E402
+
+LAYOUT = {"num_group": 68, "num_layer": 4}
+FULL = {"num_group": 68, "num_layer": 16}
+
+
+def preset_sizes(dut):
+    return FULL if int(os.environ.get("IVM_NUM_LAYER", "4")) == 16 else LAYOUT
+
+
+def desc(slot, first, last, eos=False, dl=0, ul=0, own=0b1, null=0, lanes=None, **extra):
+    layer_map = list(range(16)) if lanes is None else list(lanes)
+    return Descriptor(slot=slot % 256, first_group=first, last_group=last, own_mask=own,
+                      null_mask=null, end_of_slot=eos, num_dl_symbols=dl, num_ul_symbols=ul,
+                      dl_reg=0x100 + slot, ul_noise=0x200 + first, layer_map=layer_map, **extra)
+
+
+async def make_bench(dut, seed=1, **options):
+    from seq_bench import SeqBench
+    sizes = preset_sizes(dut)
+    bench = SeqBench(dut, num_group=sizes["num_group"], num_layer=sizes["num_layer"],
+                     seed=seed, **options)
+    await bench.start()
+    await bench.enable(True)
+    return bench
+
+
+async def play(bench, events, settle_each=True):
+    """Run (direction, slot) symbols one after another."""
+    decisions = []
+    for direction, slot in events:
+        if settle_each:
+            await bench.settle()
+        decisions.append(await bench.symbol(direction, slot, length=bench.rng.randint(2, 8)))
+    return decisions
+
+
+def assert_served(decision, slot):
+    assert decision.serving_slot == slot and not decision.zero, \
+        f"{decision} should be served with the weights of slot {slot}"
+
+
+# ----------------------------------------------------------------------------
+# Descriptor acceptance
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def rejections(dut):
+    bench = await make_bench(dut)
+    sizes = preset_sizes(dut)
+    same_lane = list(range(16))
+    same_lane[1] = same_lane[0]
+
+    # slot 1 with one case of each range, mask and lane rule
+    descriptors = [
+        desc(1, 0, 3),
+        desc(1, 5, 4),
+        desc(1, 6, 7, own=0),
+        desc(1, 8, 9, own=0b11, lanes=same_lane),
+        desc(1, 8, 9, null=0x80),
+        desc(1, 10, 11, own=0b01, lanes=same_lane),
+        desc(1, 11, 12),
+        desc(1, 13, 13),
+        desc(1, 13, 14),
+        desc(1, 14, 15),
+    ]
+    if sizes["num_layer"] < 16:
+        descriptors.insert(3, desc(1, 6, 7, own=1 << sizes["num_layer"]))
+    descriptors.append(desc(1, 20, sizes["num_group"], eos=True, dl=1, ul=1))
+    await bench.push_all(descriptors)
+    await bench.settle()
+    assert bench.model.regs.counters["CNT_DESC_REJECT"] == len(descriptors) - 4
+
+    # slot 2, then an older slot and a closed one
+    await bench.push(desc(2, 0, 1, eos=True, dl=1, ul=1))
+    await bench.push(desc(1, 30, 31))
+    await bench.push(desc(2, 5, 6))
+    await bench.settle()
+
+    # slot 1 swaps in although its end-of-slot descriptor was rejected
+    for direction in (DL, UL):
+        await bench.settle()
+        decision = await bench.symbol(direction, 1)
+        assert_served(decision, 1)
+        assert decision.swap
+
+    # slot 3 starts without descriptors, then its own and an earlier one arrive
+    await bench.settle()
+    decision = await bench.symbol(DL, 3)
+    assert decision.late
+    await bench.push(desc(3, 0, 1, eos=True))
+    await bench.settle()
+    decision = await bench.symbol(DL, 5)
+    assert decision.late
+    await bench.push(desc(4, 0, 1, eos=True))
+    await bench.finish()
+
+
+@cocotb.test()
+async def closing_by_later_slot(dut):
+    bench = await make_bench(dut)
+
+    # slot 7 has no end-of-slot descriptor, slot 8 closes it
+    await bench.push(desc(7, 0, 2))
+    await bench.settle()
+    await bench.push(desc(8, 0, 2, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.bank_states()[bench.model.slot(7).bank] == (2, 7)
+
+    # slot 7 has unknown symbol counts, so it is finished only by a later slot
+    decisions = await play(bench, [(DL, 7), (DL, 7), (UL, 7), (DL, 8), (UL, 7), (UL, 8)])
+    for decision in decisions:
+        assert_served(decision, decision.slot)
+    await bench.finish()
+
+
+@cocotb.test()
+async def queue_full(dut):
+    bench = await make_bench(dut)
+    await bench.enable(False)
+    for group in range(16):
+        await bench.push(desc(9, group, group, eos=group == 15, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.queue_level == 16
+    assert not packed.DESC_PUSH_RSP.unpack(dut.desc_push_rsp_o.value)["ready"]
+    await bench.enable(True)
+    await bench.settle()
+    await play(bench, [(DL, 9), (UL, 9)])
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Slots, swaps and release
+# ----------------------------------------------------------------------------
+
+def frame_events(pattern, first_slot, lead=1, lag=1, symbols_per_slot=4):
+    """Air-time order of the symbols of a TDD frame with downlink lead and uplink lag."""
+    timed = []
+    for index, kind in enumerate(pattern):
+        slot = first_slot + index
+        base = index * symbols_per_slot
+        for position in range(symbols_per_slot):
+            if kind == "D" or (kind == "S" and position < symbols_per_slot // 2):
+                timed.append((base + position - lead, 0, DL, slot))
+            else:
+                timed.append((base + position + lag, 1, UL, slot))
+    timed.sort()
+    return [(direction, slot) for _, _, direction, slot in timed]
+
+
+def frame_counts(kind, symbols_per_slot=4):
+    if kind == "D":
+        return symbols_per_slot, 0
+    if kind == "U":
+        return 0, symbols_per_slot
+    return symbols_per_slot // 2, symbols_per_slot - symbols_per_slot // 2
+
+
+@cocotb.test()
+async def dddsu_frame(dut):
+    bench = await make_bench(dut)
+    pattern = "DDDSUDDDSU"
+    first = 250
+    for index, kind in enumerate(pattern):
+        dl, ul = frame_counts(kind)
+        await bench.push(desc(first + index, 0, 5, own=0b1, dl=0, ul=0))
+        await bench.push(desc(first + index, 6, 9, own=0b10, eos=True, dl=dl, ul=ul))
+
+    decisions = await play(bench, frame_events(pattern, first))
+    for decision in decisions:
+        assert not decision.late, f"{decision} declared late"
+        assert_served(decision, decision.slot)
+    await bench.finish()
+    assert not bench.model.regs.log, bench.model.regs.log
+
+
+@cocotb.test()
+async def overlapping_streams(dut):
+    bench = await make_bench(dut, seed=9)
+    pattern = "DSUDDSUUDS"
+    first = 30
+    for index, kind in enumerate(pattern):
+        dl, ul = frame_counts(kind)
+        await bench.push(desc(first + index, 0, 3 + index % 4, eos=True, dl=dl, ul=ul))
+
+    # a downlink and an uplink symbol are open together and end in either order
+    events = frame_events(pattern, first)
+    index = 0
+    while index < len(events):
+        batch = events[index:index + 2]
+        if len(batch) == 2 and batch[0][0] == batch[1][0]:
+            batch = batch[:1]
+        index += len(batch)
+        await bench.settle()
+        decisions = [await bench.start_symbol(direction, slot) for direction, slot in batch]
+        await bench.cycles(bench.rng.randint(1, 6))
+        for direction, _ in sorted(batch, key=lambda _: bench.rng.random()):
+            bench.end_symbol(direction)
+            await bench.cycles(bench.rng.randint(0, 3))
+        for decision in decisions:
+            assert not decision.late
+            assert_served(decision, decision.slot)
+    await bench.finish()
+
+
+@cocotb.test()
+async def late_slot_then_on_time(dut):
+    bench = await make_bench(dut)
+    n = 40
+
+    # bank A serves n, the downlink runs ahead of the uplink
+    await bench.push(desc(n, 0, 7, eos=True, dl=2, ul=2))
+    await bench.settle()
+    await play(bench, [(DL, n), (DL, n), (UL, n)])
+    bank_a = bench.model.slot(n).bank
+
+    # n+1 is written into B but never completes in time, n+2 and n+3 are queued
+    bench.hold(n + 1)
+    await bench.push(desc(n + 1, 0, 7, eos=True, dl=2, ul=2))
+    await bench.push(desc(n + 2, 0, 7, eos=True, dl=2, ul=2))
+    await bench.push(desc(n + 3, 0, 7, eos=True, dl=2, ul=2))
+    await bench.settle()
+    assert bench.model.slot(n + 1).bank not in (None, bank_a)
+
+    decision = (await play(bench, [(DL, n + 1)]))[0]
+    assert decision.late and decision.bank == bank_a
+    bench.release(n + 1)
+    await bench.settle()
+    assert bench.model.slot(n + 2).bank not in (None, bank_a)
+
+    # both streams enter n+1 on A, and A stays until both have finished it
+    decisions = await play(bench, [(UL, n), (UL, n + 1), (DL, n + 1), (DL, n + 2)])
+    assert decisions[1].bank == bank_a and decisions[2].bank == bank_a
+    assert_served(decisions[3], n + 2)
+    await bench.settle()
+    assert bench.model.banks[bank_a].state == COMPLETE and bench.model.banks[bank_a].slot == n
+    assert bench.model.slot(n + 3).bank is None
+    decisions = await play(bench, [(UL, n + 1)])
+    assert decisions[0].bank == bank_a
+    await bench.settle()
+    assert bench.model.slot(n + 3).bank == bank_a
+
+    # later slots swap in on time
+    decisions = await play(bench, [(DL, n + 2), (UL, n + 2), (DL, n + 3), (UL, n + 2),
+                                   (DL, n + 3), (UL, n + 3), (UL, n + 3)])
+    for decision in decisions:
+        assert_served(decision, decision.slot)
+    await bench.finish()
+
+
+@cocotb.test()
+async def late_slot_bookkeeping(dut):
+    bench = await make_bench(dut, seed=5)
+    n = 150
+    await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=1))
+    await play(bench, [(DL, n), (UL, n)])
+
+    # three slots run late on the downlink before the uplink reaches the first
+    for slot in (n + 1, n + 2, n + 3):
+        decision = (await play(bench, [(DL, slot)]))[0]
+        assert decision.late and decision.serving_slot == n
+
+    # the oldest is forgotten and declared again, the next two are remembered
+    decisions = await play(bench, [(UL, n + 1), (UL, n + 2), (UL, n + 3)])
+    assert [d.late for d in decisions] == [True, False, False]
+    assert all(d.serving_slot == n for d in decisions)
+
+    # a rejected end-of-slot descriptor still gives the late slot its counts
+    await bench.push(desc(n + 3, 0, 1, eos=True, dl=1, ul=1))
+    await bench.push(desc(n + 4, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.slot(n + 3).counts == {DL: 1, UL: 1}
+    decisions = await play(bench, [(DL, n + 3), (UL, n + 3), (DL, n + 4), (UL, n + 4)])
+    assert decisions[0].excess and decisions[1].excess
+    assert_served(decisions[2], n + 4)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fallback_after_downlink_only_slot(dut):
+    for declare_on in (UL, DL):
+        bench = await make_bench(dut, seed=3 + declare_on)
+        n = 100
+
+        # n-1 carries uplink, n is downlink only
+        await bench.push(desc(n - 1, 0, 3, eos=True, dl=1, ul=2))
+        await bench.settle()
+        await play(bench, [(DL, n - 1), (UL, n - 1)])
+        await bench.push(desc(n, 0, 3, eos=True, dl=2, ul=0))
+        await bench.settle()
+        await play(bench, [(DL, n), (UL, n - 1)])
+        bank_n = bench.model.slot(n).bank
+
+        # n+1 is late while its bank is still writing
+        bench.hold(n + 1)
+        await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=2))
+        await bench.push(desc(n + 2, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        bank_other = bench.model.slot(n + 1).bank
+        assert bank_other != bank_n
+
+        if declare_on == UL:
+            events = [(UL, n + 1), (DL, n), (DL, n + 1), (UL, n + 1)]
+        else:
+            events = [(DL, n + 1), (UL, n + 1), (UL, n + 1)]
+        decisions = await play(bench, events)
+        assert decisions[0].late
+        for decision in decisions:
+            if decision.slot == n + 1:
+                assert decision.bank == bank_n, f"{decision} must use the bank of slot {n}"
+        bench.release(n + 1)
+        await bench.settle()
+        if declare_on == UL:
+            await play(bench, [(UL, n + 1)])
+        await play(bench, [(DL, n + 2), (UL, n + 2)])
+        await bench.finish()
+
+
+@cocotb.test()
+async def slot_without_symbols(dut):
+    bench = await make_bench(dut)
+    n = 60
+    await bench.push(desc(n, 0, 9, eos=True, dl=1, ul=1))
+    await bench.push(desc(n + 1, 0, 9, eos=True, dl=0, ul=0))
+    await bench.push(desc(n + 2, 0, 9, eos=True, dl=1, ul=1))
+    decisions = await play(bench, [(DL, n), (UL, n), (DL, n + 2), (UL, n + 2)])
+    for decision in decisions:
+        assert not decision.late
+        assert_served(decision, decision.slot)
+    await bench.finish()
+    assert not bench.model.regs.log
+
+
+@cocotb.test()
+async def stale_and_excess_symbols(dut):
+    bench = await make_bench(dut)
+    n = 5
+    await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=1))
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=2, ul=1))
+    decisions = await play(bench, [(DL, n), (DL, n), (DL, n + 1), (DL, n), (UL, n),
+                                   (UL, n + 1), (UL, n), (DL, n + 1), (DL, n + 1)])
+    assert decisions[1].excess and decisions[1].zero
+    assert decisions[3].stale and decisions[3].zero
+    assert decisions[6].stale
+    assert decisions[8].excess
+    await bench.finish()
+
+
+@cocotb.test()
+async def zero_count_symbol_after_release(dut):
+    bench = await make_bench(dut)
+    n = 20
+    await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=0))
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+
+    # the uplink never carries n, so its bank goes once the downlink moves on
+    await play(bench, [(DL, n), (DL, n + 1)])
+    await bench.settle()
+    assert bench.model.slot(n).bank is None
+
+    # a stray uplink symbol of n is late and, with a declared count of zero, zero
+    decision = (await play(bench, [(UL, n)]))[0]
+    assert decision.late and decision.excess and decision.zero
+    await play(bench, [(UL, n + 1)])
+    await bench.finish()
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    bench = await make_bench(dut)
+    for slot in range(3):
+        await bench.push(desc(slot, 0, 20, eos=True, dl=2, ul=2))
+    await bench.settle()
+    await play(bench, [(DL, 0), (UL, 0), (DL, 0), (DL, 1)])
+    bench.hold(2)
+    await bench.push(desc(3, 0, 20, eos=True, dl=2, ul=2))
+
+    # reset while tasks, writes and a symbol are in flight
+    open_task = cocotb.start_soon(bench.start_symbol(UL, 0))
+    await bench.cycles(bench.rng.randint(1, 6))
+    await bench.reset(offset_ps=bench.rng.randint(1, 2700))
+    open_task.cancel()
+    await bench.enable(True)
+    await bench.settle()
+
+    # the block starts again from free banks and invalid stream pointers
+    await bench.push(desc(9, 0, 3, eos=True, dl=1, ul=1))
+    decisions = await play(bench, [(DL, 9), (UL, 9)])
+    for decision in decisions:
+        assert_served(decision, 9)
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Random sequences
+# ----------------------------------------------------------------------------
+
+def random_slot(rng, slot, num_group, num_layer, allow_reject):
+    """Descriptors of one slot, with a rejected one now and then."""
+    dl = rng.choice([0, 1, 2, 2, 3])
+    ul = rng.choice([0, 1, 2, 2, 3])
+    pieces = rng.randint(1, 3)
+    bounds = sorted(rng.sample(range(1, num_group), pieces - 1)) if pieces > 1 else []
+    edges = [0] + bounds + [rng.randint(max(bounds + [0]), num_group - 1) + 1]
+    descriptors = []
+    for index in range(pieces):
+        first, last = edges[index], edges[index + 1] - 1
+        if last < first:
+            continue
+        users = rng.randint(1, (1 << num_layer) - 1)
+        lanes = rng.sample(range(16), 16)
+        descriptors.append(desc(slot, first, last, own=users, lanes=lanes))
+        if allow_reject and index > 0 and rng.random() < 0.3:
+            bad = descriptors[-1].copy()
+            choice = rng.randint(0, 3)
+            if choice == 0:
+                bad.own_mask = 0
+            elif choice == 3:
+                bad.null_mask = rng.randint(1, 255)
+            elif choice == 1:
+                bad.first_group, bad.last_group = bad.last_group, bad.first_group
+                if bad.first_group == bad.last_group:
+                    bad.own_mask = 0
+            else:
+                bad.own_mask |= 0b11
+                bad.layer_map[1] = bad.layer_map[0]
+            descriptors.insert(-1, bad)
+    descriptors[-1] = descriptors[-1].copy(end_of_slot=True, num_dl_symbols=dl, num_ul_symbols=ul)
+    return descriptors, dl, ul
+
+
+@cocotb.test()
+async def random_sequences(dut):
+    seed = int(os.environ.get("IVM_SEQ_SEED", "7"))
+    for run in range(4):
+        rng = random.Random(seed * 100 + run)
+        bench = await make_bench(dut, seed=seed * 100 + run, task_ready=rng.choice([0.5, 0.9]))
+        sizes = preset_sizes(dut)
+        slot = rng.randint(0, 255)
+        dl_queue, ul_queue = [], []
+        next_pushed = slot
+        for step in range(20):
+            # keep two slots of descriptors ahead of the streams
+            while slot_later(slot + 3, next_pushed):
+                descriptors, dl, ul = random_slot(rng, next_pushed, sizes["num_group"],
+                                                  sizes["num_layer"], allow_reject=True)
+                if rng.random() < 0.15:
+                    bench.hold(next_pushed)
+                await bench.push_all(descriptors)
+                dl_queue += [next_pushed] * (dl + (1 if dl and rng.random() < 0.1 else 0))
+                ul_queue += [next_pushed] * (ul + (1 if ul and rng.random() < 0.1 else 0))
+                next_pushed = (next_pushed + 1) % 256
+
+            # one slot of air time: downlink ahead, uplink behind, some stale symbols
+            events = []
+            while dl_queue and dl_queue[0] == slot:
+                events.append((DL, dl_queue.pop(0)))
+            while ul_queue and ul_queue[0] == (slot - 1) % 256:
+                events.append((UL, ul_queue.pop(0)))
+            stale = []
+            direction = rng.choice([DL, UL])
+            current = bench.model.streams[direction].slot
+            if rng.random() < 0.2 and current is not None:
+                stale = [(direction, (current - 1) % 256)]
+            rng.shuffle(events)
+            events = stale + events
+            decisions = await play(bench, events)
+            for decision in decisions:
+                if decision.late:
+                    bench.release(decision.slot)
+            slot = (slot + 1) % 256
+        await bench.finish()
+        bench.log.info("run %d: %s", run, bench.model.regs.counters)
+
+
+# ----------------------------------------------------------------------------
+# pytest
+# ----------------------------------------------------------------------------
+
+CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "overlapping_streams",
+         "late_slot_then_on_time", "late_slot_bookkeeping", "fallback_after_downlink_only_slot",
+         "slot_without_symbols", "stale_and_excess_symbols", "zero_count_symbol_after_release",
+         "reset_mid_traffic"]
+
+KNOWN_ISSUES = {}
+
+
+def sources():
+    rtl = DV.parent / "rtl"
+    files = ["ivm_pkg.sv", "ivm_fifo.sv", "ivm_ram_1rw.sv", "ivm_ram_1r1w.sv", "ivm_sync.sv"]
+    files += sorted(path.name for path in rtl.glob("ivm_job_seq*.sv"))
+    return files
+
+
+def run_case(case, preset, seed=7):
+    from common import runner
+    os.environ["IVM_NUM_LAYER"] = "16" if preset == "full" else "4"
+    os.environ["IVM_SEQ_SEED"] = str(seed)
+    runner.run("ivm_job_seq", "test_job_seq", sources(), preset=preset,
+               build_name=f"vseq_job_seq_{preset}", testcase=case)
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+    if case in KNOWN_ISSUES else case for case in CASES])
+def test_job_seq_layout(case):
+    run_case(case, "layout")
+
+
+@pytest.mark.parametrize("seed", [7, 3])
+def test_job_seq_random_layout(seed):
+    run_case("random_sequences", "layout", seed)
+
+
+@pytest.mark.parametrize("case", ["rejections", "dddsu_frame", "late_slot_then_on_time"])
+def test_job_seq_full(case):
+    run_case(case, "full")
+
+
+def test_job_seq_random_full():
+    run_case("random_sequences", "full", 11)

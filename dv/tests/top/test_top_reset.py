@@ -1,0 +1,129 @@
+# ============================================================================
+# test_top_reset.py
+# Resets of ivm_top under stream traffic
+# ============================================================================
+
+import pathlib
+import sys
+
+import pytest
+
+DV = pathlib.Path(__file__).resolve().parents[2]
+if str(DV) not in sys.path:
+    sys.path.insert(0, str(DV))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
+
+from common.env import BUS_FAST_PS, OKAY  # noqa: E402
+from model.control import DL, UL  # noqa: E402
+from top_bench import TopBench  # noqa: E402
+
+
+async def ready_slot(bench, plan):
+    await bench.push_slot(plan)
+    await bench.send_estimates(plan)
+    await bench.wait_complete(plan.slot)
+
+
+async def watch_quiet(bench, cycles):
+    """Every stream holds tready low and every output holds tvalid low."""
+    dut = bench.dut
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        for name in ("s_chan_tready", "s_layer_tready", "s_ant_tready",
+                     "m_layer_tvalid", "m_ant_tvalid"):
+            assert int(getattr(dut, name).value) == 0, f"{name} active during core reset"
+
+
+@cocotb.test()
+async def core_reset_mid_traffic(dut):
+    bench = TopBench(dut, seed=31, group_active=4)
+    await bench.start()
+    plan = bench.plan(50, 4, 4)
+    await ready_slot(bench, plan)
+    await bench.symbol(DL, 50)
+    await bench.symbol(UL, 50)
+
+    # both streams and the channel stream are mid-transfer when the core reset hits
+    env = bench.env
+    env.layer_source.send(bench._layer_beats(50))
+    env.ant_source.send(bench._ant_beats(50))
+    bench.send_group(bench.plan(51, 1, 1), 0, expect=False)
+    await env.core_cycles(bench.rng.randint(30, 90))
+    reset = cocotb.start_soon(env.reset_core(cycles=6, offset_ps=bench.rng.randint(1, 2700)))
+    await RisingEdge(dut.clk)
+    await watch_quiet(bench, 4)
+    await reset
+    bench.core_reset_model()
+    if not env.chan_source.idle:
+        bench.ingest.arrive(51, 0)
+    out_layer = len(env.layer_sink.beats)
+    out_ant = [len(beats) for beats in env.ant_sink.beats]
+
+    # the leftover beats are dropped up to the next symbol start, and nothing comes out
+    await env.layer_source.wait_idle()
+    await env.ant_source.wait_idle()
+    await env.core_cycles(200)
+    assert len(env.layer_sink.beats) == out_layer, "m_layer beats after the core reset"
+    assert [len(beats) for beats in env.ant_sink.beats] == out_ant, \
+        "m_ant beats after the core reset"
+    env.layer_sink.clear()
+    env.ant_sink.clear()
+
+    # registers are back at reset values and the block starts again
+    assert await env.read("CTRL") == 0
+    assert await env.read("GROUP_ACTIVE") == 68
+    assert await env.read("STATUS") == 0
+    await bench.configure()
+    zero = await bench.symbol(DL, 52)
+    assert zero.zero and zero.late
+    plan = bench.plan(53, 1, 1)
+    await ready_slot(bench, plan)
+    for direction in (DL, UL):
+        decision = await bench.symbol(direction, 53)
+        assert decision.serving_slot == 53
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def bus_reset_mid_traffic(dut):
+    bench = TopBench(dut, seed=32, group_active=4, bus_period_ps=BUS_FAST_PS)
+    await bench.start()
+    env = bench.env
+    plan = bench.plan(60, 3, 3)
+    await ready_slot(bench, plan)
+
+    # the bus resets while a symbol runs on each stream and a status read is in flight
+    downlink = cocotb.start_soon(bench.symbol(DL, 60))
+    uplink = cocotb.start_soon(bench.symbol(UL, 60))
+    read = cocotb.start_soon(env.read_resp("STATUS"))
+    await env.core_cycles(bench.rng.randint(5, 40))
+    await env.reset_bus(cycles=4, offset_ps=bench.rng.randint(1, BUS_FAST_PS - 1))
+    value, resp = await read
+    assert resp in (None, OKAY)
+    await downlink
+    await uplink
+
+    # the first access after the release sees the core state untouched
+    value, resp = await env.read_resp("GROUP_ACTIVE")
+    assert resp == OKAY and value == 4
+    assert await env.read("CTRL") == 1
+    for direction in (DL, UL):
+        decision = await bench.symbol(direction, 60)
+        assert decision.serving_slot == 60
+    await bench.check_error_registers()
+
+
+CASES = ["core_reset_mid_traffic", "bus_reset_mid_traffic"]
+
+KNOWN_ISSUES = {}
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+    if case in KNOWN_ISSUES else case for case in CASES])
+def test_top_reset(case):
+    from common import runner
+    runner.run("ivm_top", "test_top_reset", ["ivm_top.f"], preset="layout",
+               build_name="vtop_layout", testcase=case)
