@@ -6,8 +6,10 @@
 
 Every row is applied to its own copy of rtl/ and its named test is run
 against the copy. A row counts as killed only when the test fails after a
-successful build. A survivor, a row whose text no longer matches, or a build
-error is reported, and the run fails unless the row carries a waiver note.
+successful build. A row noted as equivalent is proved so by equiv.py
+instead. A survivor, a failed proof, a row whose text no longer matches, or a
+build error is reported, and the run fails unless the row carries a waiver
+note.
 """
 
 import concurrent.futures
@@ -17,6 +19,8 @@ import pathlib
 import shutil
 import subprocess
 import sys
+
+import equiv
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.csv")
@@ -35,6 +39,8 @@ def apply(row, rtl_copy):
 
 
 def run_row(row):
+    if row["note"].startswith("equivalent"):
+        return equiv.prove(row, WORK / row["id"])
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     rtl_copy = work / "rtl"
@@ -63,10 +69,10 @@ def main():
     failures = 0
     for row, outcome in zip(rows, outcomes):
         waived = row["note"].startswith("waived")
-        ok = outcome == "killed" or (outcome == "survived" and waived)
+        ok = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
         failures += not ok
         print(f"mutant {row['id']:>3} {row['unit']:<16} {outcome:<12} {row['test']}")
-    print(f"mutants: {len(rows) - failures} of {len(rows)} killed or waived")
+    print(f"mutants: {len(rows) - failures} of {len(rows)} killed, proved equivalent or waived")
     return 1 if failures else 0
 
 

@@ -1,0 +1,100 @@
+# ============================================================================
+# equiv.py
+# Prove a surviving mutant equivalent with Yosys
+# ============================================================================
+"""Prove that a mutant of table.csv does not change its module.
+
+The row's note names the module and the RTL files that it needs, as
+"equivalent TOP file ... [nomatch=net,...]". The nets named are left out of
+the matching because the mutant changes them only where nothing reads them.
+Gold is the unchanged RTL and gate the mutated copy, both at the layout
+preset. RAM wrappers are the same black box on both sides, and async2sync
+models the asynchronous resets. equiv_make pairs the nets by name,
+equiv_simple and equiv_induct prove the pairs, and equiv_status must report
+none unproven.
+"""
+
+import csv
+import pathlib
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = pathlib.Path(__file__).resolve().parent
+TABLE = HERE / "table.csv"
+CFG = "192'h000000100000000400000008000000440000000200000030"
+BLACKBOX = {"ivm_ram_1rw.sv": "ivm_ram_1rw_blackbox.sv",
+            "ivm_ram_1r1w.sv": "ivm_ram_1r1w_blackbox.sv"}
+
+
+def read_side(files, top, name):
+    return [
+        f"read_slang -D SYNTHESIS {' '.join(files)} --top {top} -G CFG={CFG}",
+        f"hierarchy -top {top}",
+        "proc",
+        "flatten",
+        "memory_map",
+        "async2sync",
+        "opt_clean",
+        f"rename {top} {name}",
+        f"design -stash {name}",
+    ]
+
+
+def prove(row, work):
+    words = row["note"].split()
+    top = words[1]
+    names = [word for word in words[2:] if not word.startswith("nomatch=")]
+    nomatch = [name for word in words[2:] if word.startswith("nomatch=")
+               for name in word.split("=", 1)[1].split(",")]
+    work.mkdir(parents=True, exist_ok=True)
+    mutated = pathlib.Path(row["file"]).name
+    gold, gate = [str(ROOT / "rtl" / "ivm_pkg.sv")], [str(ROOT / "rtl" / "ivm_pkg.sv")]
+    for name in names:
+        if name in BLACKBOX:
+            path = str(HERE / "equiv" / BLACKBOX[name])
+            gold.append(path)
+            gate.append(path)
+            continue
+        gold.append(str(ROOT / "rtl" / name))
+        if name == mutated:
+            lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+            index = int(row["line"]) - 1
+            if row["old"] not in lines[index]:
+                return "line gone"
+            lines[index] = lines[index].replace(row["old"], row["new"], 1)
+            copy = work / f"gate_{name}"
+            copy.write_text("".join(lines))
+            gate.append(str(copy))
+        else:
+            gate.append(str(ROOT / "rtl" / name))
+    blacklist = work / "nomatch.txt"
+    blacklist.write_text("".join(f"{name}\n" for name in nomatch))
+    script = work / "proof.ys"
+    script.write_text("\n".join(
+        read_side(gold, top, "gold") + read_side(gate, top, "gate") + [
+            "design -copy-from gold -as gold gold",
+            "design -copy-from gate -as gate gate",
+            f"equiv_make -blacklist {blacklist} gold gate equiv",
+            "hierarchy -top equiv",
+            "equiv_struct",
+            "equiv_simple -undef",
+            "equiv_induct -undef",
+            "equiv_status -assert",
+            ""]))
+    result = subprocess.run(["yosys", "-q", "-l", str(work / "proof.log"), str(script)],
+                            cwd=work, capture_output=True, text=True)
+    log = (work / "proof.log").read_text() if (work / "proof.log").exists() else ""
+    proven = result.returncode == 0 and "Equivalence successfully proven" in log
+    return "equivalent" if proven else "not proved"
+
+
+def main():
+    rows = {row["id"]: row for row in csv.DictReader(TABLE.open())}
+    outcome = prove(rows[sys.argv[1]], ROOT / "build" / "equiv" / sys.argv[1])
+    print(f"mutant {sys.argv[1]}: {outcome}")
+    return 0 if outcome == "equivalent" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
