@@ -15,8 +15,8 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan against the
 requirements found further cases, which are recorded in section 3. Each row
-names the fix and the test or run that covers it. A row whose test does not
-yet exist says so.
+names the fix and the test or run that covers it. Test files are in
+``dv/tests``. A row whose run has not been made says so.
 
 Severity is high for data corruption, a hang or a lost slot, and medium for a
 degraded but recoverable outcome.
@@ -43,14 +43,17 @@ The findings of the first review are listed below.
      - Each stream keeps its own bank pointer and swaps at its own first
        symbol of a new slot. A bank is rewritten only when neither stream can
        still use it.
-     - not yet covered
+     - Top level: ``test_top_slots.py`` case ``dddsu_frame`` (both presets).
+       Unit: ``test_job_seq.py`` cases ``dddsu_frame`` and
+       ``overlapping_streams``.
    * - 2
      - Slot n+1 is late. Its swap never happens, and a rule that holds slot
        n+2 back until the swap to n+1 blocks every later slot.
      - high
      - A late decision abandons the late slot, clears its bank and hands it to
        the next queued slot at once.
-     - not yet covered
+     - Top level: ``test_top_slots.py`` case ``late_slot_then_on_time``.
+       Unit: ``test_job_seq.py`` case ``late_slot_then_on_time``.
    * - 3
      - A slot with no symbols never triggers a swap, so the next slot is
        declared late, and the weights-only build stops after two slots.
@@ -58,42 +61,52 @@ The findings of the first review are listed below.
      - The end-of-slot descriptor declares the symbol counts of each
        direction, and a bank is freed when each direction has passed its count
        or begun a later slot.
-     - not yet covered
+     - Top level: ``test_top_slots.py`` case ``slot_without_symbols``. The
+       weights-only build does not exist yet.
    * - 4
      - The last group of a slot waits for group 0 of the next slot before its
        solve runs, so the engine deadlocks at the end of every slot.
      - high
      - The engine drains whenever the next group cannot start, so solve(g)
        runs alone once its factorization is done.
-     - not yet covered
+     - Top level: ``test_top_slots.py`` case ``slot_end_without_next``.
+       ``test_vec_weight_engine.py`` drains at the end of a slot, under the
+       drain assertion of ``ivm_weight_engine``.
    * - 5
      - With 1.5 symbols each of downlink lead and uplink lag, about 144,800
        cycles remain for a slot's weights, less than 68 x 2,400.
      - medium
      - The tolerated lead plus lag is specified, and the engine aims at about
        1,800 cycles per group.
-     - not yet covered
+     - Throughput and slot completion are measured by ``test_engine.py`` at
+       the full preset. The tolerance is derived in Interface Specification
+       section 7.7. No top-level run at the stated lead and lag over full-
+       length slots has been made.
    * - 6
      - A downlink symbol that loses its tail never gets ``tlast``, and
        whole-symbol arbitration holds the uplink for many symbols.
      - medium
      - A programmable symbol watchdog completes the open symbol with zeros,
        releases the array and logs a length error.
-     - not yet covered
+     - Top level: ``test_top_apply.py`` case ``truncated_downlink``. Unit:
+       the watchdog cases of ``test_apply.py`` and ``test_apply_smoke.py``
+       case ``symbol_faults``.
    * - 7
      - A bad range on the end-of-slot descriptor is rejected, the slot never
        closes and a whole slot of good weights is discarded as late.
      - medium
      - A rejected end-of-slot descriptor still closes its slot, and an accepted
        descriptor for a later slot closes any open slot.
-     - not yet covered
+     - Top level: ``test_top_slots.py`` case ``descriptor_rules``. Unit:
+       ``test_job_seq_smoke.py`` case ``rejected_end_of_slot_closes``.
    * - 8
      - The layout preset carries about 190 real multipliers and exceeds what
        the flow can route on a 24 GB machine in one piece.
      - high
      - ``make pnr`` lays out unit by unit, and a unit still over 40,000 cells
        as its repeated slice, with cell counts checked before routing.
-     - not yet run
+     - ``make pnr`` has not been run. Per-unit synthesis at the layout preset
+       is run by ``make synth-<unit>``.
 
 3. Second Reading
 =================
@@ -118,7 +131,9 @@ the plan as written.
      - high
      - A bank that serves a late slot is held until both streams have
        finished that slot (Interface Specification, section 5.3).
-     - not yet covered
+     - Unit: ``test_job_seq_smoke.py`` case ``late_slot_holds_fallback`` and
+       ``test_job_seq.py`` case ``late_slot_bookkeeping``. An assertion in
+       ``ivm_job_seq`` checks that a released bank is named by no stream.
    * - 10
      - Groups 30 and 31 arrive merged. With order checks that compare only
        against the expected group, every later group is either muted forever
@@ -127,7 +142,9 @@ the plan as written.
      - The ingest compares the arriving slot and group with the expected one,
        mutes skipped groups and keeps the arrival, and drains an earlier
        arrival without advancing the job (section 5.4).
-     - not yet covered
+     - Unit: ``test_ingest_smoke.py`` case
+       ``lost_groups_mute_only_themselves``. Top level:
+       ``test_top_ingest.py`` case ``lost_tlast``.
    * - 11
      - After a downlink-only slot the uplink pointer still names the bank of
        an older slot. If the next slot is late, the uplink keeps that bank,
@@ -135,7 +152,9 @@ the plan as written.
      - high
      - Both streams of a late slot are served from the bank of the latest
        complete slot that either stream has started (section 5.2).
-     - not yet covered
+     - Unit: ``test_job_seq_smoke.py`` case
+       ``late_fallback_after_downlink_only_slot`` and ``test_job_seq.py``
+       case ``fallback_after_downlink_only_slot``.
    * - 12
      - While downlink lead and uplink lag overlap at 16 layers, both streams
        need more array time than a symbol period, and whole-symbol
@@ -144,7 +163,9 @@ the plan as written.
      - high
      - Arbitration and buffering of the apply array, and the tolerance derived
        from the array load (section 7).
-     - not yet covered
+     - Derivation in Interface Specification section 7.7.
+       ``test_apply_smoke.py`` case ``overlap_16`` and ``test_top_apply.py``
+       case ``lead_and_lag`` run both streams together.
    * - 13
      - A core reset clears the core half of the register bridge while a
        request it accepted is still unanswered, so the bus master waits for a
@@ -153,7 +174,9 @@ the plan as written.
      - The bus half answers every accepted but unanswered request with SLVERR
        when it sees the core reset, and discards a later core response
        (section 6).
-     - not yet covered
+     - ``test_regs.py`` cases ``core_reset_in_flight``,
+       ``core_reset_half_write`` and ``reset_stress``. Top level:
+       ``test_top_regs.py`` case ``core_reset_with_accesses_outstanding``.
    * - 14
      - The SINR estimate S / (P - S) takes P from the output power, which is
        dominated by the random power of QAM data, so at 30 dB the estimate is
@@ -162,4 +185,60 @@ the plan as written.
      - The estimate is the MMSE SINR from the gains mu and 1 - mu that the
        weight engine computes, summed over the groups of the serving bank
        (section 7.5).
-     - not yet covered
+     - ``test_engine.py`` checks the SINR field of ``m_layer_tuser`` bit for
+       bit against the model, and ``test_apply.py`` checks the log-domain
+       arithmetic.
+
+4. RTL Reading
+==============
+
+The RTL was read against the specification once the units were in place.
+The faults it found are listed below, each confirmed by a scratch
+simulation or by timing, and each fixed at its cause.
+
+.. list-table:: RTL reading findings
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 15
+     - The uplink plays slot 0 and the downlink then runs 128 downlink-only
+       slots. By serial comparison slot 0 now looks later than the new slots,
+       so every descriptor is rejected and every slot is late, with no
+       recovery until the uplink plays again. A gap of 140 slots in the
+       descriptors has the same effect.
+     - high
+     - Every slot record is kept only within 63 slots before to 64 slots
+       after the newest slot begun on either stream (Interface
+       Specification, section 5.2).
+     - ``test_job_seq_smoke.py`` cases ``idle_uplink_ages_out`` and
+       ``descriptor_gap_ages_out``.
+   * - 16
+     - Two slots are abandoned in a row. Estimates of the first are then
+       logged as out of order, or stall ``s_chan`` while no group is
+       expected.
+     - medium
+     - The ingest remembers the last four abandoned slots and ages them by
+       the same window (section 5.4).
+     - ``test_ingest_smoke.py`` cases ``abandoned_slots_drain``,
+       ``abandoned_slots_capacity`` and ``abandoned_slot_ages_out``.
+   * - 17
+     - At the full preset the Cholesky factor RAM is a macro without an
+       output register, and its read data reached a multiplier through
+       three multiplexers in one cycle.
+     - medium
+     - The RAM data and the selected operand are registered before the
+       products.
+     - ``make synth-ivm_solve`` at the full preset, and the bit-exact
+       ``test_chol.py`` unchanged.
+   * - 18
+     - A descriptor with a nonzero ``null_mask`` produced weights without
+       nulls and no error, because the orthonormalizer and projection are not
+       built.
+     - high
+     - Such a descriptor is rejected until nulling is built (section 4.1).
+     - ``test_job_seq_smoke.py`` case ``field_rejections``.
