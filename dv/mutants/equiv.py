@@ -47,6 +47,7 @@ def prove(row, work):
     names = [word for word in words[2:] if not word.startswith("nomatch=")]
     nomatch = [name for word in words[2:] if word.startswith("nomatch=")
                for name in word.split("=", 1)[1].split(",")]
+    work = work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     mutated = pathlib.Path(row["file"]).name
     gold, gate = [str(ROOT / "rtl" / "ivm_pkg.sv")], [str(ROOT / "rtl" / "ivm_pkg.sv")]

@@ -101,7 +101,7 @@ The items below are open. Each is listed with its reason.
 | Timing is not signed off | `make synth` at full size and `make pnr` have not been run. `make synth-<unit>` at the layout preset met 2,713 ps on every unit timed except `ivm_apply_array`, which misses by 5.5 ps on a port-to-port path from the watchdog compare to `s_ant_tready`; `ivm_weight_engine` as a whole was not timed |
 | Coverage target is not run | it joins CI once every unit runs at the top level |
 | Formal proof is bounded at 40 cycles | it cannot reach the 64-slot record window of the sequencer |
-| Mutant row 8 is waived | it changes a reset value that is loaded before any use. Rows 16 and 24 are proved equivalent with Yosys's equivalence passes, because eqy's SAT strategy did not finish on them |
+| Mutant rows 4 and 8 are waived | row 4 changes a flag only while every read of it is masked, and row 8 a reset value that is loaded before any use. Rows 16 and 24 are proved equivalent with Yosys's equivalence passes, because eqy's SAT strategy did not finish on them |
 | `ivm_chol` has no boundary of its own in the Numerics Specification | its testbench drives it through `ivm_solve` |
 | A bank written for a slot that both streams skip is held until it completes | it is not abandoned, which delays the next slot's bank |
 
