@@ -27,6 +27,16 @@ BLACKBOX = {"ivm_ram_1rw.sv": "ivm_ram_1rw_blackbox.sv",
             "ivm_ram_1r1w.sv": "ivm_ram_1r1w_blackbox.sv"}
 
 
+def mutated_text(row, text):
+    """Text with the row's fault applied on its line, or None if the line is gone."""
+    lines = text.splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return None
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    return "".join(lines)
+
+
 def read_side(files, top, name):
     return [
         f"read_slang -D SYNTHESIS {' '.join(files)} --top {top} -G CFG={CFG}",
@@ -59,13 +69,11 @@ def prove(row, work):
             continue
         gold.append(str(ROOT / "rtl" / name))
         if name == mutated:
-            lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-            index = int(row["line"]) - 1
-            if row["old"] not in lines[index]:
+            text = mutated_text(row, (ROOT / row["file"]).read_text())
+            if text is None:
                 return "line gone"
-            lines[index] = lines[index].replace(row["old"], row["new"], 1)
             copy = work / f"gate_{name}"
-            copy.write_text("".join(lines))
+            copy.write_text(text)
             gate.append(str(copy))
         else:
             gate.append(str(ROOT / "rtl" / name))

@@ -29,12 +29,10 @@ WORK = ROOT / "build" / "mutants"
 
 def apply(row, rtl_copy):
     path = rtl_copy / pathlib.Path(row["file"]).relative_to("rtl")
-    lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if row["old"] not in lines[index]:
+    text = equiv.mutated_text(row, path.read_text())
+    if text is None:
         return False
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    path.write_text("".join(lines))
+    path.write_text(text)
     return True
 
 
