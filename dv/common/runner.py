@@ -40,9 +40,10 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         plusargs=(), waves=False, arm="rst_n"):
     """Build toplevel once per build name and run one cocotb test module.
 
-    Assertions stay off until the first rising edge of ``arm``, a reset input
-    of the toplevel, so that random initial state before the first reset is
-    never checked. ``arm=None`` leaves them on from time zero.
+    Assertions stay off until the first clock edge that sees ``arm``, a reset
+    input of the toplevel, released after an edge that saw it asserted, so
+    that random initial state before the first reset is never checked.
+    ``arm=None`` leaves them on from time zero.
     """
     build_name = build_name or f"{toplevel}_{preset}"
     build_dir = BUILD / "sim" / build_name
@@ -55,10 +56,8 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         else:
             path = pathlib.Path(src)
             srcs.append(str(path if path.is_absolute() else RTL / src))
+    bind = build_dir / "ivm_assert_bind.sv"
     if arm:
-        build_dir.mkdir(parents=True, exist_ok=True)
-        bind = build_dir / "ivm_assert_bind.sv"
-        bind.write_text(f"bind {toplevel} ivm_assert_ctl u_assert_ctl (.clk(clk), .arm({arm}));\n")
         srcs += [str(ROOT / "dv" / "common" / "ivm_assert_ctl.sv"), str(bind)]
     build_args = [
         "--assert",
@@ -80,6 +79,9 @@ def run(toplevel, test_module, sources, preset="full", params=None,
     build_dir.mkdir(parents=True, exist_ok=True)
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        if arm:
+            bind.write_text(f"bind {toplevel} ivm_assert_ctl u_assert_ctl "
+                            f"(.clk(clk), .arm({arm}));\n")
         runner.build(
             sources=srcs,
             hdl_toplevel=toplevel,
