@@ -18,7 +18,11 @@ module ivm_job_seq
     parameter type      sym_req_t       = ivm_pkg::ivm_sym_req_t,
     parameter type      sym_rsp_t       = ivm_pkg::ivm_sym_rsp_t,
     parameter type      sym_end_t       = ivm_pkg::ivm_sym_end_t,
-    parameter type      seq_status_t    = ivm_pkg::ivm_seq_status_t
+    parameter type      seq_status_t    = ivm_pkg::ivm_seq_status_t,
+    parameter type      bank_release_t  = ivm_pkg::ivm_bank_release_t,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit       WEIGHTS_ONLY    = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -33,6 +37,9 @@ module ivm_job_seq
     input  sym_req_t             sym_req_i,
     output sym_rsp_t             sym_rsp_o,
     input  sym_end_t             sym_end_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bank_release_t        bank_release_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output seq_status_t          status_o
 );
 

@@ -401,6 +401,12 @@ package ivm_pkg;
     logic [GROUP_W-1:0]   group;
   } ivm_group_done_t;
 
+  // Weights-only build: every write of the bank's slot has been answered
+  typedef struct packed {
+    logic                 valid;
+    logic                 bank;
+  } ivm_bank_release_t;
+
   // Symbol start on one stream, asking which bank serves it
   typedef struct packed {
     logic                 valid;
@@ -477,6 +483,21 @@ package ivm_pkg;
     logic [VEC_POWER_W-1:0]                   power_max;
     logic [VEC_LANE_Q-1:0][2*VEC_ELEM_W-1:0]  data;
   } ivm_vop_rsp_t;
+
+  // --------------------------------------------------------------------------
+  // Engine units, each behind its own clock gate
+  // --------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int ENG_VEC      = 0;
+  localparam int ENG_LOAD     = 1;
+  localparam int ENG_ORTH     = 2;
+  localparam int ENG_PROJ     = 3;
+  localparam int ENG_GRAM     = 4;
+  localparam int ENG_CHOL     = 5;
+  localparam int ENG_SOLVE    = 6;
+  localparam int NUM_ENG_UNIT = 7;
+  /* verilator lint_on UNUSEDPARAM */
 
   // --------------------------------------------------------------------------
   // Engine phases: load, gram and solve take one group each

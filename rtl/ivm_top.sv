@@ -120,6 +120,7 @@ module ivm_top
   ivm_seq_status_t             seq_status;
   ivm_ingest_status_t          ingest_status;
   ivm_engine_status_t          engine_status;
+  logic [NUM_ENG_UNIT-1:0]     engine_active;
   ivm_apply_status_t           apply_status;
 
   // Column enables are counted by the testbench until the power manager takes them
@@ -205,7 +206,9 @@ module ivm_top
     .sym_req_t       (ivm_sym_req_t),
     .sym_rsp_t       (ivm_sym_rsp_t),
     .sym_end_t       (ivm_sym_end_t),
-    .seq_status_t    (ivm_seq_status_t)
+    .seq_status_t    (ivm_seq_status_t),
+    .bank_release_t  (ivm_bank_release_t),
+    .WEIGHTS_ONLY    (1'b0)
   ) u_job_seq (
     .clk             (clk),
     .rst_n           (core_rst_n),
@@ -220,6 +223,7 @@ module ivm_top
     .sym_req_i       (sym_req),
     .sym_rsp_o       (sym_rsp),
     .sym_end_i       (sym_end),
+    .bank_release_i  ('0),
     .status_o        (seq_status)
   );
 
@@ -285,7 +289,9 @@ module ivm_top
     .buf_release_o   (buf_release),
     .ws_wr_o         (ws_wr),
     .side_wr_o       (side_wr),
-    .status_o        (engine_status)
+    .status_o        (engine_status),
+    .unit_active_o   (engine_active),
+    .unit_clk_en_i   (engine_active)
   );
 
   // --------------------------------------------------------------------------

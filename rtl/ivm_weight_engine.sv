@@ -27,7 +27,11 @@ module ivm_weight_engine
     output buf_release_t   buf_release_o,
     output ws_wr_t         ws_wr_o,
     output side_wr_t       side_wr_o,
-    output engine_status_t status_o
+    output engine_status_t status_o,
+    output logic [NUM_ENG_UNIT-1:0] unit_active_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [NUM_ENG_UNIT-1:0] unit_clk_en_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // --------------------------------------------------------------------------
@@ -366,6 +370,15 @@ module ivm_weight_engine
   assign unit_active[UNIT_GRAM]  = (owner_q == OWNER_GRAM);
   assign unit_active[UNIT_SOLVE] = (owner_q == OWNER_SOLVE) || (waiting_count_q != '0);
   assign unit_active[UNIT_VEC]   = (owner_q != OWNER_NONE);
+
+  always_comb begin
+    unit_active_o            = '0;
+    unit_active_o[ENG_VEC]   = unit_active[UNIT_VEC];
+    unit_active_o[ENG_LOAD]  = unit_active[UNIT_LOAD];
+    unit_active_o[ENG_GRAM]  = unit_active[UNIT_GRAM];
+    unit_active_o[ENG_CHOL]  = unit_active[UNIT_SOLVE];
+    unit_active_o[ENG_SOLVE] = unit_active[UNIT_SOLVE];
+  end
 
   // Collapsed layers of each written group
   logic [LAYER_W:0] collapsed_count;
