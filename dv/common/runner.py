@@ -68,7 +68,7 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         "--x-initial", "unique",
         "-O2",
         "--output-split", "20000",
-        "-j", str(os.cpu_count() or 2),
+        "-j", os.environ.get("IVM_BUILD_JOBS", str(os.cpu_count() or 2)),
         *extra_args,
     ]
     if waves:
