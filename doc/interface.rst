@@ -15,9 +15,11 @@ Ivinghoe-MIMO computes, for every group of four resource blocks (48
 subcarriers), regularized zero-forcing downlink precoding weights and MMSE
 uplink combining weights for up to 16 own-cell layers, after projecting out the
 channels of up to 8 protected neighbor-cell users. The inline build applies
-the weights to the layer and antenna sample streams. This document specifies
-everything that is seen at the ports and registers of the inline build
-(``ivm_top``). The arithmetic of the weight engine is specified in the
+the weights to the layer and antenna sample streams. The weights-only build
+writes them to memory through an AXI4 master instead (section 8). This
+document specifies everything that is seen at the ports and registers of the
+inline build (``ivm_top``) and of the weights-only build
+(``ivm_top_weights``). The arithmetic of the weight engine is specified in the
 Ivinghoe-MIMO Numerics Specification.
 
 Every datapath unit runs on the core clock ``clk`` (368.64 MHz in the
@@ -299,7 +301,7 @@ registers are reset by the core reset.
      - ``ERR_STATUS``
      - W1C
      - 0
-     - sticky error bits, bit ``c`` for error code ``c`` (section 8)
+     - sticky error bits, bit ``c`` for error code ``c`` (section 9)
    * - 0x044
      - ``ERR_FIRST``
      - RO
@@ -378,6 +380,9 @@ registers are reset by the core reset.
      - RO
      - 0
      - [4:0] descriptors waiting in the queue
+
+Offsets 0x080 to 0x0BC hold the registers of the weights-only build
+(section 8.2) and are answered SLVERR in the inline build.
 
 RC registers are counters. They are 32 bits wide, saturate at 0xFFFF_FFFF
 and are cleared by any write. A counter adds the value that its unit reports
@@ -1189,7 +1194,425 @@ subcarrier. The requirement is at most 12% per column.
 The layout preset has two columns, so 4 layers take two passes and its duty
 is above the requirement.
 
-8. Errors and Interrupts
+8. Weights-Only Build
+=====================
+
+The weights-only build (``ivm_top_weights``) computes the same weights as the
+inline build and writes them to memory instead of applying them. It has no
+apply array and no sample streams. It keeps the register port, the channel
+stream ``s_chan`` and ``irq`` of section 2, and adds an AXI4 master ``m_axi``
+with 512-bit data and 64-bit addresses. Descriptors are fetched by the master
+from a ring in memory, and every group's weight sets, exponents and side
+fields are written to the address that its descriptor names. After the last
+write of a slot has been answered, the master writes a status record for the
+slot and raises an interrupt. The register port, the descriptor fields, the
+acceptance rules, the channel ingest and the arithmetic are those of sections
+2 to 6, except where this section says otherwise. ``BUILD[31]`` reads 1.
+
+8.1 Memory port
+---------------
+
+``m_axi`` is an AXI4 master on ``clk`` with the standard signal names listed
+below. The ID width is 4 bits. The master drives every ID to zero, so the
+write responses and the read data return in issue order.
+
+.. list-table:: ``m_axi`` signals
+   :header-rows: 1
+
+   * - Signals
+     - Width
+     - Value driven by the master
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - 4
+     - 0
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - 64
+     - burst address, a multiple of 64
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - 8
+     - beats minus one, at most 15 for writes and 3 for reads
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - 3
+     - 6 (64 bytes per beat)
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - 2
+     - 1 (INCR)
+   * - ``m_axi_awlock``, ``m_axi_arlock``
+     - 1
+     - 0
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - 4
+     - 3 (normal, non-cacheable, bufferable)
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - 3
+     - 0
+   * - ``m_axi_awqos``, ``m_axi_arqos``
+     - 4
+     - 0
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - 1
+     - handshake
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - 512, 64, 1
+     - data, all strobes set, last beat of the burst
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - 1
+     - handshake
+   * - ``m_axi_bid``, ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
+     - 4, 2, 1, 1
+     - write response
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - 4, 512, 2, 1
+     - read data
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - 1
+     - handshake
+
+Every burst is INCR with full 64-byte beats and never crosses a 4 KB
+boundary. Bytes are little-endian, so bit ``b`` of a beat is bit ``b mod 8``
+of byte ``floor(b / 8)`` at the beat address. ``m_axi_bid`` and ``m_axi_rid``
+are ignored. A response of OKAY or EXOKAY is a success, and SLVERR or DECERR
+is an error (section 8.6). At most 8 write bursts and 1 read burst are
+outstanding. The write data of a burst can be sent before or after its
+address.
+
+8.2 Registers
+-------------
+
+The registers of this build occupy offsets 0x080 to 0x0BC and follow the
+rules of section 3. In the inline build these offsets are answered SLVERR.
+In this build ``DESC_DATA`` and ``DESC_PUSH`` are answered SLVERR, because
+descriptors come only from the ring, and ``DESC_LEVEL`` reads the queue level
+as before. ``IRQ_ENABLE`` and ``IRQ_STATUS`` gain bit 4 (``STATUS_WRITTEN``),
+which is set when a status record has been written (section 8.5). The registers that belong to
+the apply array and the streams (``WATCHDOG``, ``SAT_ANT``, ``SAT_LANE``,
+``SINR``, ``CNT_SATURATION`` and the stream fields of ``STATUS`` and
+``SLOT_STATUS``) keep their reset values. The new registers are listed below.
+
+.. list-table:: Weights-only registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x080
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - [31:6] address bits 31:6 of ring entry 0, bits 5:0 read as zero
+   * - 0x084
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - [31:0] address bits 63:32 of ring entry 0
+   * - 0x088
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - [15:0] entries in the ring. A write also clears ``RING_PROD`` and
+       ``RING_CONS``
+   * - 0x08C
+     - ``RING_PROD``
+     - RW
+     - 0
+     - [15:0] producer index, written by software as the doorbell
+   * - 0x090
+     - ``RING_CONS``
+     - RO
+     - 0
+     - [15:0] consumer index, the next entry to be fetched
+   * - 0x094
+     - ``STATUS_BASE_LO``
+     - RW
+     - 0
+     - [31:6] address bits 31:6 of status entry 0, bits 5:0 read as zero
+   * - 0x098
+     - ``STATUS_BASE_HI``
+     - RW
+     - 0
+     - [31:0] address bits 63:32 of status entry 0
+   * - 0x09C
+     - ``STATUS_SIZE``
+     - RW
+     - 0
+     - [15:0] entries in the status area. A write also clears
+       ``STATUS_COUNT``
+   * - 0x0A0
+     - ``STATUS_COUNT``
+     - RO
+     - 0
+     - [31:0] status records written, wrapping at 2^32
+   * - 0x0A4
+     - ``AXI_STATUS``
+     - RO
+     - 0
+     - [3:0] write bursts outstanding, [4] read burst outstanding, [5] a
+       slot is being written out, [6] a status record is outstanding
+
+``RING_BASE`` and ``RING_SIZE`` must be written only while ``CTRL.ENABLE``
+is clear and no read burst is outstanding (``AXI_STATUS[4]`` clear).
+``RING_PROD`` can be written at any time. ``STATUS_BASE`` and ``STATUS_SIZE`` must be
+written only while no slot is being written out and no status record is
+outstanding (``AXI_STATUS[6:5]`` clear). Otherwise the outcome is undefined.
+
+8.3 Descriptor ring
+-------------------
+
+The ring holds ``RING_SIZE`` entries of 64 bytes. Entry ``i`` is at
+``RING_BASE + 64 i`` and holds one descriptor of section 4, word ``w`` at
+byte offset ``4 w``. Software fills
+entries from ``RING_PROD`` onward and then writes the index after the last
+filled entry, modulo ``RING_SIZE``, to ``RING_PROD``. The ring is empty when
+``RING_PROD`` equals ``RING_CONS``, so it holds at most ``RING_SIZE - 1``
+descriptors.
+
+While ``CTRL.ENABLE`` is set, ``RING_SIZE`` is not zero, ``RING_PROD`` is
+below ``RING_SIZE`` and ``RING_PROD`` differs from ``RING_CONS``, the master
+reads entries in ring order, starting at ``RING_CONS``. A read burst takes
+1 to 4 entries and stops at the end of the ring, at a 4 KB boundary and at
+the room left in the descriptor queue, so a fetched descriptor never waits
+for the queue. Each entry is pushed into the descriptor queue as it arrives,
+and ``RING_CONS`` then advances by one, wrapping to zero at ``RING_SIZE``.
+An entry before ``RING_CONS`` has been read and can be rewritten. Clearing
+``CTRL.ENABLE`` stops new read bursts, and a burst already issued completes.
+A ``RING_PROD`` value at or above ``RING_SIZE`` stops fetching until it is
+corrected.
+
+The master holds at most 32 descriptors between the ring and the end of their
+write-out, counting those in the queue. Fetching pauses while 32 are held.
+The acceptance rules of section 4.1 apply unchanged, and a rejected
+descriptor is logged as ``DESC_REJECT`` as in the inline build. The symbol
+counts in word 6 are ignored.
+
+8.4 Group records
+-----------------
+
+Every group of an accepted descriptor is written as one record of
+``R = 4 + 2 L Q`` beats (64 bytes each), where ``L = NUM_LAYER``,
+``N = NUM_ANT`` and ``Q = N / 16``. The record of group ``g`` starts at
+
+``A(g) = D + (g - first_group) 64 R``
+
+where ``D`` is ``dest_addr`` (descriptor words 8 and 9) with bits 5:0 taken
+as zero. ``R`` is 132 beats (8,448 bytes) at the full preset and 12 beats
+(768 bytes) at the layout preset. The record layout is listed below.
+
+.. list-table:: Group record
+   :header-rows: 1
+
+   * - Byte offset
+     - Size
+     - Contents
+   * - 0
+     - 64
+     - side beat (below)
+   * - 64 + 4 k
+     - 4
+     - ``gain[k]`` for ``k`` = 0 to 15, in bits 23:0, bits 31:24 zero
+   * - 128 + 4 k
+     - 4
+     - ``error[k]`` for ``k`` = 0 to 15, in bits 23:0, bits 31:24 zero
+   * - 192
+     - 64
+     - zero
+   * - 256 + 4 (k N + a)
+     - 4
+     - downlink weight ``w[a][k]`` of antenna ``a`` and layer ``k``
+   * - 256 + 4 (L N + k N + a)
+     - 4
+     - uplink weight ``v[k][a]`` of layer ``k`` and antenna ``a``
+
+A weight occupies 32 bits, with the real mantissa in bits 15:0 and the
+imaginary mantissa in bits 31:16, each sign-extended from 12 bits. The
+downlink weight of layer ``k`` and antenna ``a`` stands for
+``w 2^(dl_exp - 11)`` and the uplink weight for ``v 2^(ul_exp - 11)``
+(Ivinghoe-MIMO Numerics Specification, sections 8 and 9). For ``k`` below
+the number ``K`` of set bits of ``own_mask``, the weights are those that the
+engine wrote into the bank, including the zero weights of a collapsed layer.
+The weights of layers ``k >= K`` are zero. A muted group has zero weights,
+zero gains and errors, and its side beat carries ``slot``, ``group``,
+``muted``, ``K``, ``own_mask`` and ``layer_map``, with every other field
+zero. Every
+record is written whole, so the memory image of a slot depends only on its
+descriptors, its channel estimates and the registers of section 3.
+
+The side beat is a sequence of 32-bit words, listed below. Bits not listed
+are zero.
+
+.. list-table:: Side beat of a group record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - ``slot``
+   * - 0
+     - 14:8
+     - ``group``
+   * - 0
+     - 16
+     - ``muted``
+   * - 0
+     - 28:24
+     - ``K``, the number of set bits of ``own_mask``
+   * - 1
+     - 15:0
+     - ``own_mask``
+   * - 1
+     - 31:16
+     - ``collapsed``, bit ``k`` for collapsed layer ``k``
+   * - 2, 3
+     - 63:0
+     - ``layer_map``, lane of own user ``u`` in bits ``4u+3:4u``
+   * - 4
+     - 7:0
+     - ``dl_exp``, signed
+   * - 4
+     - 15:8
+     - ``ul_exp``, signed
+   * - 4
+     - 19:16
+     - ``rank``, neighbor rows kept
+
+8.5 Status records
+------------------
+
+After every write of a slot's group records has been answered, the master
+writes one status record of 64 bytes for the slot. Record ``n`` (counting from
+zero since reset or since ``STATUS_SIZE`` was last written) goes to
+``STATUS_BASE + 64 (n mod STATUS_SIZE)``, with ``STATUS_SIZE`` 0 taken as 1.
+When its write response returns, ``STATUS_COUNT`` becomes ``n + 1``,
+``IRQ_STATUS[4]`` is set and the slot's bank is released. There is no flow
+control on the status area, so software must read records before they are
+overwritten. Its fields are listed below, and bits not listed are zero.
+
+.. list-table:: Status record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - ``slot``, zero for a fetch failure
+   * - 0
+     - 9:8
+     - ``status``: 0 ok, 1 write failed, 2 fetch failed
+   * - 0
+     - 19:16
+     - ``code``: 0 when ok, 11 (``AXI``) otherwise
+   * - 1
+     - 7:0
+     - ``groups``: groups written (below)
+   * - 2
+     - 31:0
+     - ``n``, the sequence number of the record
+   * - 3
+     - 15:0
+     - ring index of the failed entry (fetch failure only)
+   * - 3
+     - 17:16
+     - the first error response (``bresp`` or ``rresp``), 0 when ok
+
+``groups`` is the number of groups of the slot that precede the group of
+the first error response, in write order. For an ok slot it is the number of
+groups of the slot's accepted descriptors, and for a fetch failure it is
+zero. The status record of a slot is written
+after the slot's bank has become complete (section 5.1), so a slot must be
+closed by an ``end_of_slot`` descriptor or by a descriptor of a later slot.
+Status records are written in the order of the events that cause them.
+
+8.6 Slots, banks and errors
+---------------------------
+
+The weight store is the staging buffer of the master. The engine writes a
+slot into a bank as in section 5.1, and the master reads each group out of
+the bank after its side entry has been written. A bank becomes free when the
+write response of its slot's status record has returned, and it is then
+handed to the next slot as in section 5.1. In this build no symbol ever
+starts, so no slot is declared late and ``STALE_SLOT``, ``SYMBOL_COUNT``,
+``LATE_JOB``, ``IRQ_STATUS[2]`` and ``IRQ_STATUS[3]`` never occur.
+``IRQ_STATUS[1]`` is set when a bank becomes complete, before its records are
+written.
+
+An error response on a write of slot ``s`` aborts the slot. ``AXI`` is logged
+with slot ``s`` and the group of the failed burst. Bursts already issued
+complete, and no write is issued for a later group of the slot. The engine
+still computes those groups and the bank still completes. The failed status record is then written and the bank released as
+for an ok slot, and later slots go on. A failed slot's records after the
+first error are undefined in memory. An error response on the status record
+write itself logs ``AXI`` with the slot and group 0, and the record still
+counts as written.
+
+An error response on a descriptor read drops that entry. It is not pushed
+into the queue, ``RING_CONS`` still advances past it, ``AXI`` is logged with
+slot 0 and group 0, and a status record with ``status`` 2 and the ring index
+of the entry is written. Other descriptors, of the same slot or not, go on.
+
+8.7 Resets
+----------
+
+AXI4 has one reset per interface, so the memory side of ``m_axi`` must be
+reset together with ``rst_n``. A core reset abandons every outstanding
+transaction. While ``rst_n`` is asserted and until the cycle after its
+release has been seen, the master holds ``m_axi_awvalid``, ``m_axi_wvalid``,
+``m_axi_arvalid``, ``m_axi_bready`` and ``m_axi_rready`` low. The registers
+of section 8.2 return to zero, the banks and the queue are emptied, and the
+memory written by an abandoned burst is undefined. After the reset the master
+issues nothing until the ring has been set up again and ``CTRL.ENABLE`` has
+been set.
+
+A bus reset (``s_axil_aresetn``) alone behaves as in section 6. The master
+keeps fetching and writing, slots keep completing, and status records and
+interrupts are produced as before. Register writes, including doorbells, are
+not accepted while the bus half is in reset.
+
+8.8 Order
+---------
+
+The order guarantees of the master are listed below. Anything not listed is
+free. In particular, the beats and bursts of one slot, of one group and of
+different slots can reach memory in any order, and records of slot ``s + 1``
+can be written before the status record of slot ``s``.
+
+* Every write of a slot's group records has been answered before its status
+  record is issued. Once a status record is visible (or ``STATUS_COUNT`` or
+  ``IRQ_STATUS[4]`` show it), every record of that slot is in memory, for a
+  memory in which a write response means that the data is visible.
+* Status records are issued one at a time, in ``n`` order.
+* Descriptors are read and pushed in ring order, and ``RING_CONS`` passes an
+  entry only after its read data has been taken.
+* When two records overlap in memory, which one lands last is free.
+
+8.9 Throughput
+--------------
+
+A group record is read from the bank at one beat per cycle, except in cycles
+in which the engine writes the same macro, and up to 8 bursts of up to 16
+beats are outstanding. 8 bursts of 16 beats cover 128 beats in flight, about
+one group, so memory with a write latency of several hundred cycles is hidden
+at the engine's rate of one group per 1,100 to 2,400 cycles. The measured
+figures are listed below.
+
+.. list-table:: Measured weights-only throughput
+   :header-rows: 1
+
+   * - Case
+     - Cycles per group
+     - Target
+     - Test
+   * - 64 antennas, 16 layers, empty nulling set, write latency 50 to 200
+       cycles, random backpressure
+     - not yet measured
+     - 2,400 (with 8 nulls)
+     - ``make test`` (weights-only top-level test)
+
+
+9. Errors and Interrupts
 ========================
 
 Every error event sets bit ``c`` of ``ERR_STATUS`` for its code ``c``,
@@ -1253,8 +1676,8 @@ lowest code.
 Rank drops, collapsed layers, pivot-floor hits and saturations are counted,
 not logged as errors.
 
-9. Internal Boundaries
-======================
+10. Internal Boundaries
+=======================
 
 The units exchange request and response structs defined in ``ivm_pkg``, and
 every module takes them as type parameters. The boundaries are listed below.
