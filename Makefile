@@ -6,8 +6,7 @@
 PYTHON      ?= python3
 BUILD       ?= build
 TEST_JOBS   ?= 4
-FILELIST    := rtl/ivm_top.f
-TOP         := ivm_top
+TOPS        := ivm_top ivm_top_weights
 
 CFG_FULL    := 192'h000000400000001000000008000000440000000600000030
 CFG_LAYOUT  := 192'h000000100000000400000008000000440000000200000030
@@ -24,24 +23,25 @@ all: ci
 ci: lint test elab mutants
 
 # ----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each preset of the shipped build
+# Lint: Verilator -Wall and slang on each preset of each shipped build
 # ----------------------------------------------------------------------------
 
 lint:
 	@mkdir -p $(BUILD)/lint
-	@for preset in $(PRESETS); do \
+	@for top in $(TOPS); do for preset in $(PRESETS); do \
 	  if [ $$preset = FULL ]; then cfg="$(CFG_FULL)"; else cfg="$(CFG_LAYOUT)"; fi; \
-	  echo "lint: verilator $$preset"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl -F $(FILELIST) --top-module $(TOP) \
-	    "-GCFG=$$cfg" > $(BUILD)/lint/verilator_$$preset.log 2>&1 \
-	    || { cat $(BUILD)/lint/verilator_$$preset.log; exit 1; }; \
-	  echo "lint: slang $$preset"; \
-	  $(SLANG) -F $(FILELIST) --top $(TOP) -G "CFG=$$cfg" \
-	    > $(BUILD)/lint/slang_$$preset.log 2>&1 \
-	    || { cat $(BUILD)/lint/slang_$$preset.log; exit 1; }; \
-	  grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_$$preset.log \
-	    || { cat $(BUILD)/lint/slang_$$preset.log; exit 1; }; \
-	done
+	  log=$(BUILD)/lint/$${top}_$$preset; \
+	  echo "lint: verilator $$top $$preset"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl -F rtl/$$top.f --top-module $$top \
+	    "-GCFG=$$cfg" > $${log}_verilator.log 2>&1 \
+	    || { cat $${log}_verilator.log; exit 1; }; \
+	  echo "lint: slang $$top $$preset"; \
+	  $(SLANG) -F rtl/$$top.f --top $$top -G "CFG=$$cfg" \
+	    > $${log}_slang.log 2>&1 \
+	    || { cat $${log}_slang.log; exit 1; }; \
+	  grep -q "0 errors, 0 warnings" $${log}_slang.log \
+	    || { cat $${log}_slang.log; exit 1; }; \
+	done; done
 
 # ----------------------------------------------------------------------------
 # Tests: cocotb on Verilator
@@ -56,17 +56,17 @@ test:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for preset in $(PRESETS); do \
+	@for top in $(TOPS); do for preset in $(PRESETS); do \
 	  if [ $$preset = FULL ]; then cfg="$(CFG_FULL)"; else cfg="$(CFG_LAYOUT)"; fi; \
-	  echo "elab: yosys $$preset"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys_$$preset.log \
-	    -p "read_slang -D SYNTHESIS -F $(FILELIST) --top $(TOP) -G CFG=$$cfg; \
-	        hierarchy -check -top $(TOP); proc; opt_clean; check; \
-	        tee -o $(BUILD)/elab/latches_$$preset.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	  log=$(BUILD)/elab/$${top}_$$preset; \
+	  echo "elab: yosys $$top $$preset"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $${log}_yosys.log \
+	    -p "read_slang -D SYNTHESIS -F rtl/$$top.f --top $$top -G CFG=$$cfg; \
+	        hierarchy -check -top $$top; proc; opt_clean; check; \
+	        tee -o $${log}_latches.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
 	    > /dev/null 2>&1; \
-	  $(PYTHON) syn/elab_check.py $(BUILD)/elab/yosys_$$preset.log \
-	    $(BUILD)/elab/latches_$$preset.txt || exit 1; \
-	done
+	  $(PYTHON) syn/elab_check.py $${log}_yosys.log $${log}_latches.txt || exit 1; \
+	done; done
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults on copies of rtl

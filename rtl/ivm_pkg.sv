@@ -71,11 +71,14 @@ package ivm_pkg;
   localparam int CHAN_DATA_W    = 512;
   localparam int CHAN_USER_W    = 32;
   localparam int CHAN_ANT_BEAT  = CHAN_DATA_W / IQ_W;
+  // The weights-only build has no sample streams and leaves some unused
+  /* verilator lint_off UNUSEDPARAM */
   localparam int LAYER_DATA_W   = 512;
   localparam int LAYER_USER_W   = 16;
   localparam int MLAYER_USER_W  = LAYER_USER_W + NUM_LANE * SINR_W;
   localparam int ANT_DATA_W     = 256;
   localparam int ANT_USER_W     = 16;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int ANT_PER_PORT   = ANT_DATA_W / IQ_W;
 
   // Weight store word: one layer, sixteen antennas
@@ -166,6 +169,12 @@ package ivm_pkg;
   localparam int IRQ_DL_SWAP    = 2;
   localparam int IRQ_UL_SWAP    = 3;
   localparam int NUM_IRQ        = 4;
+
+  // Weights-only build only
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int IRQ_STATUS_WRITTEN = 4;
+  localparam int NUM_IRQ_WEIGHTS    = 5;
+  /* verilator lint_on UNUSEDPARAM */
 
   // --------------------------------------------------------------------------
   // Descriptor, one 512-bit word as pushed through the register window
@@ -427,6 +436,97 @@ package ivm_pkg;
     logic                 valid;
     ivm_dir_e             dir;
   } ivm_sym_end_t;
+
+  // --------------------------------------------------------------------------
+  // AXI4 memory port of the weights-only build
+  // --------------------------------------------------------------------------
+
+  // Read only by the weights-only build, so the inline build leaves them unused
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int AXI_ADDR_W       = 64;
+  localparam int AXI_DATA_W       = 512;
+  localparam int AXI_STRB_W       = AXI_DATA_W / 8;
+  localparam int AXI_ID_W         = 4;
+  localparam int AXI_LEN_W        = 8;
+  localparam int AXI_BEAT_SHIFT   = 6;
+  localparam int AXI_LINE_W       = AXI_ADDR_W - AXI_BEAT_SHIFT;
+  localparam int AXI_PAGE_BEATS   = 4096 >> AXI_BEAT_SHIFT;
+
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_BUF  = 4'b0011;
+  localparam logic [1:0] AXI_RESP_OKAY  = 2'b00;
+
+  localparam int AXI_WRITE_BURST  = 16;
+  localparam int AXI_WRITE_OUTSTANDING = 8;
+  localparam int AXI_READ_BURST   = 4;
+  localparam int RING_INDEX_W     = 16;
+  localparam int DESC_TRACK_DEPTH = 32;
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]    id;
+    logic [AXI_ADDR_W-1:0]  addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [2:0]             size;
+    logic [1:0]             burst;
+    logic                   lock;
+    logic [3:0]             cache;
+    logic [2:0]             prot;
+    logic [3:0]             qos;
+  } ivm_axi_addr_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]  data;
+    logic [AXI_STRB_W-1:0]  strb;
+    logic                   last;
+  } ivm_axi_wdata_t;
+
+  typedef struct packed {
+    logic                   aw_valid;
+    ivm_axi_addr_t          aw;
+    logic                   w_valid;
+    ivm_axi_wdata_t         w;
+    logic                   b_ready;
+    logic                   ar_valid;
+    ivm_axi_addr_t          ar;
+    logic                   r_ready;
+  } ivm_axi_req_t;
+
+  typedef struct packed {
+    logic                   aw_ready;
+    logic                   w_ready;
+    logic                   b_valid;
+    logic [AXI_ID_W-1:0]    b_id;
+    logic [1:0]             b_resp;
+    logic                   ar_ready;
+    logic                   r_valid;
+    logic [AXI_ID_W-1:0]    r_id;
+    logic [AXI_DATA_W-1:0]  r_data;
+    logic [1:0]             r_resp;
+    logic                   r_last;
+  } ivm_axi_rsp_t;
+
+  // Ring and status area set up by software
+  typedef struct packed {
+    logic [AXI_LINE_W-1:0]   ring_base;
+    logic [RING_INDEX_W-1:0] ring_size;
+    logic [RING_INDEX_W-1:0] ring_prod;
+    logic                    ring_reset;
+    logic [AXI_LINE_W-1:0]   status_base;
+    logic [RING_INDEX_W-1:0] status_size;
+    logic                    status_reset;
+  } ivm_axim_ctrl_t;
+
+  typedef struct packed {
+    ivm_err_evt_t            err;
+    logic                    status_written;
+    logic [RING_INDEX_W-1:0] ring_cons;
+    logic [31:0]             status_count;
+    logic [3:0]              write_outstanding;
+    logic                    read_outstanding;
+    logic                    slot_busy;
+    logic                    status_pending;
+  } ivm_axim_status_t;
 
   // --------------------------------------------------------------------------
   // Vector engine operations

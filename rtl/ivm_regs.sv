@@ -16,7 +16,9 @@ module ivm_regs
     parameter type      seq_status_t    = ivm_pkg::ivm_seq_status_t,
     parameter type      ingest_status_t = ivm_pkg::ivm_ingest_status_t,
     parameter type      engine_status_t = ivm_pkg::ivm_engine_status_t,
-    parameter type      apply_status_t  = ivm_pkg::ivm_apply_status_t
+    parameter type      apply_status_t  = ivm_pkg::ivm_apply_status_t,
+    parameter type      axim_ctrl_t     = ivm_pkg::ivm_axim_ctrl_t,
+    parameter type      axim_status_t   = ivm_pkg::ivm_axim_status_t
 ) (
     input  logic           clk,
     input  logic           rst_n,
@@ -29,6 +31,8 @@ module ivm_regs
     input  ingest_status_t ingest_status_i,
     input  engine_status_t engine_status_i,
     input  apply_status_t  apply_status_i,
+    output axim_ctrl_t     axim_ctrl_o,
+    input  axim_status_t   axim_status_i,
     output logic           irq_o
 );
 
@@ -63,6 +67,18 @@ module ivm_regs
   localparam addr_t ADDR_DESC_PUSH      = 12'h240;
   localparam addr_t ADDR_DESC_LEVEL     = 12'h244;
 
+  // Weights-only build
+  localparam addr_t ADDR_RING_BASE_LO   = 12'h080;
+  localparam addr_t ADDR_RING_BASE_HI   = 12'h084;
+  localparam addr_t ADDR_RING_SIZE      = 12'h088;
+  localparam addr_t ADDR_RING_PROD      = 12'h08C;
+  localparam addr_t ADDR_RING_CONS      = 12'h090;
+  localparam addr_t ADDR_STATUS_BASE_LO = 12'h094;
+  localparam addr_t ADDR_STATUS_BASE_HI = 12'h098;
+  localparam addr_t ADDR_STATUS_SIZE    = 12'h09C;
+  localparam addr_t ADDR_STATUS_COUNT   = 12'h0A0;
+  localparam addr_t ADDR_AXI_STATUS     = 12'h0A4;
+
   localparam word_t ID_VALUE = 32'h4956_0100;
 
   localparam word_t RANK_THRESHOLD_RESET = 32'h0000_0100;
@@ -85,7 +101,8 @@ module ivm_regs
   localparam int NUM_CNT       = CNT_SAT_LANE + NUM_LANE;
   localparam int INC_W         = 6;
 
-  localparam int NUM_ERR_SOURCE = 4;
+  localparam int NUM_ERR_SOURCE = 5;
+  localparam int NUM_IRQ_BUILD  = WEIGHTS_ONLY ? NUM_IRQ_WEIGHTS : NUM_IRQ;
   localparam int WORD_BYTES     = AXIL_DATA_W / 8;
 
   typedef logic [INC_W-1:0] inc_t;
@@ -100,6 +117,7 @@ module ivm_regs
   ingest_status_t ingest_q;
   engine_status_t engine_q;
   apply_status_t  apply_q;
+  axim_status_t   axim_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,11 +125,13 @@ module ivm_regs
       ingest_q <= '0;
       engine_q <= '0;
       apply_q  <= '0;
+      axim_q   <= '0;
     end else begin
       seq_q    <= seq_status_i;
       ingest_q <= ingest_status_i;
       engine_q <= engine_status_i;
       apply_q  <= apply_status_i;
+      axim_q   <= WEIGHTS_ONLY ? axim_status_i : '0;
     end
   end
 
@@ -172,7 +192,7 @@ module ivm_regs
   assign write_irq_enable     = write && (addr == ADDR_IRQ_ENABLE);
   assign write_irq_status     = write && (addr == ADDR_IRQ_STATUS);
   assign write_err_status     = write && (addr == ADDR_ERR_STATUS);
-  assign write_desc_push      = write && (addr == ADDR_DESC_PUSH);
+  assign write_desc_push      = write && (addr == ADDR_DESC_PUSH) && !WEIGHTS_ONLY;
 
   // --------------------------------------------------------------------------
   // Control registers
@@ -192,7 +212,7 @@ module ivm_regs
   localparam word_t GROUP_ACTIVE_BITS = 32'h0000_007F;
   localparam word_t HALF_BITS         = 32'h0000_FFFF;
   localparam word_t WATCHDOG_BITS     = 32'h00FF_FFFF;
-  localparam word_t IRQ_BITS          = 32'h0000_000F;
+  localparam word_t IRQ_BITS          = word_t'((1 << NUM_IRQ_BUILD) - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,7 +276,7 @@ module ivm_regs
       desc_data_q <= '0;
     end else begin
       for (int word = 0; word < DESC_WORDS; word++) begin
-        if (write && (addr == ADDR_DESC_DATA + addr_t'(4 * word))) begin
+        if (write && !WEIGHTS_ONLY && (addr == ADDR_DESC_DATA + addr_t'(4 * word))) begin
           desc_data_q[word] <= merge(desc_data_q[word], request_q.wdata, write_mask);
         end
       end
@@ -282,6 +302,99 @@ module ivm_regs
   end
 
   // --------------------------------------------------------------------------
+  // Ring and status area, weights-only build
+  // --------------------------------------------------------------------------
+
+  localparam word_t LINE_BITS  = 32'hFFFF_FFC0;
+  localparam word_t INDEX_BITS = 32'h0000_FFFF;
+
+  logic write_ring_base_lo;
+  logic write_ring_base_hi;
+  logic write_ring_size;
+  logic write_ring_prod;
+  logic write_status_base_lo;
+  logic write_status_base_hi;
+  logic write_status_size;
+
+  assign write_ring_base_lo   = write && WEIGHTS_ONLY && (addr == ADDR_RING_BASE_LO);
+  assign write_ring_base_hi   = write && WEIGHTS_ONLY && (addr == ADDR_RING_BASE_HI);
+  assign write_ring_size      = write && WEIGHTS_ONLY && (addr == ADDR_RING_SIZE);
+  assign write_ring_prod      = write && WEIGHTS_ONLY && (addr == ADDR_RING_PROD);
+  assign write_status_base_lo = write && WEIGHTS_ONLY && (addr == ADDR_STATUS_BASE_LO);
+  assign write_status_base_hi = write && WEIGHTS_ONLY && (addr == ADDR_STATUS_BASE_HI);
+  assign write_status_size    = write && WEIGHTS_ONLY && (addr == ADDR_STATUS_SIZE);
+
+  word_t ring_base_lo_q;
+  word_t ring_base_hi_q;
+  word_t ring_size_q;
+  word_t ring_prod_q;
+  word_t status_base_lo_q;
+  word_t status_base_hi_q;
+  word_t status_size_q;
+  logic  ring_reset_q;
+  logic  status_reset_q;
+
+  // A size write also restarts its ring, so the producer index is cleared too
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_base_lo_q   <= '0;
+      ring_base_hi_q   <= '0;
+      ring_size_q      <= '0;
+      ring_prod_q      <= '0;
+      status_base_lo_q <= '0;
+      status_base_hi_q <= '0;
+      status_size_q    <= '0;
+      ring_reset_q     <= 1'b0;
+      status_reset_q   <= 1'b0;
+    end else begin
+      ring_reset_q   <= write_ring_size;
+      status_reset_q <= write_status_size;
+      if (write_ring_base_lo) begin
+        ring_base_lo_q <= merge(ring_base_lo_q, request_q.wdata, write_mask & LINE_BITS);
+      end
+      if (write_ring_base_hi) begin
+        ring_base_hi_q <= merge(ring_base_hi_q, request_q.wdata, write_mask);
+      end
+      if (write_ring_size) begin
+        ring_size_q <= merge(ring_size_q, request_q.wdata, write_mask & INDEX_BITS);
+        ring_prod_q <= '0;
+      end else if (write_ring_prod) begin
+        ring_prod_q <= merge(ring_prod_q, request_q.wdata, write_mask & INDEX_BITS);
+      end
+      if (write_status_base_lo) begin
+        status_base_lo_q <= merge(status_base_lo_q, request_q.wdata, write_mask & LINE_BITS);
+      end
+      if (write_status_base_hi) begin
+        status_base_hi_q <= merge(status_base_hi_q, request_q.wdata, write_mask);
+      end
+      if (write_status_size) begin
+        status_size_q <= merge(status_size_q, request_q.wdata, write_mask & INDEX_BITS);
+      end
+    end
+  end
+
+  always_comb begin
+    axim_ctrl_o              = '0;
+    axim_ctrl_o.ring_base    = {ring_base_hi_q, ring_base_lo_q[AXIL_DATA_W-1:AXI_BEAT_SHIFT]};
+    axim_ctrl_o.ring_size    = ring_size_q[RING_INDEX_W-1:0];
+    axim_ctrl_o.ring_prod    = ring_prod_q[RING_INDEX_W-1:0];
+    axim_ctrl_o.ring_reset   = ring_reset_q;
+    axim_ctrl_o.status_base  = {status_base_hi_q, status_base_lo_q[AXIL_DATA_W-1:AXI_BEAT_SHIFT]};
+    axim_ctrl_o.status_size  = status_size_q[RING_INDEX_W-1:0];
+    axim_ctrl_o.status_reset = status_reset_q;
+  end
+
+  word_t axi_status_value;
+
+  always_comb begin
+    axi_status_value      = '0;
+    axi_status_value[3:0] = axim_q.write_outstanding;
+    axi_status_value[4]   = axim_q.read_outstanding;
+    axi_status_value[5]   = axim_q.slot_busy;
+    axi_status_value[6]   = axim_q.status_pending;
+  end
+
+  // --------------------------------------------------------------------------
   // Error events
   // --------------------------------------------------------------------------
 
@@ -299,6 +412,7 @@ module ivm_regs
     err_event[3].code  = ERR_QUEUE_FULL;
     err_event[3].slot  = desc_data_q[0][SLOT_W-1:0];
     err_event[3].group = desc_data_q[0][FIRST_GROUP_LSB+:GROUP_W];
+    err_event[4]       = axim_q.err;
   end
 
   // Bits set this cycle, the event count and the lowest code
@@ -319,7 +433,7 @@ module ivm_regs
       end
     end
     err_number = (3'(err_event[0].valid) + 3'(err_event[1].valid)) +
-                 (3'(err_event[2].valid) + 3'(err_event[3].valid));
+                 (3'(err_event[2].valid) + 3'(err_event[3].valid)) + 3'(err_event[4].valid);
     err_any = err_lowest.valid;
   end
 
@@ -356,9 +470,9 @@ module ivm_regs
   // Interrupt
   // --------------------------------------------------------------------------
 
-  logic [NUM_IRQ-1:0] irq_status_q;
-  logic [NUM_IRQ-1:0] irq_set;
-  logic [NUM_IRQ-1:0] irq_clear;
+  logic [NUM_IRQ_WEIGHTS-1:0] irq_status_q;
+  logic [NUM_IRQ_WEIGHTS-1:0] irq_set;
+  logic [NUM_IRQ_WEIGHTS-1:0] irq_clear;
   logic               irq_q;
 
   always_comb begin
@@ -367,10 +481,11 @@ module ivm_regs
     irq_set[IRQ_SLOT_READY] = seq_q.slot_ready;
     irq_set[IRQ_DL_SWAP]    = seq_q.dl_swap;
     irq_set[IRQ_UL_SWAP]    = seq_q.ul_swap;
+    irq_set[IRQ_STATUS_WRITTEN] = axim_q.status_written;
   end
 
-  assign irq_clear = write_irq_status ? (write_mask[NUM_IRQ-1:0] &
-                                         request_q.wdata[NUM_IRQ-1:0]) : '0;
+  assign irq_clear = write_irq_status ? (write_mask[NUM_IRQ_WEIGHTS-1:0] &
+                                         request_q.wdata[NUM_IRQ_WEIGHTS-1:0]) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,7 +493,7 @@ module ivm_regs
       irq_q        <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      irq_q        <= |(irq_status_q & irq_enable_q[NUM_IRQ-1:0]);
+      irq_q        <= |(irq_status_q & irq_enable_q[NUM_IRQ_WEIGHTS-1:0]);
     end
   end
 
@@ -525,6 +640,27 @@ module ivm_regs
     err_first_value[31]    = err_first_q.valid;
   end
 
+  word_t weights_data;
+  logic  weights_mapped;
+
+  always_comb begin
+    weights_data   = '0;
+    weights_mapped = WEIGHTS_ONLY;
+    case (addr)
+      ADDR_RING_BASE_LO:   weights_data = ring_base_lo_q;
+      ADDR_RING_BASE_HI:   weights_data = ring_base_hi_q;
+      ADDR_RING_SIZE:      weights_data = ring_size_q;
+      ADDR_RING_PROD:      weights_data = ring_prod_q;
+      ADDR_RING_CONS:      weights_data = word_t'(axim_q.ring_cons);
+      ADDR_STATUS_BASE_LO: weights_data = status_base_lo_q;
+      ADDR_STATUS_BASE_HI: weights_data = status_base_hi_q;
+      ADDR_STATUS_SIZE:    weights_data = status_size_q;
+      ADDR_STATUS_COUNT:   weights_data = axim_q.status_count;
+      ADDR_AXI_STATUS:     weights_data = axi_status_value;
+      default:             weights_mapped = 1'b0;
+    endcase
+  end
+
   word_t read_data;
   logic  mapped;
 
@@ -547,7 +683,7 @@ module ivm_regs
       ADDR_IRQ_STATUS:     read_data = word_t'(irq_status_q);
       ADDR_ERR_STATUS:     read_data = word_t'(err_status_q);
       ADDR_ERR_FIRST:      read_data = err_first_value;
-      ADDR_DESC_PUSH:      read_data = '0;
+      ADDR_DESC_PUSH:      mapped = !WEIGHTS_ONLY;
       ADDR_DESC_LEVEL:     read_data = word_t'(desc_push_rsp_i.level);
       // Indexed registers, one-hot, so an OR tree rather than a priority chain
       default: begin
@@ -563,8 +699,10 @@ module ivm_regs
         end
         for (int word = 0; word < DESC_WORDS; word++) begin
           read_data |= (addr == ADDR_DESC_DATA + addr_t'(4 * word)) ? desc_data_q[word] : '0;
-          mapped    |= (addr == ADDR_DESC_DATA + addr_t'(4 * word));
+          mapped    |= (addr == ADDR_DESC_DATA + addr_t'(4 * word)) && !WEIGHTS_ONLY;
         end
+        read_data |= weights_data;
+        mapped    |= weights_mapped;
       end
     endcase
   end

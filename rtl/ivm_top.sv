@@ -123,6 +123,11 @@ module ivm_top
   logic [NUM_ENG_UNIT-1:0]     engine_active;
   ivm_apply_status_t           apply_status;
 
+  // Ring registers exist only in the weights-only build
+  /* verilator lint_off UNUSEDSIGNAL */
+  ivm_axim_ctrl_t              axim_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Column enables are counted by the testbench until the power manager takes them
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CFG.NUM_COLUMN-1:0]   column_enable;
@@ -173,7 +178,9 @@ module ivm_top
     .seq_status_t    (ivm_seq_status_t),
     .ingest_status_t (ivm_ingest_status_t),
     .engine_status_t (ivm_engine_status_t),
-    .apply_status_t  (ivm_apply_status_t)
+    .apply_status_t  (ivm_apply_status_t),
+    .axim_ctrl_t     (ivm_axim_ctrl_t),
+    .axim_status_t   (ivm_axim_status_t)
   ) u_regs (
     .clk             (clk),
     .rst_n           (core_rst_n),
@@ -186,6 +193,8 @@ module ivm_top
     .ingest_status_i (ingest_status),
     .engine_status_i (engine_status),
     .apply_status_i  (apply_status),
+    .axim_ctrl_o     (axim_ctrl),
+    .axim_status_i   ('0),
     .irq_o           (irq)
   );
 

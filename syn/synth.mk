@@ -12,7 +12,8 @@ SYN_CORES   ?= 4
 SYN_PRESET  ?= FULL
 UNIT_PRESET ?= LAYOUT
 SYN_UNITS   := ivm_axil_cdc ivm_regs ivm_job_seq ivm_chan_ingest ivm_weight_store \
-               ivm_apply_array ivm_vec_engine ivm_gram ivm_load ivm_solve ivm_weight_engine
+               ivm_apply_array ivm_vec_engine ivm_gram ivm_load ivm_solve ivm_weight_engine \
+               ivm_axi_master ivm_top_weights
 
 # ABC hangs when TERM is unset and TMPDIR is long
 SYN_ENV     := TMPDIR=$(SYN_WORK)/tmp TERM=xterm

@@ -1,0 +1,335 @@
+// ============================================================================
+// ivm_axi_master.sv
+// AXI4 master for descriptors and weight write-out
+// ============================================================================
+
+module ivm_axi_master
+  import ivm_pkg::*;
+#(
+    parameter ivm_cfg_t CFG             = CFG_FULL,
+    parameter type      axi_req_t       = ivm_pkg::ivm_axi_req_t,
+    parameter type      axi_rsp_t       = ivm_pkg::ivm_axi_rsp_t,
+    parameter type      ctrl_t          = ivm_pkg::ivm_ctrl_t,
+    parameter type      axim_ctrl_t     = ivm_pkg::ivm_axim_ctrl_t,
+    parameter type      axim_status_t   = ivm_pkg::ivm_axim_status_t,
+    parameter type      desc_push_t     = ivm_pkg::ivm_desc_push_t,
+    parameter type      desc_push_rsp_t = ivm_pkg::ivm_desc_push_rsp_t,
+    parameter type      seq_status_t    = ivm_pkg::ivm_seq_status_t,
+    parameter type      bank_ctrl_t     = ivm_pkg::ivm_bank_ctrl_t,
+    parameter type      group_done_t    = ivm_pkg::ivm_group_done_t,
+    parameter type      ws_wr_t         = ivm_pkg::ivm_ws_wr_t,
+    parameter type      side_wr_t       = ivm_pkg::ivm_side_wr_t,
+    parameter type      ws_rd_req_t     = ivm_pkg::ivm_ws_rd_req_t,
+    parameter type      ws_rd_rsp_t     = ivm_pkg::ivm_ws_rd_rsp_t,
+    parameter type      side_rd_req_t   = ivm_pkg::ivm_side_rd_req_t,
+    parameter type      side_rd_rsp_t   = ivm_pkg::ivm_side_rd_rsp_t,
+    parameter type      bank_release_t  = ivm_pkg::ivm_bank_release_t
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the enable bit is read, and the IDs of the responses are ignored
+    input  ctrl_t                ctrl_i,
+    input  axim_ctrl_t           axim_ctrl_i,
+    output axim_status_t         axim_status_o,
+
+    // Memory port
+    output axi_req_t             m_axi_req_o,
+    input  axi_rsp_t             m_axi_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Job sequencer
+    output desc_push_t           desc_push_o,
+    input  desc_push_rsp_t       desc_push_rsp_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the reject pulse is read
+    input  seq_status_t          seq_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  bank_ctrl_t     [1:0] bank_ctrl_i,
+    output bank_release_t        bank_release_o,
+
+    // Weight store
+    input  group_done_t          group_done_i,
+    input  ws_wr_t               ws_wr_i,
+    input  side_wr_t             side_wr_i,
+    output ws_rd_req_t           ws_rd_req_o,
+    input  ws_rd_rsp_t           ws_rd_rsp_i,
+    output side_rd_req_t         side_rd_req_o,
+    input  side_rd_rsp_t         side_rd_rsp_i
+);
+
+  localparam int TRACK_W = $clog2(DESC_TRACK_DEPTH + 1);
+  localparam int PTR_W   = $clog2(DESC_TRACK_DEPTH) + 1;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]     slot;
+    logic [GROUP_W-1:0]    first_group;
+    logic [GROUP_W-1:0]    last_group;
+    logic [AXI_LINE_W-1:0] line;
+    logic                  rejected;
+  } entry_t;
+
+  // --------------------------------------------------------------------------
+  // Descriptor fetch
+  // --------------------------------------------------------------------------
+
+  logic [TRACK_W-1:0]      track_room;
+  logic                    fail_valid;
+  logic [RING_INDEX_W-1:0] fail_index;
+  logic [1:0]              fail_resp;
+  logic                    fail_ack;
+  logic [RING_INDEX_W-1:0] ring_cons;
+  logic                    fetch_busy;
+  logic                    ar_valid;
+  ivm_axi_addr_t           ar;
+  logic                    r_ready;
+
+  ivm_axi_master_fetch #(
+      .axim_ctrl_t    (axim_ctrl_t),
+      .axi_addr_t     (ivm_axi_addr_t),
+      .desc_push_t    (desc_push_t),
+      .desc_push_rsp_t(desc_push_rsp_t)
+  ) u_fetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable_i       (ctrl_i.enable),
+      .axim_ctrl_i    (axim_ctrl_i),
+      .track_room_i   (track_room),
+      .ar_valid_o     (ar_valid),
+      .ar_o           (ar),
+      .ar_ready_i     (m_axi_rsp_i.ar_ready),
+      .r_valid_i      (m_axi_rsp_i.r_valid),
+      .r_ready_o      (r_ready),
+      .r_data_i       (m_axi_rsp_i.r_data),
+      .r_resp_i       (m_axi_rsp_i.r_resp),
+      .r_last_i       (m_axi_rsp_i.r_last),
+      .desc_push_o    (desc_push_o),
+      .desc_push_rsp_i(desc_push_rsp_i),
+      .fail_valid_o   (fail_valid),
+      .fail_index_o   (fail_index),
+      .fail_resp_o    (fail_resp),
+      .fail_ack_i     (fail_ack),
+      .ring_cons_o    (ring_cons),
+      .busy_o         (fetch_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Descriptor tracking
+  // --------------------------------------------------------------------------
+
+  // The queue drops the destination address, so every pushed descriptor is
+  // also kept here. The sequencer reports no acceptance, so a take is seen as
+  // a queue level that falls short of the pushes, and it was a rejection when
+  // the reject pulse comes with it. Both appear one cycle after the take.
+  entry_t entry_q [DESC_TRACK_DEPTH];
+  ptr_t   push_ptr_q;
+  ptr_t   take_ptr_q;
+  ptr_t   out_ptr_q;
+  logic   entry_pop;
+  logic   push_prev_q;
+  logic [DESC_LEVEL_W-1:0] level_prev_q;
+  logic   take_seen;
+
+  assign take_seen = (DESC_LEVEL_W'(level_prev_q + DESC_LEVEL_W'(push_prev_q))
+                      != desc_push_rsp_i.level);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_ptr_q   <= '0;
+      take_ptr_q   <= '0;
+      out_ptr_q    <= '0;
+      push_prev_q  <= 1'b0;
+      level_prev_q <= '0;
+    end else begin
+      push_prev_q  <= desc_push_o.valid;
+      level_prev_q <= desc_push_rsp_i.level;
+      if (desc_push_o.valid) begin
+        push_ptr_q <= push_ptr_q + 1'b1;
+      end
+      if (take_seen) begin
+        take_ptr_q <= take_ptr_q + 1'b1;
+      end
+      if (entry_pop) begin
+        out_ptr_q <= out_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_push_o.valid) begin
+      entry_q[push_ptr_q[PTR_W-2:0]] <= '{
+          slot: desc_push_o.desc.slot,
+          first_group: desc_push_o.desc.first_group,
+          last_group: desc_push_o.desc.last_group,
+          line: desc_push_o.desc.dest_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT],
+          rejected: 1'b0
+      };
+    end
+    if (take_seen) begin
+      entry_q[take_ptr_q[PTR_W-2:0]].rejected <= seq_status_i.desc_reject;
+    end
+  end
+
+  ptr_t   held;
+  entry_t out_entry;
+
+  assign held       = push_ptr_q - out_ptr_q;
+  assign track_room = TRACK_W'(DESC_TRACK_DEPTH) - TRACK_W'(held);
+  assign out_entry  = entry_q[out_ptr_q[PTR_W-2:0]];
+
+  // --------------------------------------------------------------------------
+  // Write-out
+  // --------------------------------------------------------------------------
+
+  logic           aw_valid;
+  ivm_axi_addr_t  aw;
+  logic           w_valid;
+  ivm_axi_wdata_t w;
+  logic           b_ready;
+  ivm_err_evt_t   write_err;
+  logic           status_written;
+  logic [31:0]    status_count;
+  logic [3:0]     write_outstanding;
+  logic           slot_busy;
+  logic           status_pending;
+
+  ivm_axi_master_write #(
+      .CFG           (CFG),
+      .axim_ctrl_t   (axim_ctrl_t),
+      .axi_addr_t    (ivm_axi_addr_t),
+      .axi_wdata_t   (ivm_axi_wdata_t),
+      .bank_ctrl_t   (bank_ctrl_t),
+      .group_done_t  (group_done_t),
+      .ws_wr_t       (ws_wr_t),
+      .side_wr_t     (side_wr_t),
+      .ws_rd_req_t   (ws_rd_req_t),
+      .ws_rd_rsp_t   (ws_rd_rsp_t),
+      .side_rd_req_t (side_rd_req_t),
+      .side_rd_rsp_t (side_rd_rsp_t),
+      .bank_release_t(bank_release_t)
+  ) u_write (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .axim_ctrl_i     (axim_ctrl_i),
+      .entry_valid_i   (out_ptr_q != take_ptr_q),
+      .entry_rejected_i(out_entry.rejected),
+      .entry_slot_i    (out_entry.slot),
+      .entry_first_i   (out_entry.first_group),
+      .entry_last_i    (out_entry.last_group),
+      .entry_line_i    (out_entry.line),
+      .entry_pop_o     (entry_pop),
+      .bank_ctrl_i     (bank_ctrl_i),
+      .group_done_i    (group_done_i),
+      .ws_wr_i         (ws_wr_i),
+      .side_wr_i       (side_wr_i),
+      .ws_rd_req_o     (ws_rd_req_o),
+      .ws_rd_rsp_i     (ws_rd_rsp_i),
+      .side_rd_req_o   (side_rd_req_o),
+      .side_rd_rsp_i   (side_rd_rsp_i),
+      .bank_release_o  (bank_release_o),
+      .fail_valid_i    (fail_valid),
+      .fail_index_i    (fail_index),
+      .fail_resp_i     (fail_resp),
+      .fail_ack_o      (fail_ack),
+      .aw_valid_o      (aw_valid),
+      .aw_o            (aw),
+      .aw_ready_i      (m_axi_rsp_i.aw_ready),
+      .w_valid_o       (w_valid),
+      .w_o             (w),
+      .w_ready_i       (m_axi_rsp_i.w_ready),
+      .b_valid_i       (m_axi_rsp_i.b_valid),
+      .b_resp_i        (m_axi_rsp_i.b_resp),
+      .b_ready_o       (b_ready),
+      .err_o           (write_err),
+      .status_written_o(status_written),
+      .status_count_o  (status_count),
+      .outstanding_o   (write_outstanding),
+      .slot_busy_o     (slot_busy),
+      .status_pending_o(status_pending)
+  );
+
+  // --------------------------------------------------------------------------
+  // Memory port
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    m_axi_req_o          = '0;
+    m_axi_req_o.aw_valid = aw_valid;
+    m_axi_req_o.aw       = aw;
+    m_axi_req_o.w_valid  = w_valid;
+    m_axi_req_o.w        = w;
+    m_axi_req_o.b_ready  = b_ready;
+    m_axi_req_o.ar_valid = ar_valid;
+    m_axi_req_o.ar       = ar;
+    m_axi_req_o.r_ready  = r_ready;
+  end
+
+  // --------------------------------------------------------------------------
+  // Status and errors
+  // --------------------------------------------------------------------------
+
+  // A failed fetch holds further fetches until its record is written, so one
+  // waiting event is enough when a write error takes the same cycle
+  logic         fetch_err_q;
+  logic         fetch_err_set;
+  ivm_err_evt_t err;
+
+  assign fetch_err_set = m_axi_rsp_i.r_valid && r_ready && m_axi_rsp_i.r_resp[1];
+
+  always_comb begin
+    err = write_err;
+    if (!write_err.valid && fetch_err_q) begin
+      err       = '0;
+      err.valid = 1'b1;
+      err.code  = ERR_AXI;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_err_q <= 1'b0;
+    end else if (fetch_err_set) begin
+      fetch_err_q <= 1'b1;
+    end else if (!write_err.valid) begin
+      fetch_err_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    axim_status_o                   = '0;
+    axim_status_o.err               = err;
+    axim_status_o.status_written    = status_written;
+    axim_status_o.ring_cons         = ring_cons;
+    axim_status_o.status_count      = status_count;
+    axim_status_o.write_outstanding = write_outstanding;
+    axim_status_o.read_outstanding  = fetch_busy;
+    axim_status_o.slot_busy         = slot_busy;
+    axim_status_o.status_pending    = status_pending;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Every take and every rejection belongs to a descriptor pushed from here
+  assert property (@(posedge clk) disable iff (!rst_n) take_seen |-> (take_ptr_q != push_ptr_q));
+  assert property (@(posedge clk) disable iff (!rst_n) seq_status_i.desc_reject |-> take_seen);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   DESC_LEVEL_W'(level_prev_q + DESC_LEVEL_W'(push_prev_q))
+                   - desc_push_rsp_i.level <= DESC_LEVEL_W'(1));
+
+  assert property (@(posedge clk) disable iff (!rst_n) held <= ptr_t'(DESC_TRACK_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> (out_ptr_q != take_ptr_q));
+
+  // A fetch error never meets a waiting one
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_err_set |-> !fetch_err_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

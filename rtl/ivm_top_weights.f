@@ -1,0 +1,40 @@
+ivm_pkg.sv
+ivm_num_pkg.sv
+ivm_axi_master.sv
+ivm_axi_master_fetch.sv
+ivm_axi_master_write.sv
+ivm_axil_cdc.sv
+ivm_chan_ingest.sv
+ivm_chan_ingest_buf.sv
+ivm_chan_ingest_exp.sv
+ivm_chan_ingest_match.sv
+ivm_chol.sv
+ivm_clock_gate.sv
+ivm_fifo.sv
+ivm_gram.sv
+ivm_job_seq.sv
+ivm_job_seq_bank.sv
+ivm_job_seq_dispatch.sv
+ivm_job_seq_err.sv
+ivm_job_seq_intake.sv
+ivm_job_seq_symbol.sv
+ivm_load.sv
+ivm_ram_1r1w.sv
+ivm_ram_1rw.sv
+ivm_regs.sv
+ivm_reset_sync.sv
+ivm_rsqrt.sv
+ivm_rsqrt_table.sv
+ivm_solve.sv
+ivm_solve_gram.sv
+ivm_solve_post.sv
+ivm_solve_stream.sv
+ivm_sync.sv
+ivm_vec_adder_tree.sv
+ivm_vec_engine.sv
+ivm_vec_lane.sv
+ivm_vec_max_tree.sv
+ivm_vec_row_file.sv
+ivm_weight_engine.sv
+ivm_weight_store.sv
+ivm_top_weights.sv
