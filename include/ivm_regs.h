@@ -42,6 +42,18 @@
 #define IVM_REG_DESC_PUSH           0x240u
 #define IVM_REG_DESC_LEVEL          0x244u
 
+/* Weights-only build */
+#define IVM_REG_RING_BASE_LO        0x080u
+#define IVM_REG_RING_BASE_HI        0x084u
+#define IVM_REG_RING_SIZE           0x088u
+#define IVM_REG_RING_PROD           0x08Cu
+#define IVM_REG_RING_CONS           0x090u
+#define IVM_REG_STATUS_BASE_LO      0x094u
+#define IVM_REG_STATUS_BASE_HI      0x098u
+#define IVM_REG_STATUS_SIZE         0x09Cu
+#define IVM_REG_STATUS_COUNT        0x0A0u
+#define IVM_REG_AXI_STATUS          0x0A4u
+
 #define IVM_NUM_SAT_ANT             8u
 #define IVM_NUM_SAT_LANE            16u
 #define IVM_NUM_SINR                16u
@@ -129,6 +141,8 @@
 #define IVM_IRQ_DL_SWAP_MASK                0x00000004u
 #define IVM_IRQ_UL_SWAP_MASK                0x00000008u
 #define IVM_IRQ_ALL_MASK                    0x0000000Fu
+#define IVM_IRQ_STATUS_WRITTEN_MASK         0x00000010u
+#define IVM_IRQ_ALL_WEIGHTS_MASK            0x0000001Fu
 
 /* ERR_STATUS holds bit c for error code c */
 #define IVM_ERR_STATUS_BIT(c)               (1u << (unsigned)(c))
@@ -151,6 +165,16 @@
 
 #define IVM_DESC_LEVEL_SHIFT                0u
 #define IVM_DESC_LEVEL_MASK                 0x0000001Fu
+
+#define IVM_RING_BASE_LO_MASK               0xFFFFFFC0u
+#define IVM_RING_INDEX_MASK                 0x0000FFFFu
+#define IVM_STATUS_BASE_LO_MASK             0xFFFFFFC0u
+
+#define IVM_AXI_STATUS_WRITES_SHIFT         0u
+#define IVM_AXI_STATUS_WRITES_MASK          0x0000000Fu
+#define IVM_AXI_STATUS_READ_BUSY_MASK       0x00000010u
+#define IVM_AXI_STATUS_SLOT_BUSY_MASK       0x00000020u
+#define IVM_AXI_STATUS_STATUS_PENDING_MASK  0x00000040u
 
 /* ----------------------------------------------------------------------------
  * Error codes
@@ -205,5 +229,53 @@
 /* Weights-only build */
 #define IVM_DESC_W8_DEST_ADDR_LO            8u
 #define IVM_DESC_W9_DEST_ADDR_HI            9u
+
+/* ----------------------------------------------------------------------------
+ * Weights-only memory layout
+ * ----------------------------------------------------------------------------
+ */
+
+#define IVM_RING_ENTRY_BYTES                64u
+#define IVM_STATUS_RECORD_BYTES             64u
+
+/* Group record of n antennas and l layers, byte offsets */
+#define IVM_RECORD_BYTES(n, l)              (256u + 8u * (unsigned)(n) * (unsigned)(l))
+#define IVM_RECORD_SIDE                     0u
+#define IVM_RECORD_GAIN(k)                  (64u + 4u * (unsigned)(k))
+#define IVM_RECORD_ERROR(k)                 (128u + 4u * (unsigned)(k))
+#define IVM_RECORD_DL(n, k, a)              (256u + 4u * ((unsigned)(k) * (n) + (unsigned)(a)))
+#define IVM_RECORD_UL(n, l, k, a)           (256u + 4u * (((unsigned)(l) + (unsigned)(k)) * (n) \
+                                                          + (unsigned)(a)))
+
+/* Side beat words */
+#define IVM_SIDE_W0_SLOT_MASK               0x000000FFu
+#define IVM_SIDE_W0_GROUP_SHIFT             8u
+#define IVM_SIDE_W0_GROUP_MASK              0x00007F00u
+#define IVM_SIDE_W0_MUTED_MASK              0x00010000u
+#define IVM_SIDE_W0_LAYERS_SHIFT            24u
+#define IVM_SIDE_W0_LAYERS_MASK             0x1F000000u
+#define IVM_SIDE_W1_OWN_MASK_MASK           0x0000FFFFu
+#define IVM_SIDE_W1_COLLAPSED_SHIFT         16u
+#define IVM_SIDE_W1_COLLAPSED_MASK          0xFFFF0000u
+#define IVM_SIDE_W4_DL_EXP_MASK             0x000000FFu
+#define IVM_SIDE_W4_UL_EXP_SHIFT            8u
+#define IVM_SIDE_W4_UL_EXP_MASK             0x0000FF00u
+#define IVM_SIDE_W4_RANK_SHIFT              16u
+#define IVM_SIDE_W4_RANK_MASK               0x000F0000u
+
+/* Status record words */
+#define IVM_STATUS_W0_SLOT_MASK             0x000000FFu
+#define IVM_STATUS_W0_STATUS_SHIFT          8u
+#define IVM_STATUS_W0_STATUS_MASK           0x00000300u
+#define IVM_STATUS_W0_CODE_SHIFT            16u
+#define IVM_STATUS_W0_CODE_MASK             0x000F0000u
+#define IVM_STATUS_W1_GROUPS_MASK           0x000000FFu
+#define IVM_STATUS_W3_RING_INDEX_MASK       0x0000FFFFu
+#define IVM_STATUS_W3_RESP_SHIFT            16u
+#define IVM_STATUS_W3_RESP_MASK             0x00030000u
+
+#define IVM_STATUS_OK                       0u
+#define IVM_STATUS_WRITE_FAILED             1u
+#define IVM_STATUS_FETCH_FAILED             2u
 
 #endif /* IVM_REGS_H */
