@@ -422,10 +422,10 @@ module ivm_axi_master_write
     if (mode_q == MODE_STATUS) begin
       burst_beats = BURST_W'(1);
     end
-    if (record_left < BEAT_W'(burst_beats)) begin
+    if (32'(record_left) < 32'(burst_beats)) begin
       burst_beats = BURST_W'(record_left);
     end
-    if (page_left < PAGE_W'(burst_beats)) begin
+    if (32'(page_left) < 32'(burst_beats)) begin
       burst_beats = BURST_W'(page_left);
     end
   end
@@ -729,7 +729,7 @@ module ivm_axi_master_write
     tag_in.status     = (mode_q == MODE_STATUS);
     tag_in.bank       = cur_bank_q;
     tag_in.group      = cur_group_q;
-    tag_in.group_last = (beat_q + BEAT_W'(burst_beats) == BEAT_W'(RECORD_BEATS));
+    tag_in.group_last = (32'(beat_q) + 32'(burst_beats) == RECORD_BEATS);
   end
 
   ivm_fifo #(
@@ -855,24 +855,22 @@ module ivm_axi_master_write
 
   logic          status_written_q;
   bank_release_t release_q;
-  logic          fail_ack_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_written_q <= 1'b0;
       release_q        <= '0;
-      fail_ack_q       <= 1'b0;
     end else begin
       status_written_q <= status_response;
       release_q        <= '0;
       release_q.valid  <= status_response && !status_fetch_q;
       release_q.bank   <= status_bank_q;
-      fail_ack_q       <= status_response && status_fetch_q;
     end
   end
 
   assign bank_release_o   = release_q;
-  assign fail_ack_o       = fail_ack_q;
+  // Released in the response cycle, so the entry is never reported twice
+  assign fail_ack_o       = status_response && status_fetch_q;
   assign status_written_o = status_written_q;
   assign status_count_o   = status_count_q;
   assign outstanding_o    = 4'(tag_level);
