@@ -1281,11 +1281,13 @@ address.
 
 The registers of this build occupy offsets 0x080 to 0x0BC and follow the
 rules of section 3. In the inline build these offsets are answered SLVERR.
-In this build ``DESC_DATA`` and ``DESC_PUSH`` are answered SLVERR, because
-descriptors come only from the ring, and ``DESC_LEVEL`` reads the queue level
-as before. ``IRQ_ENABLE`` and ``IRQ_STATUS`` gain bit 4 (``STATUS_WRITTEN``),
-which is set when a status record has been written (section 8.5). The registers that belong to
-the apply array and the streams (``WATCHDOG``, ``SAT_ANT``, ``SAT_LANE``,
+Descriptors reach the queue only from the ring. ``DESC_DATA`` still holds its
+staged words, but every write to ``DESC_PUSH`` is refused as if the queue were
+full (SLVERR, ``QUEUE_FULL`` logged), and ``STATUS[5]`` reads 1.
+``DESC_LEVEL`` and ``STATUS[4:0]`` read the queue level as before.
+``IRQ_STATUS[1]`` (slot ready) is set when a status record has been written
+(section 8.5), rather than when a bank becomes complete. The registers that
+belong to the apply array and the streams (``WATCHDOG``, ``SAT_ANT``, ``SAT_LANE``,
 ``SINR``, ``CNT_SATURATION`` and the stream fields of ``STATUS`` and
 ``SLOT_STATUS``) keep their reset values. The new registers are listed below.
 
@@ -1486,7 +1488,7 @@ writes one status record of 64 bytes for the slot. Record ``n`` (counting from
 zero since reset or since ``STATUS_SIZE`` was last written) goes to
 ``STATUS_BASE + 64 (n mod STATUS_SIZE)``, with ``STATUS_SIZE`` 0 taken as 1.
 When its write response returns, ``STATUS_COUNT`` becomes ``n + 1``,
-``IRQ_STATUS[4]`` is set and the slot's bank is released. There is no flow
+``IRQ_STATUS[1]`` is set and the slot's bank is released. There is no flow
 control on the status area, so software must read records before they are
 overwritten. Its fields are listed below, and bits not listed are zero.
 
@@ -1536,8 +1538,6 @@ write response of its slot's status record has returned, and it is then
 handed to the next slot as in section 5.1. In this build no symbol ever
 starts, so no slot is declared late and ``STALE_SLOT``, ``SYMBOL_COUNT``,
 ``LATE_JOB``, ``IRQ_STATUS[2]`` and ``IRQ_STATUS[3]`` never occur.
-``IRQ_STATUS[1]`` is set when a bank becomes complete, before its records are
-written.
 
 An error response on a write of slot ``s`` aborts the slot. ``AXI`` is logged
 with slot ``s`` and the group of the failed burst. Bursts already issued
@@ -1552,6 +1552,8 @@ An error response on a descriptor read drops that entry. It is not pushed
 into the queue, ``RING_CONS`` still advances past it, ``AXI`` is logged with
 slot 0 and group 0, and a status record with ``status`` 2 and the ring index
 of the entry is written. Other descriptors, of the same slot or not, go on.
+Read data is not taken while that record waits for its write response, so
+later entries are fetched once it has been answered.
 
 8.7 Resets
 ----------
@@ -1581,7 +1583,7 @@ can be written before the status record of slot ``s``.
 
 * Every write of a slot's group records has been answered before its status
   record is issued. Once a status record is visible (or ``STATUS_COUNT`` or
-  ``IRQ_STATUS[4]`` show it), every record of that slot is in memory, for a
+  ``IRQ_STATUS[1]`` show it), every record of that slot is in memory, for a
   memory in which a write response means that the data is visible.
 * Status records are issued one at a time, in ``n`` order.
 * Descriptors are read and pushed in ring order, and ``RING_CONS`` passes an
@@ -1725,6 +1727,18 @@ every module takes them as type parameters. The boundaries are listed below.
      - ``ivm_weight_store``
      - ``ivm_ws_rd_req_t``, ``ivm_side_rd_req_t``
      - weight and side reads of the serving bank
+   * - ``ivm_regs``
+     - ``ivm_axi_master``
+     - ``ivm_axim_ctrl_t``, ``ivm_axim_status_t``
+     - ring and status area set-up, consumer index, status count, errors
+   * - ``ivm_axi_master``
+     - ``ivm_job_seq``
+     - ``ivm_desc_push_t``, ``ivm_bank_release_t``
+     - fetched descriptors, bank freed after the status record
+   * - ``ivm_axi_master``
+     - ``ivm_weight_store``
+     - ``ivm_ws_rd_req_t``, ``ivm_side_rd_req_t``
+     - weight and side reads of the bank being written out
 
 The weight store accepts a weight or side write only into a writing bank
 whose slot matches the write, so writes of an abandoned slot are dropped. An
@@ -1735,3 +1749,11 @@ and a side write meet in one cycle, the clear takes effect first and the
 write lands in the cleared bank. The
 engine never writes a bank that a stream can still read, so the single-port
 macros of a bank never see a read and a write together.
+
+In the weights-only build ``ivm_axi_master`` takes the place of the apply
+array and reads a bank while the engine is still writing it. The master
+withholds a read in any cycle in which the engine writes the same macro.
+The master also watches ``group_done`` and the bank states, and it tells an
+accepted descriptor from a rejected one by the fall of the queue level
+together with the ``desc_reject`` status pulse, because the queue does not
+keep the destination address.

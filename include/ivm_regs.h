@@ -141,8 +141,6 @@
 #define IVM_IRQ_DL_SWAP_MASK                0x00000004u
 #define IVM_IRQ_UL_SWAP_MASK                0x00000008u
 #define IVM_IRQ_ALL_MASK                    0x0000000Fu
-#define IVM_IRQ_STATUS_WRITTEN_MASK         0x00000010u
-#define IVM_IRQ_ALL_WEIGHTS_MASK            0x0000001Fu
 
 /* ERR_STATUS holds bit c for error code c */
 #define IVM_ERR_STATUS_BIT(c)               (1u << (unsigned)(c))

@@ -32,6 +32,7 @@ module ivm_axi_master
     input  ctrl_t                ctrl_i,
     input  axim_ctrl_t           axim_ctrl_i,
     output axim_status_t         axim_status_o,
+    output logic                 status_written_o,
 
     // Memory port
     output axi_req_t             m_axi_req_o,
@@ -297,10 +298,11 @@ module ivm_axi_master
     end
   end
 
+  assign status_written_o = status_written;
+
   always_comb begin
     axim_status_o                   = '0;
     axim_status_o.err               = err;
-    axim_status_o.status_written    = status_written;
     axim_status_o.ring_cons         = ring_cons;
     axim_status_o.status_count      = status_count;
     axim_status_o.write_outstanding = write_outstanding;

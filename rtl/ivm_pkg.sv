@@ -170,12 +170,6 @@ package ivm_pkg;
   localparam int IRQ_UL_SWAP    = 3;
   localparam int NUM_IRQ        = 4;
 
-  // Weights-only build only
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int IRQ_STATUS_WRITTEN = 4;
-  localparam int NUM_IRQ_WEIGHTS    = 5;
-  /* verilator lint_on UNUSEDPARAM */
-
   // --------------------------------------------------------------------------
   // Descriptor, one 512-bit word as pushed through the register window
   // --------------------------------------------------------------------------
@@ -519,7 +513,6 @@ package ivm_pkg;
 
   typedef struct packed {
     ivm_err_evt_t            err;
-    logic                    status_written;
     logic [RING_INDEX_W-1:0] ring_cons;
     logic [31:0]             status_count;
     logic [3:0]              write_outstanding;

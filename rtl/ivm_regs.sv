@@ -102,7 +102,6 @@ module ivm_regs
   localparam int INC_W         = 6;
 
   localparam int NUM_ERR_SOURCE = 5;
-  localparam int NUM_IRQ_BUILD  = WEIGHTS_ONLY ? NUM_IRQ_WEIGHTS : NUM_IRQ;
   localparam int WORD_BYTES     = AXIL_DATA_W / 8;
 
   typedef logic [INC_W-1:0] inc_t;
@@ -192,7 +191,7 @@ module ivm_regs
   assign write_irq_enable     = write && (addr == ADDR_IRQ_ENABLE);
   assign write_irq_status     = write && (addr == ADDR_IRQ_STATUS);
   assign write_err_status     = write && (addr == ADDR_ERR_STATUS);
-  assign write_desc_push      = write && (addr == ADDR_DESC_PUSH) && !WEIGHTS_ONLY;
+  assign write_desc_push      = write && (addr == ADDR_DESC_PUSH);
 
   // --------------------------------------------------------------------------
   // Control registers
@@ -212,7 +211,7 @@ module ivm_regs
   localparam word_t GROUP_ACTIVE_BITS = 32'h0000_007F;
   localparam word_t HALF_BITS         = 32'h0000_FFFF;
   localparam word_t WATCHDOG_BITS     = 32'h00FF_FFFF;
-  localparam word_t IRQ_BITS          = word_t'((1 << NUM_IRQ_BUILD) - 1);
+  localparam word_t IRQ_BITS          = 32'h0000_000F;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,7 +275,7 @@ module ivm_regs
       desc_data_q <= '0;
     end else begin
       for (int word = 0; word < DESC_WORDS; word++) begin
-        if (write && !WEIGHTS_ONLY && (addr == ADDR_DESC_DATA + addr_t'(4 * word))) begin
+        if (write && (addr == ADDR_DESC_DATA + addr_t'(4 * word))) begin
           desc_data_q[word] <= merge(desc_data_q[word], request_q.wdata, write_mask);
         end
       end
@@ -470,9 +469,9 @@ module ivm_regs
   // Interrupt
   // --------------------------------------------------------------------------
 
-  logic [NUM_IRQ_WEIGHTS-1:0] irq_status_q;
-  logic [NUM_IRQ_WEIGHTS-1:0] irq_set;
-  logic [NUM_IRQ_WEIGHTS-1:0] irq_clear;
+  logic [NUM_IRQ-1:0] irq_status_q;
+  logic [NUM_IRQ-1:0] irq_set;
+  logic [NUM_IRQ-1:0] irq_clear;
   logic               irq_q;
 
   always_comb begin
@@ -481,11 +480,10 @@ module ivm_regs
     irq_set[IRQ_SLOT_READY] = seq_q.slot_ready;
     irq_set[IRQ_DL_SWAP]    = seq_q.dl_swap;
     irq_set[IRQ_UL_SWAP]    = seq_q.ul_swap;
-    irq_set[IRQ_STATUS_WRITTEN] = axim_q.status_written;
   end
 
-  assign irq_clear = write_irq_status ? (write_mask[NUM_IRQ_WEIGHTS-1:0] &
-                                         request_q.wdata[NUM_IRQ_WEIGHTS-1:0]) : '0;
+  assign irq_clear = write_irq_status ? (write_mask[NUM_IRQ-1:0] &
+                                         request_q.wdata[NUM_IRQ-1:0]) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,7 +491,7 @@ module ivm_regs
       irq_q        <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      irq_q        <= |(irq_status_q & irq_enable_q[NUM_IRQ_WEIGHTS-1:0]);
+      irq_q        <= |(irq_status_q & irq_enable_q[NUM_IRQ-1:0]);
     end
   end
 
@@ -683,7 +681,7 @@ module ivm_regs
       ADDR_IRQ_STATUS:     read_data = word_t'(irq_status_q);
       ADDR_ERR_STATUS:     read_data = word_t'(err_status_q);
       ADDR_ERR_FIRST:      read_data = err_first_value;
-      ADDR_DESC_PUSH:      mapped = !WEIGHTS_ONLY;
+      ADDR_DESC_PUSH:      read_data = '0;
       ADDR_DESC_LEVEL:     read_data = word_t'(desc_push_rsp_i.level);
       // Indexed registers, one-hot, so an OR tree rather than a priority chain
       default: begin
@@ -699,7 +697,7 @@ module ivm_regs
         end
         for (int word = 0; word < DESC_WORDS; word++) begin
           read_data |= (addr == ADDR_DESC_DATA + addr_t'(4 * word)) ? desc_data_q[word] : '0;
-          mapped    |= (addr == ADDR_DESC_DATA + addr_t'(4 * word)) && !WEIGHTS_ONLY;
+          mapped    |= (addr == ADDR_DESC_DATA + addr_t'(4 * word));
         end
         read_data |= weights_data;
         mapped    |= weights_mapped;

@@ -125,10 +125,11 @@ module ivm_top_weights
   ivm_bank_release_t           bank_release;
   ivm_axim_ctrl_t              axim_ctrl;
   ivm_axim_status_t            axim_status;
+  logic                        status_written;
   ivm_axi_req_t                axi_req;
   ivm_axi_rsp_t                axi_rsp;
 
-  // Only the ready and level of the stream-side types are read in this build
+  // Outputs that no unit of this build reads
   /* verilator lint_off UNUSEDSIGNAL */
   ivm_gain_sum_t [1:0]         gain_sum;
   ivm_desc_push_t              regs_desc_push;
@@ -136,11 +137,29 @@ module ivm_top_weights
   /* verilator lint_on UNUSEDSIGNAL */
 
   ivm_seq_status_t             seq_status;
+  ivm_seq_status_t             regs_seq_status;
+  ivm_desc_push_rsp_t          regs_push_rsp;
   ivm_ingest_status_t          ingest_status;
   ivm_engine_status_t          engine_status;
   logic [NUM_ENG_UNIT-1:0]     engine_active;
 
+  // --------------------------------------------------------------------------
+  // Build differences seen by the register file
+  // --------------------------------------------------------------------------
 
+  // Slot ready means that the slot's status record has been written, which
+  // is when its weights can be read from memory
+  always_comb begin
+    regs_seq_status            = seq_status;
+    regs_seq_status.slot_ready = status_written;
+  end
+
+  // The queue takes descriptors only from the ring, so the register window
+  // refuses every push as if the queue were full
+  always_comb begin
+    regs_push_rsp       = desc_push_rsp;
+    regs_push_rsp.ready = 1'b0;
+  end
 
   // --------------------------------------------------------------------------
   // Register port and control
@@ -198,8 +217,8 @@ module ivm_top_weights
     .reg_rsp_o       (reg_rsp),
     .ctrl_o          (ctrl),
     .desc_push_o     (regs_desc_push),
-    .desc_push_rsp_i (desc_push_rsp),
-    .seq_status_i    (seq_status),
+    .desc_push_rsp_i (regs_push_rsp),
+    .seq_status_i    (regs_seq_status),
     .ingest_status_i (ingest_status),
     .engine_status_i (engine_status),
     .apply_status_i  ('0),
@@ -371,6 +390,7 @@ module ivm_top_weights
     .ctrl_i          (ctrl),
     .axim_ctrl_i     (axim_ctrl),
     .axim_status_o   (axim_status),
+    .status_written_o(status_written),
     .m_axi_req_o     (axi_req),
     .m_axi_rsp_i     (axi_rsp),
     .desc_push_o     (desc_push),

@@ -97,9 +97,6 @@ WEIGHTS_ONLY_TABLE = [
         WRITES=(0, 4), READ_BUSY=(4, 1), SLOT_BUSY=(5, 1), STATUS_PENDING=(6, 1))),
 ]
 
-# Interrupt source of the weights-only build
-IRQ_STATUS_WRITTEN = 1 << 4
-
 REGISTERS = {register.name: register for register in _TABLE}
 WEIGHTS_ONLY_REGISTERS = {register.name: register for register in WEIGHTS_ONLY_TABLE}
 BY_OFFSET = {register.offset: register for register in _TABLE}

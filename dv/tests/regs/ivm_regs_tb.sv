@@ -42,6 +42,7 @@ module ivm_regs_tb
     input  ivm_apply_status_t  apply_status,
     output ivm_ctrl_t          ctrl,
     output ivm_desc_push_t     desc_push,
+    output ivm_axim_ctrl_t     axim_ctrl,
     output ivm_reg_req_t       reg_req,
     output ivm_reg_rsp_t       reg_rsp,
     output logic               irq
@@ -100,6 +101,8 @@ module ivm_regs_tb
       .ingest_status_i(ingest_status),
       .engine_status_i(engine_status),
       .apply_status_i (apply_status),
+      .axim_ctrl_o    (axim_ctrl),
+      .axim_status_i  ('0),
       .irq_o          (irq)
   );
 
