@@ -93,33 +93,31 @@ module ivm_apply_dl_out
   // --------------------------------------------------------------------------
 
   logic [AT_PUSH:0] valid_q;
-  ctl_t             ctl_q   [AT_PUSH+1];
+  ctl_t [AT_PUSH:0] ctl_q;
+  ctl_t             pass_ctl;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[AT_PUSH-1:0], pass_valid};
-    end
+  always_comb begin
+    pass_ctl.zero        = pass_zero;
+    pass_ctl.first       = pass_first;
+    pass_ctl.last        = pass_last;
+    pass_ctl.col_active  = pass_col_active;
+    pass_ctl.shift_right = pass_shift_right;
+    pass_ctl.shift_left  = pass_shift_left;
+    pass_ctl.user        = pass_user;
+    pass_ctl.symbol_last = pass_symbol_last;
   end
 
-  always_ff @(posedge clk) begin
-    if (pass_valid) begin
-      ctl_q[0].zero        <= pass_zero;
-      ctl_q[0].first       <= pass_first;
-      ctl_q[0].last        <= pass_last;
-      ctl_q[0].col_active  <= pass_col_active;
-      ctl_q[0].shift_right <= pass_shift_right;
-      ctl_q[0].shift_left  <= pass_shift_left;
-      ctl_q[0].user        <= pass_user;
-      ctl_q[0].symbol_last <= pass_symbol_last;
-    end
-    for (int s = 1; s <= AT_PUSH; s++) begin
-      if (valid_q[s-1]) begin
-        ctl_q[s] <= ctl_q[s-1];
-      end
-    end
-  end
+  ivm_apply_delay_line #(
+      .ctl_t(ctl_t),
+      .LAST (AT_PUSH)
+  ) u_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(pass_valid),
+      .in_ctl  (pass_ctl),
+      .valid_o (valid_q),
+      .ctl_o   (ctl_q)
+  );
 
   // --------------------------------------------------------------------------
   // Row trees

@@ -3,6 +3,7 @@ ivm_num_pkg.sv
 ivm_apply_array.sv
 ivm_apply_buffer.sv
 ivm_apply_column.sv
+ivm_apply_delay_line.sv
 ivm_apply_dl_out.sv
 ivm_apply_front.sv
 ivm_apply_issue.sv
