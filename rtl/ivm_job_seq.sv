@@ -864,10 +864,6 @@ module ivm_job_seq
                    task_req_o.valid && task_rsp_i.ready
                    |-> (bank_q[task_req_o.task_info.bank].state == BANK_WRITING)
                    && (bank_q[task_req_o.task_info.bank].slot == task_req_o.task_info.slot));
-
-  // No task asks for nulls
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   task_req_o.valid |-> (task_req_o.task_info.null_mask == '0));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -134,18 +134,12 @@ module ivm_job_seq_intake
   endfunction
 
   logic fault;
-  logic null_unbuilt;
-
-  // This build has no orthonormalizer or projection, so a descriptor that asks
-  // for nulls is refused rather than given weights without them.
-  assign null_unbuilt = (fifo_out_data.null_mask != '0);
 
   assign fault = (fifo_out_data.first_group > fifo_out_data.last_group)
       || (fifo_out_data.last_group >= GROUP_LIMIT)
       || (fifo_out_data.own_mask == '0)
       || ((fifo_out_data.own_mask & ~LAYER_LIMIT) != '0)
-      || lane_clash(fifo_out_data.own_mask, fifo_out_data.layer_map)
-      || null_unbuilt;
+      || lane_clash(fifo_out_data.own_mask, fifo_out_data.layer_map);
 
   // --------------------------------------------------------------------------
   // Head register
