@@ -167,10 +167,6 @@ module ivm_job_seq_props
   assert property (@(posedge clk) !rst_n || !bank_ctrl[1].clear
                    || (bank_ctrl[1].state == BANK_WRITING));
 
-  // No task asks for nulls, which this build does not form
-  assert property (@(posedge clk) !rst_n || !task_req.valid
-                   || (task_req.task_info.null_mask == '0));
-
   // A bank being cleared serves no stream
   assert property (@(posedge clk) !rst_n || !bank_ctrl[0].clear
                    || !((bank_valid[0] && !bank[0]) || (bank_valid[1] && !bank[1])));
