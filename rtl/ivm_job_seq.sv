@@ -20,9 +20,7 @@ module ivm_job_seq
     parameter type      sym_end_t       = ivm_pkg::ivm_sym_end_t,
     parameter type      seq_status_t    = ivm_pkg::ivm_seq_status_t,
     parameter type      bank_release_t  = ivm_pkg::ivm_bank_release_t,
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit       WEIGHTS_ONLY    = 1'b0
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -37,9 +35,7 @@ module ivm_job_seq
     input  sym_req_t             sym_req_i,
     output sym_rsp_t             sym_rsp_o,
     input  sym_end_t             sym_end_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  bank_release_t        bank_release_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output seq_status_t          status_o
 );
 
@@ -47,19 +43,19 @@ module ivm_job_seq
   // Sizes and types
   // --------------------------------------------------------------------------
 
-  localparam int NUM_BANK    = 2;
-  localparam int NUM_DIR     = 2;
-  localparam int NUM_LATE    = 2;
-  localparam int PENDING_W   = GROUP_W + 1;
-  localparam int TAG_DEPTH   = 4;
-  localparam int INFLIGHT_W  = $clog2(TAG_DEPTH + 1);
+  localparam int NUM_BANK = 2;
+  localparam int NUM_DIR = 2;
+  localparam int NUM_LATE = 2;
+  localparam int PENDING_W = GROUP_W + 1;
+  localparam int TAG_DEPTH = 4;
+  localparam int INFLIGHT_W = $clog2(TAG_DEPTH + 1);
 
   // Error sources in ascending code order
-  localparam int EVT_LATE   = 0;
+  localparam int EVT_LATE = 0;
   localparam int EVT_REJECT = 1;
-  localparam int EVT_STALE  = 2;
-  localparam int EVT_COUNT  = 3;
-  localparam int NUM_EVT    = 4;
+  localparam int EVT_STALE = 2;
+  localparam int EVT_COUNT = 3;
+  localparam int NUM_EVT = 4;
 
   typedef logic [SYMBOL_CNT_W-1:0] symbols_t;
   typedef symbols_t [NUM_DIR-1:0] counts_t;
@@ -117,52 +113,52 @@ module ivm_job_seq
   // State
   // --------------------------------------------------------------------------
 
-  bank_t     [NUM_BANK-1:0]               bank_q;
-  stream_t   [NUM_DIR-1:0]                stream_q;
-  stream_t   [NUM_DIR-1:0]                stream_d;
-  late_t     [NUM_LATE-1:0]               late_q;
-  late_t     [NUM_LATE-1:0]               late_d;
-  inflight_t [NUM_DIR-1:0][NUM_BANK-1:0]  inflight;
+  bank_t      [NUM_BANK-1:0]               bank_q;
+  stream_t    [ NUM_DIR-1:0]               stream_q;
+  stream_t    [ NUM_DIR-1:0]               stream_d;
+  late_t      [NUM_LATE-1:0]               late_q;
+  late_t      [NUM_LATE-1:0]               late_d;
+  inflight_t  [ NUM_DIR-1:0][NUM_BANK-1:0] inflight;
 
-  logic              recent_valid_q;
-  logic              recent_valid_d;
-  logic              recent_bank_q;
-  logic              recent_bank_d;
-  logic [SLOT_W-1:0] recent_slot_q;
-  logic [SLOT_W-1:0] recent_slot_d;
+  logic                                    recent_valid_q;
+  logic                                    recent_valid_d;
+  logic                                    recent_bank_q;
+  logic                                    recent_bank_d;
+  logic       [  SLOT_W-1:0]               recent_slot_q;
+  logic       [  SLOT_W-1:0]               recent_slot_d;
 
-  logic               open_valid_q;
-  logic               open_valid_d;
-  logic [SLOT_W-1:0]  open_slot_q;
-  logic [SLOT_W-1:0]  open_slot_d;
-  logic               open_bank_q;
-  logic               open_bank_d;
-  logic [GROUP_W-1:0] open_last_q;
-  logic [GROUP_W-1:0] open_last_d;
+  logic                                    open_valid_q;
+  logic                                    open_valid_d;
+  logic       [  SLOT_W-1:0]               open_slot_q;
+  logic       [  SLOT_W-1:0]               open_slot_d;
+  logic                                    open_bank_q;
+  logic                                    open_bank_d;
+  logic       [ GROUP_W-1:0]               open_last_q;
+  logic       [ GROUP_W-1:0]               open_last_d;
 
-  logic              last_valid_q;
-  logic              last_valid_d;
-  logic [SLOT_W-1:0] last_slot_q;
-  logic [SLOT_W-1:0] last_slot_d;
+  logic                                    last_valid_q;
+  logic                                    last_valid_d;
+  logic       [  SLOT_W-1:0]               last_slot_q;
+  logic       [  SLOT_W-1:0]               last_slot_d;
 
-  logic              newest_valid_q;
-  logic              newest_valid_d;
-  logic [SLOT_W-1:0] newest_slot_q;
-  logic [SLOT_W-1:0] newest_slot_d;
+  logic                                    newest_valid_q;
+  logic                                    newest_valid_d;
+  logic       [  SLOT_W-1:0]               newest_slot_q;
+  logic       [  SLOT_W-1:0]               newest_slot_d;
 
   // Slot that a stream finished on a declared count of zero without starting it
-  logic [NUM_DIR-1:0]             skipped_valid_q;
-  logic [NUM_DIR-1:0]             skipped_valid_d;
-  logic [NUM_DIR-1:0][SLOT_W-1:0] skipped_slot_q;
-  logic [NUM_DIR-1:0][SLOT_W-1:0] skipped_slot_d;
+  logic       [ NUM_DIR-1:0]               skipped_valid_q;
+  logic       [ NUM_DIR-1:0]               skipped_valid_d;
+  logic       [ NUM_DIR-1:0][  SLOT_W-1:0] skipped_slot_q;
+  logic       [ NUM_DIR-1:0][  SLOT_W-1:0] skipped_slot_d;
 
   // --------------------------------------------------------------------------
   // Descriptor intake
   // --------------------------------------------------------------------------
 
-  desc_push_t head;
-  logic       head_fault;
-  logic       head_take;
+  desc_push_t                              head;
+  logic                                    head_fault;
+  logic                                    head_take;
 
   ivm_job_seq_intake #(
       .CFG            (CFG),
@@ -211,14 +207,22 @@ module ivm_job_seq
   // Symbol request stage
   // --------------------------------------------------------------------------
 
-  sym_req_t                       req_q;
-  logic                           req_fire;
-  logic                           err_room;
-  logic                           rsp_bank_valid;
-  logic                           rsp_bank;
-  logic                           req_stale;
-  logic [NUM_DIR-1:0]             sym_done;
-  logic [NUM_DIR-1:0][SLOT_W-1:0] sym_done_slot;
+  // The weights-only build has no streams, so no symbol is ever decided and
+  // no slot is declared late there.
+  sym_req_t sym_req;
+  sym_end_t sym_end;
+
+  assign sym_req = WEIGHTS_ONLY ? '0 : sym_req_i;
+  assign sym_end = WEIGHTS_ONLY ? '0 : sym_end_i;
+
+  sym_req_t                           req_q;
+  logic                               req_fire;
+  logic                               err_room;
+  logic                               rsp_bank_valid;
+  logic                               rsp_bank;
+  logic                               req_stale;
+  logic     [NUM_DIR-1:0]             sym_done;
+  logic     [NUM_DIR-1:0][SLOT_W-1:0] sym_done_slot;
 
   ivm_job_seq_symbol #(
       .sym_req_t(sym_req_t),
@@ -230,9 +234,9 @@ module ivm_job_seq
   ) u_symbol (
       .clk                (clk),
       .rst_n              (rst_n),
-      .sym_req_i          (sym_req_i),
+      .sym_req_i          (sym_req),
       .sym_rsp_o          (sym_rsp_o),
-      .sym_end_i          (sym_end_i),
+      .sym_end_i          (sym_end),
       .room_i             (err_room),
       .req_o              (req_q),
       .fire_o             (req_fire),
@@ -248,8 +252,8 @@ module ivm_job_seq
   // Stream positions
   // --------------------------------------------------------------------------
 
-  logic [NUM_DIR-1:0]                head_reached;
-  logic [NUM_LATE-1:0][NUM_DIR-1:0]  late_reached;
+  logic [ NUM_DIR-1:0]              head_reached;
+  logic [NUM_LATE-1:0][NUM_DIR-1:0] late_reached;
 
   always_comb begin
     for (int d = 0; d < NUM_DIR; d++) begin
@@ -286,7 +290,7 @@ module ivm_job_seq
 
   always_comb begin
     head_same_open = open_valid_q && (head.desc.slot == open_slot_q);
-    head_order_ok  = !last_valid_q || slot_later(head.desc.slot, last_slot_q) || head_same_open;
+    head_order_ok = !last_valid_q || slot_later(head.desc.slot, last_slot_q) || head_same_open;
 
     // A bank can still hold the slot number only after the numbers wrap.
     head_held = 1'b0;
@@ -295,21 +299,21 @@ module ivm_job_seq
     end
     head_order_ok &= head_same_open || !head_held;
 
-    head_range_ok  = !head_same_open || (head.desc.first_group > open_last_q);
-    head_started   = (head_reached != '0);
-    head_accept    = !head_fault && head_order_ok && head_range_ok && !head_started;
+    head_range_ok = !head_same_open || (head.desc.first_group > open_last_q);
+    head_started = (head_reached != '0);
+    head_accept = !head_fault && head_order_ok && head_range_ok && !head_started;
 
     // Symbol decisions change the stream slots, so the head waits for them.
-    head_go        = head.valid && ctrl_i.enable && !req_q.valid && err_room;
+    head_go = head.valid && ctrl_i.enable && !req_q.valid && err_room;
 
-    free_valid     = (bank_q[0].state == BANK_FREE) || (bank_q[1].state == BANK_FREE);
-    free_bank      = (bank_q[0].state != BANK_FREE);
+    free_valid = (bank_q[0].state == BANK_FREE) || (bank_q[1].state == BANK_FREE);
+    free_bank = (bank_q[0].state != BANK_FREE);
 
-    head_reject    = head_go && !head_accept;
-    head_commit    = head_go && head_accept && load_ready && (head_same_open || free_valid);
-    head_alloc     = head_commit && !head_same_open;
-    head_bank      = head_same_open ? open_bank_q : free_bank;
-    head_take      = head_reject || head_commit;
+    head_reject = head_go && !head_accept;
+    head_commit = head_go && head_accept && load_ready && (head_same_open || free_valid);
+    head_alloc = head_commit && !head_same_open;
+    head_bank = head_same_open ? open_bank_q : free_bank;
+    head_take = head_reject || head_commit;
 
     // A later slot closes the open slot even while it waits for a bank, so the
     // open bank can complete in the meantime.
@@ -334,23 +338,23 @@ module ivm_job_seq
   // Symbol decision
   // --------------------------------------------------------------------------
 
-  ivm_dir_e          req_dir;
-  logic [SLOT_W-1:0] req_slot;
-  logic              req_new;
-  logic [NUM_BANK-1:0] complete_hit;
-  logic [NUM_BANK-1:0] writing_hit;
-  logic [NUM_LATE-1:0] late_hit;
-  logic              swap;
-  logic              join_late;
-  logic              declare;
-  logic              late_alloc;
-  logic              late_index;
-  logic              skip_hit;
-  logic              excess;
+  ivm_dir_e                req_dir;
+  logic     [  SLOT_W-1:0] req_slot;
+  logic                    req_new;
+  logic     [NUM_BANK-1:0] complete_hit;
+  logic     [NUM_BANK-1:0] writing_hit;
+  logic     [NUM_LATE-1:0] late_hit;
+  logic                    swap;
+  logic                    join_late;
+  logic                    declare;
+  logic                    late_alloc;
+  logic                    late_index;
+  logic                    skip_hit;
+  logic                    excess;
 
-  logic                recent_kept;
-  logic [NUM_LATE-1:0] late_kept;
-  logic [NUM_DIR-1:0]  skipped_kept;
+  logic                    recent_kept;
+  logic     [NUM_LATE-1:0] late_kept;
+  logic     [ NUM_DIR-1:0] skipped_kept;
 
   always_comb begin
     req_dir    = req_q.dir;
@@ -369,15 +373,14 @@ module ivm_job_seq
     // Records that a new slot pushes out of the window are not used for it.
     // Stream records need no such filter, because no request of either stream
     // can meet one before it is dropped at the end of this cycle.
-    recent_kept = recent_valid_q
-        && !(newest_valid_d && slot_outside(newest_slot_d, recent_slot_q));
+    recent_kept = recent_valid_q && !(newest_valid_d && slot_outside(newest_slot_d, recent_slot_q));
     for (int i = 0; i < NUM_LATE; i++) begin
-      late_kept[i] = late_q[i].valid
-          && !(newest_valid_d && slot_outside(newest_slot_d, late_q[i].slot));
+      late_kept[i] = late_q[i].valid &&
+          !(newest_valid_d && slot_outside(newest_slot_d, late_q[i].slot));
     end
     for (int d = 0; d < NUM_DIR; d++) begin
-      skipped_kept[d] = skipped_valid_q[d]
-          && !(newest_valid_d && slot_outside(newest_slot_d, skipped_slot_q[d]));
+      skipped_kept[d] = skipped_valid_q[d] &&
+          !(newest_valid_d && slot_outside(newest_slot_d, skipped_slot_q[d]));
     end
 
     for (int b = 0; b < NUM_BANK; b++) begin
@@ -388,9 +391,9 @@ module ivm_job_seq
       late_hit[i] = late_kept[i] && (late_q[i].slot == req_slot);
     end
 
-    swap      = req_fire && req_new && (complete_hit != '0);
+    swap = req_fire && req_new && (complete_hit != '0);
     join_late = req_fire && req_new && (complete_hit == '0) && (late_hit != '0);
-    declare   = req_fire && req_new && (complete_hit == '0) && (late_hit == '0);
+    declare = req_fire && req_new && (complete_hit == '0) && (late_hit == '0);
 
     skip_hit  = req_fire && req_new && skipped_kept[req_dir]
         && (skipped_slot_q[req_dir] == req_slot);
@@ -429,38 +432,41 @@ module ivm_job_seq
       .late_t      (late_t),
       .counts_t    (counts_t),
       .bank_ctrl_t (bank_ctrl_t),
-      .group_done_t(group_done_t)
+      .group_done_t(group_done_t),
+      .WEIGHTS_ONLY(WEIGHTS_ONLY)
   ) u_bank (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .issue_i        (issue),
-      .issue_bank_i   (task_req_o.task_info.bank),
-      .dispatch_busy_i(dispatch_busy),
-      .dispatch_bank_i(dispatch_bank),
-      .group_done_i   (group_done_i),
-      .alloc_i        (head_alloc),
-      .alloc_bank_i   (free_bank),
-      .close_i        (head_close),
-      .close_bank_i   (open_bank_q),
-      .end_i          (head_commit && head.desc.end_of_slot),
-      .end_bank_i     (head_bank),
-      .late_end_i     (head_reject && head.desc.end_of_slot),
-      .desc_slot_i    (head.desc.slot),
-      .desc_counts_i  (head_counts),
-      .abandon_i      (declare),
-      .abandon_slot_i (req_slot),
-      .stream_i       (stream_q),
-      .late_i         (late_q),
-      .inflight_i     (inflight),
-      .recent_valid_i (recent_valid_q),
-      .recent_bank_i  (recent_bank_q),
-      .newest_valid_i (newest_valid_q),
-      .newest_slot_i  (newest_slot_q),
-      .bank_o         (bank_q),
-      .bank_ctrl_o    (bank_ctrl_o),
-      .slot_ready_o   (slot_ready),
-      .release_o      (release_bank),
-      .unreached_o    (bank_unreached)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .issue_i           (issue),
+      .issue_bank_i      (task_req_o.task_info.bank),
+      .dispatch_busy_i   (dispatch_busy),
+      .dispatch_bank_i   (dispatch_bank),
+      .group_done_i      (group_done_i),
+      .alloc_i           (head_alloc),
+      .alloc_bank_i      (free_bank),
+      .close_i           (head_close),
+      .close_bank_i      (open_bank_q),
+      .end_i             (head_commit && head.desc.end_of_slot),
+      .end_bank_i        (head_bank),
+      .late_end_i        (head_reject && head.desc.end_of_slot),
+      .desc_slot_i       (head.desc.slot),
+      .desc_counts_i     (head_counts),
+      .abandon_i         (declare),
+      .abandon_slot_i    (req_slot),
+      .stream_i          (stream_q),
+      .late_i            (late_q),
+      .inflight_i        (inflight),
+      .recent_valid_i    (recent_valid_q),
+      .recent_bank_i     (recent_bank_q),
+      .newest_valid_i    (newest_valid_q),
+      .newest_slot_i     (newest_slot_q),
+      .writes_done_i     (WEIGHTS_ONLY && bank_release_i.valid),
+      .writes_done_bank_i(bank_release_i.bank),
+      .bank_o            (bank_q),
+      .bank_ctrl_o       (bank_ctrl_o),
+      .slot_ready_o      (slot_ready),
+      .release_o         (release_bank),
+      .unreached_o       (bank_unreached)
   );
 
   // --------------------------------------------------------------------------
@@ -470,17 +476,17 @@ module ivm_job_seq
   logic fallback_ok;
 
   always_comb begin
-    stream_d       = stream_q;
-    late_d         = late_q;
-    recent_valid_d = recent_kept;
-    recent_bank_d  = recent_bank_q;
-    recent_slot_d  = recent_slot_q;
-    open_valid_d   = open_valid_q;
-    open_slot_d    = open_slot_q;
-    open_bank_d    = open_bank_q;
-    open_last_d    = open_last_q;
-    last_valid_d   = last_valid_q;
-    last_slot_d    = last_slot_q;
+    stream_d        = stream_q;
+    late_d          = late_q;
+    recent_valid_d  = recent_kept;
+    recent_bank_d   = recent_bank_q;
+    recent_slot_d   = recent_slot_q;
+    open_valid_d    = open_valid_q;
+    open_slot_d     = open_slot_q;
+    open_bank_d     = open_bank_q;
+    open_last_d     = open_last_q;
+    last_valid_d    = last_valid_q;
+    last_slot_d     = last_slot_q;
     skipped_valid_d = skipped_kept;
     skipped_slot_d  = skipped_slot_q;
     fallback_ok     = 1'b0;
@@ -580,8 +586,9 @@ module ivm_job_seq
       stream_d[req_dir].bank        = complete_hit[1];
       stream_d[req_dir].count_known = bank_q[complete_hit[1]].count_known;
       stream_d[req_dir].count       = bank_q[complete_hit[1]].count[req_dir];
-      if ((!recent_kept || slot_later(req_slot, recent_slot_q))
-          && !release_bank[complete_hit[1]]) begin
+      if ((!recent_kept || slot_later(
+              req_slot, recent_slot_q
+          )) && !release_bank[complete_hit[1]]) begin
         recent_valid_d = 1'b1;
         recent_bank_d  = complete_hit[1];
         recent_slot_d  = req_slot;
@@ -592,10 +599,10 @@ module ivm_job_seq
       fallback_ok = late_q[late_hit[1]].fallback_valid
           && (bank_q[late_q[late_hit[1]].fallback_bank].state == BANK_COMPLETE)
           && (bank_q[late_q[late_hit[1]].fallback_bank].slot == late_q[late_hit[1]].fallback_slot);
-      stream_d[req_dir].bank_valid  = fallback_ok;
-      stream_d[req_dir].bank        = late_q[late_hit[1]].fallback_bank;
+      stream_d[req_dir].bank_valid = fallback_ok;
+      stream_d[req_dir].bank = late_q[late_hit[1]].fallback_bank;
       stream_d[req_dir].count_known = late_q[late_hit[1]].count_known;
-      stream_d[req_dir].count       = late_q[late_hit[1]].count[req_dir];
+      stream_d[req_dir].count = late_q[late_hit[1]].count[req_dir];
     end
 
     if (declare) begin
@@ -654,35 +661,35 @@ module ivm_job_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stream_q       <= '0;
-      late_q         <= '0;
-      recent_valid_q <= 1'b0;
-      recent_bank_q  <= 1'b0;
-      recent_slot_q  <= '0;
-      open_valid_q   <= 1'b0;
-      open_slot_q    <= '0;
-      open_bank_q    <= 1'b0;
-      open_last_q    <= '0;
-      last_valid_q   <= 1'b0;
-      last_slot_q    <= '0;
-      newest_valid_q <= 1'b0;
-      newest_slot_q  <= '0;
+      stream_q        <= '0;
+      late_q          <= '0;
+      recent_valid_q  <= 1'b0;
+      recent_bank_q   <= 1'b0;
+      recent_slot_q   <= '0;
+      open_valid_q    <= 1'b0;
+      open_slot_q     <= '0;
+      open_bank_q     <= 1'b0;
+      open_last_q     <= '0;
+      last_valid_q    <= 1'b0;
+      last_slot_q     <= '0;
+      newest_valid_q  <= 1'b0;
+      newest_slot_q   <= '0;
       skipped_valid_q <= '0;
       skipped_slot_q  <= '0;
     end else begin
-      stream_q       <= stream_d;
-      late_q         <= late_d;
-      recent_valid_q <= recent_valid_d;
-      recent_bank_q  <= recent_bank_d;
-      recent_slot_q  <= recent_slot_d;
-      open_valid_q   <= open_valid_d;
-      open_slot_q    <= open_slot_d;
-      open_bank_q    <= open_bank_d;
-      open_last_q    <= open_last_d;
-      last_valid_q   <= last_valid_d;
-      last_slot_q    <= last_slot_d;
-      newest_valid_q <= newest_valid_d;
-      newest_slot_q  <= newest_slot_d;
+      stream_q        <= stream_d;
+      late_q          <= late_d;
+      recent_valid_q  <= recent_valid_d;
+      recent_bank_q   <= recent_bank_d;
+      recent_slot_q   <= recent_slot_d;
+      open_valid_q    <= open_valid_d;
+      open_slot_q     <= open_slot_d;
+      open_bank_q     <= open_bank_d;
+      open_last_q     <= open_last_d;
+      last_valid_q    <= last_valid_d;
+      last_slot_q     <= last_slot_d;
+      newest_valid_q  <= newest_valid_d;
+      newest_slot_q   <= newest_slot_d;
       skipped_valid_q <= skipped_valid_d;
       skipped_slot_q  <= skipped_slot_d;
     end
@@ -734,10 +741,10 @@ module ivm_job_seq
   // Outputs
   // --------------------------------------------------------------------------
 
-  logic [NUM_DIR-1:0]  swap_q;
-  logic                late_job_q;
-  logic                desc_reject_q;
-  abandon_t            abandon_q;
+  logic     [NUM_DIR-1:0] swap_q;
+  logic                   late_job_q;
+  logic                   desc_reject_q;
+  abandon_t               abandon_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -759,14 +766,14 @@ module ivm_job_seq
   assign abandon_o = abandon_q;
 
   always_comb begin
-    status_o               = '0;
-    status_o.err           = err;
-    status_o.late_job      = late_job_q;
-    status_o.desc_reject   = desc_reject_q;
-    status_o.slot_ready    = slot_ready;
-    status_o.dl_swap       = swap_q[DIR_DL];
-    status_o.ul_swap       = swap_q[DIR_UL];
-    status_o.queue_level   = desc_push_rsp_o.level;
+    status_o             = '0;
+    status_o.err         = err;
+    status_o.late_job    = late_job_q;
+    status_o.desc_reject = desc_reject_q;
+    status_o.slot_ready  = slot_ready;
+    status_o.dl_swap     = swap_q[DIR_DL];
+    status_o.ul_swap     = swap_q[DIR_UL];
+    status_o.queue_level = desc_push_rsp_o.level;
     for (int b = 0; b < NUM_BANK; b++) begin
       status_o.bank_state[b] = bank_q[b].state;
       status_o.bank_slot[b]  = bank_q[b].slot;
@@ -808,28 +815,41 @@ module ivm_job_seq
     // No stream is past the newest slot
     assert property (@(posedge clk) disable iff (!rst_n)
                      stream_q[d].valid
-                     |-> newest_valid_q && !slot_later(stream_q[d].slot, newest_slot_q));
+                     |-> newest_valid_q && !slot_later(
+        stream_q[d].slot, newest_slot_q
+    ));
 
     // Records outside the window last one cycle at most
     assert property (@(posedge clk) disable iff (!rst_n)
                      newest_valid_q
-                     && stream_q[d].valid && slot_outside(newest_slot_q, stream_q[d].slot)
-                     |=> !stream_q[d].valid || (stream_q[d].slot != $past(stream_q[d].slot)));
+                     && stream_q[d].valid && slot_outside(
+        newest_slot_q, stream_q[d].slot
+    ) |=> !stream_q[d].valid || (stream_q[d].slot != $past(
+        stream_q[d].slot
+    )));
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      newest_valid_q
-                     && skipped_valid_q[d] && slot_outside(newest_slot_q, skipped_slot_q[d])
-                     |=> !skipped_valid_q[d] || (skipped_slot_q[d] != $past(skipped_slot_q[d])));
+                     && skipped_valid_q[d] && slot_outside(
+        newest_slot_q, skipped_slot_q[d]
+    ) |=> !skipped_valid_q[d] || (skipped_slot_q[d] != $past(
+        skipped_slot_q[d]
+    )));
 
     // The serving bank never changes inside a slot, and a lost bank stays lost
     assert property (@(posedge clk) disable iff (!rst_n)
                      stream_q[d].valid && stream_q[d].bank_valid
-                     |=> !stream_q[d].valid || (stream_q[d].slot != $past(stream_q[d].slot))
-                     || !stream_q[d].bank_valid || (stream_q[d].bank == $past(stream_q[d].bank)));
+                     |=> !stream_q[d].valid || (stream_q[d].slot != $past(
+        stream_q[d].slot
+    )) || !stream_q[d].bank_valid || (stream_q[d].bank == $past(
+        stream_q[d].bank
+    )));
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      stream_q[d].valid && !stream_q[d].bank_valid
-                     |=> (stream_q[d].slot != $past(stream_q[d].slot)) || !stream_q[d].bank_valid);
+                     |=> (stream_q[d].slot != $past(
+        stream_q[d].slot
+    )) || !stream_q[d].bank_valid);
   end
 
   // The latest started complete slot stays in its bank
@@ -840,19 +860,28 @@ module ivm_job_seq
   for (genvar i = 0; i < NUM_LATE; i++) begin : g_late_assert
     assert property (@(posedge clk) disable iff (!rst_n)
                      newest_valid_q
-                     && late_q[i].valid && slot_outside(newest_slot_q, late_q[i].slot)
-                     |=> !late_q[i].valid || (late_q[i].slot != $past(late_q[i].slot)));
+                     && late_q[i].valid && slot_outside(
+        newest_slot_q, late_q[i].slot
+    ) |=> !late_q[i].valid || (late_q[i].slot != $past(
+        late_q[i].slot
+    )));
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    newest_valid_q
-                   && recent_valid_q && slot_outside(newest_slot_q, recent_slot_q)
-                   |=> !recent_valid_q || (recent_slot_q != $past(recent_slot_q)));
+                   && recent_valid_q && slot_outside(
+      newest_slot_q, recent_slot_q
+  ) |=> !recent_valid_q || (recent_slot_q != $past(
+      recent_slot_q
+  )));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    newest_valid_q
-                   && last_valid_q && slot_outside(newest_slot_q, last_slot_q)
-                   |=> !last_valid_q || (last_slot_q != $past(last_slot_q)));
+                   && last_valid_q && slot_outside(
+      newest_slot_q, last_slot_q
+  ) |=> !last_valid_q || (last_slot_q != $past(
+      last_slot_q
+  )));
 
   // A symbol is given only a complete bank that stays for it
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -864,6 +893,17 @@ module ivm_job_seq
                    task_req_o.valid && task_rsp_i.ready
                    |-> (bank_q[task_req_o.task_info.bank].state == BANK_WRITING)
                    && (bank_q[task_req_o.task_info.bank].slot == task_req_o.task_info.slot));
+
+  // Weights-only build
+  if (WEIGHTS_ONLY) begin : g_weights_assert
+    assert property (@(posedge clk) disable iff (!rst_n) !sym_req_i.valid && !sym_end_i.valid);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !declare && !swap);
+
+    // Only a complete bank is released, never one still being written
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bank_release_i.valid |-> (bank_q[bank_release_i.bank].state == BANK_COMPLETE));
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

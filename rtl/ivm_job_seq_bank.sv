@@ -15,38 +15,41 @@ module ivm_job_seq_bank
     parameter type late_t       = logic,
     parameter type counts_t     = logic,
     parameter type bank_ctrl_t  = ivm_pkg::ivm_bank_ctrl_t,
-    parameter type group_done_t = ivm_pkg::ivm_group_done_t
+    parameter type group_done_t = ivm_pkg::ivm_group_done_t,
+    parameter bit  WEIGHTS_ONLY = 1'b0
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                issue_i,
-    input  logic                                                issue_bank_i,
-    input  logic                                                dispatch_busy_i,
-    input  logic                                                dispatch_bank_i,
-    input  group_done_t                                         group_done_i,
-    input  logic                                                alloc_i,
-    input  logic                                                alloc_bank_i,
-    input  logic                                                close_i,
-    input  logic                                                close_bank_i,
-    input  logic                                                end_i,
-    input  logic                                                end_bank_i,
-    input  logic                                                late_end_i,
-    input  logic    [SLOT_W-1:0]                                desc_slot_i,
-    input  counts_t                                             desc_counts_i,
-    input  logic                                                abandon_i,
-    input  logic    [SLOT_W-1:0]                                abandon_slot_i,
-    input  stream_t [NUM_DIR-1:0]                               stream_i,
-    input  late_t   [NUM_LATE-1:0]                              late_i,
-    input  logic    [NUM_DIR-1:0][NUM_BANK-1:0][INFLIGHT_W-1:0] inflight_i,
-    input  logic                                                recent_valid_i,
-    input  logic                                                recent_bank_i,
-    input  logic                                                newest_valid_i,
-    input  logic    [SLOT_W-1:0]                                newest_slot_i,
-    output bank_t   [NUM_BANK-1:0]                              bank_o,
-    output bank_ctrl_t [NUM_BANK-1:0]                           bank_ctrl_o,
-    output logic                                                slot_ready_o,
-    output logic    [NUM_BANK-1:0]                              release_o,
-    output logic    [NUM_BANK-1:0][NUM_DIR-1:0]                 unreached_o
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     issue_i,
+    input  logic                                                     issue_bank_i,
+    input  logic                                                     dispatch_busy_i,
+    input  logic                                                     dispatch_bank_i,
+    input  group_done_t                                              group_done_i,
+    input  logic                                                     alloc_i,
+    input  logic                                                     alloc_bank_i,
+    input  logic                                                     close_i,
+    input  logic                                                     close_bank_i,
+    input  logic                                                     end_i,
+    input  logic                                                     end_bank_i,
+    input  logic                                                     late_end_i,
+    input  logic        [  SLOT_W-1:0]                               desc_slot_i,
+    input  counts_t                                                  desc_counts_i,
+    input  logic                                                     abandon_i,
+    input  logic        [  SLOT_W-1:0]                               abandon_slot_i,
+    input  stream_t     [ NUM_DIR-1:0]                               stream_i,
+    input  late_t       [NUM_LATE-1:0]                               late_i,
+    input  logic        [ NUM_DIR-1:0][NUM_BANK-1:0][INFLIGHT_W-1:0] inflight_i,
+    input  logic                                                     recent_valid_i,
+    input  logic                                                     recent_bank_i,
+    input  logic                                                     newest_valid_i,
+    input  logic        [  SLOT_W-1:0]                               newest_slot_i,
+    input  logic                                                     writes_done_i,
+    input  logic                                                     writes_done_bank_i,
+    output bank_t       [NUM_BANK-1:0]                               bank_o,
+    output bank_ctrl_t  [NUM_BANK-1:0]                               bank_ctrl_o,
+    output logic                                                     slot_ready_o,
+    output logic        [NUM_BANK-1:0]                               release_o,
+    output logic        [NUM_BANK-1:0][ NUM_DIR-1:0]                 unreached_o
 );
 
   bank_t [NUM_BANK-1:0] bank_q;
@@ -77,8 +80,8 @@ module ivm_job_seq_bank
     for (int b = 0; b < NUM_BANK; b++) begin
       outside[b] = newest_valid_i && slot_outside(newest_slot_i, bank_q[b].slot);
       for (int d = 0; d < NUM_DIR; d++) begin
-        unreached_o[b][d] = !outside[b]
-            && !reached(stream_i[d].valid, stream_i[d].slot, bank_q[b].slot);
+        unreached_o[b][d] = !outside[b] &&
+            !reached(stream_i[d].valid, stream_i[d].slot, bank_q[b].slot);
       end
     end
   end
@@ -103,15 +106,14 @@ module ivm_job_seq_bank
         hold[b] |= (inflight_i[d][b] != '0);
 
         // Slot still to come on a stream that carries symbols of it
-        hold[b] |= unreached_o[b][d]
-            && !(bank_q[b].count_known && (bank_q[b].count[d] == '0));
+        hold[b] |= unreached_o[b][d] && !(bank_q[b].count_known && (bank_q[b].count[d] == '0));
 
         // Late slot served from this bank, still to come on a stream
         for (int i = 0; i < NUM_LATE; i++) begin
           hold[b] |= late_i[i].valid && late_i[i].fallback_valid
               && (late_i[i].fallback_bank == 1'(b))
-              && !reached(stream_i[d].valid, stream_i[d].slot, late_i[i].slot)
-              && !(late_i[i].count_known && (late_i[i].count[d] == '0));
+              && !reached(stream_i[d].valid, stream_i[d].slot, late_i[i].slot) &&
+              !(late_i[i].count_known && (late_i[i].count[d] == '0));
         end
       end
     end
@@ -143,7 +145,12 @@ module ivm_job_seq_bank
 
     // Completion and release
     for (int b = 0; b < NUM_BANK; b++) begin
-      release_o[b] = (bank_q[b].state == BANK_COMPLETE) && !hold[b];
+      if (WEIGHTS_ONLY) begin
+        release_o[b] = (bank_q[b].state == BANK_COMPLETE) && writes_done_i
+            && (writes_done_bank_i == 1'(b));
+      end else begin
+        release_o[b] = (bank_q[b].state == BANK_COMPLETE) && !hold[b];
+      end
       complete[b]  = (bank_q[b].state == BANK_WRITING) && bank_q[b].closed
           && (bank_q[b].pending == '0) && !(dispatch_busy_i && (dispatch_bank_i == 1'(b)));
       if (complete[b]) begin
