@@ -25,18 +25,18 @@ module ivm_axi_master
     parameter type      side_rd_rsp_t   = ivm_pkg::ivm_side_rd_rsp_t,
     parameter type      bank_release_t  = ivm_pkg::ivm_bank_release_t
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input  logic         clk,
+    input  logic         rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the enable bit is read, and the IDs of the responses are ignored
-    input  ctrl_t                ctrl_i,
-    input  axim_ctrl_t           axim_ctrl_i,
-    output axim_status_t         axim_status_o,
-    output logic                 status_written_o,
+    input  ctrl_t        ctrl_i,
+    input  axim_ctrl_t   axim_ctrl_i,
+    output axim_status_t axim_status_o,
+    output logic         status_written_o,
 
     // Memory port
-    output axi_req_t             m_axi_req_o,
-    input  axi_rsp_t             m_axi_rsp_i,
+    output axi_req_t m_axi_req_o,
+    input  axi_rsp_t m_axi_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Job sequencer
@@ -50,17 +50,17 @@ module ivm_axi_master
     output bank_release_t        bank_release_o,
 
     // Weight store
-    input  group_done_t          group_done_i,
-    input  ws_wr_t               ws_wr_i,
-    input  side_wr_t             side_wr_i,
-    output ws_rd_req_t           ws_rd_req_o,
-    input  ws_rd_rsp_t           ws_rd_rsp_i,
-    output side_rd_req_t         side_rd_req_o,
-    input  side_rd_rsp_t         side_rd_rsp_i
+    input  group_done_t  group_done_i,
+    input  ws_wr_t       ws_wr_i,
+    input  side_wr_t     side_wr_i,
+    output ws_rd_req_t   ws_rd_req_o,
+    input  ws_rd_rsp_t   ws_rd_rsp_i,
+    output side_rd_req_t side_rd_req_o,
+    input  side_rd_rsp_t side_rd_rsp_i
 );
 
   localparam int TRACK_W = $clog2(DESC_TRACK_DEPTH + 1);
-  localparam int PTR_W   = $clog2(DESC_TRACK_DEPTH) + 1;
+  localparam int PTR_W = $clog2(DESC_TRACK_DEPTH) + 1;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -76,16 +76,16 @@ module ivm_axi_master
   // Descriptor fetch
   // --------------------------------------------------------------------------
 
-  logic [TRACK_W-1:0]      track_room;
-  logic                    fail_valid;
-  logic [RING_INDEX_W-1:0] fail_index;
-  logic [1:0]              fail_resp;
-  logic                    fail_ack;
-  logic [RING_INDEX_W-1:0] ring_cons;
-  logic                    fetch_busy;
-  logic                    ar_valid;
-  ivm_axi_addr_t           ar;
-  logic                    r_ready;
+  logic          [     TRACK_W-1:0] track_room;
+  logic                             fail_valid;
+  logic          [RING_INDEX_W-1:0] fail_index;
+  logic          [             1:0] fail_resp;
+  logic                             fail_ack;
+  logic          [RING_INDEX_W-1:0] ring_cons;
+  logic                             fetch_busy;
+  logic                             ar_valid;
+  ivm_axi_addr_t                    ar;
+  logic                             r_ready;
 
   ivm_axi_master_fetch #(
       .axim_ctrl_t    (axim_ctrl_t),
@@ -124,14 +124,14 @@ module ivm_axi_master
   // also kept here. The sequencer reports no acceptance, so a take is seen as
   // a queue level that falls short of the pushes, and it was a rejection when
   // the reject pulse comes with it. Both appear one cycle after the take.
-  entry_t entry_q [DESC_TRACK_DEPTH];
-  ptr_t   push_ptr_q;
-  ptr_t   take_ptr_q;
-  ptr_t   out_ptr_q;
-  logic   entry_pop;
-  logic   push_prev_q;
+  entry_t entry_q[DESC_TRACK_DEPTH];
+  ptr_t push_ptr_q;
+  ptr_t take_ptr_q;
+  ptr_t out_ptr_q;
+  logic entry_pop;
+  logic push_prev_q;
   logic [DESC_LEVEL_W-1:0] level_prev_q;
-  logic   take_seen;
+  logic take_seen;
 
   assign take_seen = (DESC_LEVEL_W'(level_prev_q + DESC_LEVEL_W'(push_prev_q))
                       != desc_push_rsp_i.level);
@@ -184,17 +184,17 @@ module ivm_axi_master
   // Write-out
   // --------------------------------------------------------------------------
 
-  logic           aw_valid;
-  ivm_axi_addr_t  aw;
-  logic           w_valid;
-  ivm_axi_wdata_t w;
-  logic           b_ready;
-  ivm_err_evt_t   write_err;
-  logic           status_written;
-  logic [31:0]    status_count;
-  logic [3:0]     write_outstanding;
-  logic           slot_busy;
-  logic           status_pending;
+  logic                  aw_valid;
+  ivm_axi_addr_t         aw;
+  logic                  w_valid;
+  ivm_axi_wdata_t        w;
+  logic                  b_ready;
+  ivm_err_evt_t          write_err;
+  logic                  status_written;
+  logic           [31:0] status_count;
+  logic           [ 3:0] write_outstanding;
+  logic                  slot_busy;
+  logic                  status_pending;
 
   ivm_axi_master_write #(
       .CFG           (CFG),

@@ -6,39 +6,39 @@
 module ivm_axi_master_fetch
   import ivm_pkg::*;
 #(
-    parameter type      axim_ctrl_t     = ivm_pkg::ivm_axim_ctrl_t,
-    parameter type      axi_addr_t      = ivm_pkg::ivm_axi_addr_t,
-    parameter type      desc_push_t     = ivm_pkg::ivm_desc_push_t,
-    parameter type      desc_push_rsp_t = ivm_pkg::ivm_desc_push_rsp_t,
-    localparam int      TRACK_W         = $clog2(DESC_TRACK_DEPTH + 1)
+    parameter  type axim_ctrl_t     = ivm_pkg::ivm_axim_ctrl_t,
+    parameter  type axi_addr_t      = ivm_pkg::ivm_axi_addr_t,
+    parameter  type desc_push_t     = ivm_pkg::ivm_desc_push_t,
+    parameter  type desc_push_rsp_t = ivm_pkg::ivm_desc_push_rsp_t,
+    localparam int  TRACK_W         = $clog2(DESC_TRACK_DEPTH + 1)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    enable_i,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     enable_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The status area fields belong to the write-out
-    input  axim_ctrl_t              axim_ctrl_i,
+    input axim_ctrl_t               axim_ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [TRACK_W-1:0] track_room_i,
+    input logic       [TRACK_W-1:0] track_room_i,
 
     // Read channels
-    output logic                    ar_valid_o,
-    output axi_addr_t               ar_o,
-    input  logic                    ar_ready_i,
-    input  logic                    r_valid_i,
-    output logic                    r_ready_o,
+    output logic                       ar_valid_o,
+    output axi_addr_t                  ar_o,
+    input  logic                       ar_ready_i,
+    input  logic                       r_valid_i,
+    output logic                       r_ready_o,
     input  logic      [AXI_DATA_W-1:0] r_data_i,
-    input  logic      [1:0]         r_resp_i,
-    input  logic                    r_last_i,
+    input  logic      [           1:0] r_resp_i,
+    input  logic                       r_last_i,
 
     // Descriptor queue
-    output desc_push_t              desc_push_o,
-    input  desc_push_rsp_t          desc_push_rsp_i,
+    output desc_push_t     desc_push_o,
+    input  desc_push_rsp_t desc_push_rsp_i,
 
     // Failed entry, held until its status record is answered
     output logic                    fail_valid_o,
     output logic [RING_INDEX_W-1:0] fail_index_o,
-    output logic      [1:0]         fail_resp_o,
+    output logic [             1:0] fail_resp_o,
     input  logic                    fail_ack_i,
 
     output logic [RING_INDEX_W-1:0] ring_cons_o,
@@ -48,7 +48,7 @@ module ivm_axi_master_fetch
   typedef logic [RING_INDEX_W-1:0] index_t;
   typedef logic [AXI_LINE_W-1:0] line_t;
 
-  localparam int PAGE_W  = $clog2(AXI_PAGE_BEATS + 1);
+  localparam int PAGE_W = $clog2(AXI_PAGE_BEATS + 1);
   localparam int BURST_W = $clog2(AXI_READ_BURST + 1);
 
   // --------------------------------------------------------------------------
@@ -62,7 +62,7 @@ module ivm_axi_master_fetch
   logic   ring_ok;
 
   assign beat_taken = r_valid_i && r_ready_o;
-  assign ring_ok    = (axim_ctrl_i.ring_size != '0) && (axim_ctrl_i.ring_prod < axim_ctrl_i.ring_size);
+  assign ring_ok = (axim_ctrl_i.ring_size != '0) && (axim_ctrl_i.ring_prod < axim_ctrl_i.ring_size);
 
   always_comb begin
     cons_d = cons_q;
@@ -89,14 +89,14 @@ module ivm_axi_master_fetch
   // Burst length
   // --------------------------------------------------------------------------
 
-  index_t                ring_avail;
-  logic   [ PAGE_W-1:0]  page_left;
+  index_t                  ring_avail;
+  logic   [    PAGE_W-1:0] page_left;
   logic   [DESC_LEVEL_W:0] queue_room;
-  logic   [BURST_W-1:0]  burst_beats;
+  logic   [   BURST_W-1:0] burst_beats;
 
   assign ring_avail = (axim_ctrl_i.ring_prod > cons_q) ? axim_ctrl_i.ring_prod - cons_q
                                                         : axim_ctrl_i.ring_size - cons_q;
-  assign page_left  = PAGE_W'(AXI_PAGE_BEATS) - PAGE_W'(line_q[$clog2(AXI_PAGE_BEATS)-1:0]);
+  assign page_left = PAGE_W'(AXI_PAGE_BEATS) - PAGE_W'(line_q[$clog2(AXI_PAGE_BEATS)-1:0]);
   assign queue_room = (DESC_LEVEL_W + 1)'(DESC_QUEUE_DEPTH)
                     - (DESC_LEVEL_W + 1)'(desc_push_rsp_i.level);
 
@@ -174,7 +174,7 @@ module ivm_axi_master_fetch
 
   // Room in the queue was reserved for the whole burst, so only a failed
   // entry, whose status record is still to be written, holds the data
-  assign r_ready_o = busy_q && !fail_valid_o;
+  assign r_ready_o  = busy_q && !fail_valid_o;
 
   logic entry_error;
 
@@ -186,7 +186,7 @@ module ivm_axi_master_fetch
     desc_push_o.desc  = r_data_i;
   end
 
-  logic   fail_q;
+  logic fail_q;
   index_t fail_index_q;
   logic [1:0] fail_resp_q;
 
@@ -217,20 +217,21 @@ module ivm_axi_master_fetch
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   desc_push_o.valid |-> desc_push_rsp_i.ready);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push_o.valid |-> desc_push_rsp_i.ready);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o));
+                   ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n) fail_ack_i |-> fail_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> busy_q);
 
   // A burst never crosses a 4 KB page
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   start |-> (32'(line_q[$clog2(AXI_PAGE_BEATS)-1:0]) + 32'(burst_beats)
-                              <= AXI_PAGE_BEATS));
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> (32'(line_q[$clog2(
+      AXI_PAGE_BEATS
+  )-1:0]) + 32'(burst_beats) <= AXI_PAGE_BEATS));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -20,81 +20,81 @@ module ivm_axi_master_write
     parameter type      side_rd_rsp_t  = ivm_pkg::ivm_side_rd_rsp_t,
     parameter type      bank_release_t = ivm_pkg::ivm_bank_release_t
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input logic       clk,
+    input logic       rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // The ring fields belong to the fetch
-    input  axim_ctrl_t                    axim_ctrl_i,
+    input axim_ctrl_t axim_ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Accepted descriptors in queue order
-    input  logic                          entry_valid_i,
-    input  logic                          entry_rejected_i,
-    input  logic      [SLOT_W-1:0]        entry_slot_i,
-    input  logic      [GROUP_W-1:0]       entry_first_i,
-    input  logic      [GROUP_W-1:0]       entry_last_i,
-    input  logic      [AXI_LINE_W-1:0]    entry_line_i,
-    output logic                          entry_pop_o,
+    input  logic                  entry_valid_i,
+    input  logic                  entry_rejected_i,
+    input  logic [    SLOT_W-1:0] entry_slot_i,
+    input  logic [   GROUP_W-1:0] entry_first_i,
+    input  logic [   GROUP_W-1:0] entry_last_i,
+    input  logic [AXI_LINE_W-1:0] entry_line_i,
+    output logic                  entry_pop_o,
 
     // Weight store
-    input  bank_ctrl_t          [1:0]     bank_ctrl_i,
+    input  bank_ctrl_t    [1:0] bank_ctrl_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only bank, direction, group and gain fields of the engine's writes are read
-    input  group_done_t                   group_done_i,
-    input  ws_wr_t                        ws_wr_i,
-    input  side_wr_t                      side_wr_i,
+    input  group_done_t         group_done_i,
+    input  ws_wr_t              ws_wr_i,
+    input  side_wr_t            side_wr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output ws_rd_req_t                    ws_rd_req_o,
-    input  ws_rd_rsp_t                    ws_rd_rsp_i,
-    output side_rd_req_t                  side_rd_req_o,
-    input  side_rd_rsp_t                  side_rd_rsp_i,
-    output bank_release_t                 bank_release_o,
+    output ws_rd_req_t          ws_rd_req_o,
+    input  ws_rd_rsp_t          ws_rd_rsp_i,
+    output side_rd_req_t        side_rd_req_o,
+    input  side_rd_rsp_t        side_rd_rsp_i,
+    output bank_release_t       bank_release_o,
 
     // Failed ring entry
-    input  logic                          fail_valid_i,
-    input  logic      [RING_INDEX_W-1:0]  fail_index_i,
-    input  logic      [1:0]               fail_resp_i,
-    output logic                          fail_ack_o,
+    input  logic                    fail_valid_i,
+    input  logic [RING_INDEX_W-1:0] fail_index_i,
+    input  logic [             1:0] fail_resp_i,
+    output logic                    fail_ack_o,
 
     // Write channels
-    output logic                          aw_valid_o,
-    output axi_addr_t                     aw_o,
-    input  logic                          aw_ready_i,
-    output logic                          w_valid_o,
-    output axi_wdata_t                    w_o,
-    input  logic                          w_ready_i,
-    input  logic                          b_valid_i,
-    input  logic      [1:0]               b_resp_i,
-    output logic                          b_ready_o,
+    output logic             aw_valid_o,
+    output axi_addr_t        aw_o,
+    input  logic             aw_ready_i,
+    output logic             w_valid_o,
+    output axi_wdata_t       w_o,
+    input  logic             w_ready_i,
+    input  logic             b_valid_i,
+    input  logic       [1:0] b_resp_i,
+    output logic             b_ready_o,
 
     // Status
-    output ivm_err_evt_t                  err_o,
-    output logic                          status_written_o,
-    output logic      [31:0]              status_count_o,
-    output logic      [3:0]               outstanding_o,
-    output logic                          slot_busy_o,
-    output logic                          status_pending_o
+    output ivm_err_evt_t        err_o,
+    output logic                status_written_o,
+    output logic         [31:0] status_count_o,
+    output logic         [ 3:0] outstanding_o,
+    output logic                slot_busy_o,
+    output logic                status_pending_o
 );
 
   // --------------------------------------------------------------------------
   // Record geometry
   // --------------------------------------------------------------------------
 
-  localparam int NUM_BANK      = 2;
-  localparam int QUARTERS      = CFG.NUM_ANT / WS_ANT_WORD;
-  localparam int DIR_BEATS     = CFG.NUM_LAYER * QUARTERS;
-  localparam int SIDE_BEATS    = 4;
-  localparam int RECORD_BEATS  = SIDE_BEATS + 2 * DIR_BEATS;
-  localparam int BEAT_W        = $clog2(RECORD_BEATS + 1);
-  localparam int BURST_W       = $clog2(AXI_WRITE_BURST + 1);
-  localparam int PAGE_W        = $clog2(AXI_PAGE_BEATS + 1);
-  localparam int COUNT_W       = GROUP_W + 1;
+  localparam int NUM_BANK = 2;
+  localparam int QUARTERS = CFG.NUM_ANT / WS_ANT_WORD;
+  localparam int DIR_BEATS = CFG.NUM_LAYER * QUARTERS;
+  localparam int SIDE_BEATS = 4;
+  localparam int RECORD_BEATS = SIDE_BEATS + 2 * DIR_BEATS;
+  localparam int BEAT_W = $clog2(RECORD_BEATS + 1);
+  localparam int BURST_W = $clog2(AXI_WRITE_BURST + 1);
+  localparam int PAGE_W = $clog2(AXI_PAGE_BEATS + 1);
+  localparam int COUNT_W = GROUP_W + 1;
   localparam int OUTSTANDING_W = $clog2(AXI_WRITE_OUTSTANDING + 1);
-  localparam int W_DEPTH       = 4;
-  localparam int W_LEVEL_W     = $clog2(W_DEPTH + 1);
-  localparam int GAIN_DEPTH    = NUM_BANK * CFG.NUM_GROUP;
-  localparam int GAIN_AW       = $clog2(GAIN_DEPTH);
-  localparam int WORDS         = AXI_DATA_W / 32;
+  localparam int W_DEPTH = 4;
+  localparam int W_LEVEL_W = $clog2(W_DEPTH + 1);
+  localparam int GAIN_DEPTH = NUM_BANK * CFG.NUM_GROUP;
+  localparam int GAIN_AW = $clog2(GAIN_DEPTH);
+  localparam int WORDS = AXI_DATA_W / 32;
 
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << (GAIN_W - 1);
 
@@ -136,10 +136,10 @@ module ivm_axi_master_write
 
   // The weight store keeps only the sums of the gains, so the master keeps
   // each group's own. The error field is formed again from the gain.
-  logic                             gain_read;
-  logic [GAIN_AW-1:0]               gain_read_addr;
-  logic [MAX_LAYER*GAIN_W-1:0]      gain_rdata;
-  logic [MAX_LAYER*GAIN_W-1:0]      gain_rdata_q;
+  logic                        gain_read;
+  logic [         GAIN_AW-1:0] gain_read_addr;
+  logic [MAX_LAYER*GAIN_W-1:0] gain_rdata;
+  logic [MAX_LAYER*GAIN_W-1:0] gain_rdata_q;
 
   function automatic logic [GAIN_AW-1:0] gain_addr(logic bank, logic [GROUP_W-1:0] group);
     return GAIN_AW'(bank ? CFG.NUM_GROUP : 0) + GAIN_AW'(group);
@@ -170,7 +170,7 @@ module ivm_axi_master_write
   count_t [NUM_BANK-1:0]                    used_count_q;
   logic   [NUM_BANK-1:0][OUTSTANDING_W-1:0] bank_outstanding_q;
   logic   [NUM_BANK-1:0]                    failed_q;
-  logic   [NUM_BANK-1:0][1:0]               failed_resp_q;
+  logic   [NUM_BANK-1:0][              1:0] failed_resp_q;
   count_t [NUM_BANK-1:0]                    ok_groups_q;
   logic   [NUM_BANK-1:0]                    complete_seen_q;
 
@@ -194,12 +194,12 @@ module ivm_axi_master_write
         ok_groups_q[b]        <= '0;
         complete_seen_q[b]    <= 1'b0;
       end else if (bank_ctrl_i[b].clear) begin
-        done_count_q[b]       <= '0;
-        used_count_q[b]       <= '0;
-        failed_q[b]           <= 1'b0;
-        failed_resp_q[b]      <= '0;
-        ok_groups_q[b]        <= '0;
-        complete_seen_q[b]    <= 1'b0;
+        done_count_q[b]    <= '0;
+        used_count_q[b]    <= '0;
+        failed_q[b]        <= 1'b0;
+        failed_resp_q[b]   <= '0;
+        ok_groups_q[b]     <= '0;
+        complete_seen_q[b] <= 1'b0;
       end else begin
         if (group_done_i.valid && (group_done_i.bank == 1'(b))) begin
           done_count_q[b] <= done_count_q[b] + 1'b1;
@@ -239,7 +239,9 @@ module ivm_axi_master_write
       order_q       <= '0;
       order_count_q <= '0;
     end else begin
-      case ({(|became_complete), order_pop})
+      case ({
+        (|became_complete), order_pop
+      })
         2'b10: begin
           order_q[order_count_q[0]] <= became_complete[1];
           order_count_q             <= order_count_q + 1'b1;
@@ -261,60 +263,60 @@ module ivm_axi_master_write
   // Write-out state
   // --------------------------------------------------------------------------
 
-  mode_e                  mode_q;
-  logic                   cur_bank_q;
-  logic [SLOT_W-1:0]      cur_slot_q;
-  logic [GROUP_W-1:0]     cur_group_q;
-  line_t                  line_q;
-  logic [BEAT_W-1:0]      beat_q;
-  logic [BURST_W-1:0]     burst_left_q;
-  logic                   weight_dir_q;
-  logic [LAYER_W-1:0]     weight_layer_q;
-  logic [WS_QUARTER_W-1:0] weight_quarter_q;
+  mode_e                     mode_q;
+  logic                      cur_bank_q;
+  logic   [      SLOT_W-1:0] cur_slot_q;
+  logic   [     GROUP_W-1:0] cur_group_q;
+  line_t                     line_q;
+  logic   [      BEAT_W-1:0] beat_q;
+  logic   [     BURST_W-1:0] burst_left_q;
+  logic                      weight_dir_q;
+  logic   [     LAYER_W-1:0] weight_layer_q;
+  logic   [WS_QUARTER_W-1:0] weight_quarter_q;
 
   // Descriptor walk
-  logic                   entry_open_q;
-  logic [GROUP_W-1:0]     entry_group_q;
-  line_t                  entry_line_q;
+  logic                      entry_open_q;
+  logic   [     GROUP_W-1:0] entry_group_q;
+  line_t                     entry_line_q;
 
   // Side fields of the current record, captured from the side read
-  logic                   record_muted_q;
-  logic [LAYER_W:0]       record_layers_q;
-  logic [MAX_LAYER-1:0]   record_collapsed_q;
+  logic                      record_muted_q;
+  logic   [       LAYER_W:0] record_layers_q;
+  logic   [   MAX_LAYER-1:0] record_collapsed_q;
 
   // Status record
-  logic                   status_pending_q;
-  logic                   status_fetch_q;
-  logic                   status_bank_q;
-  logic [SLOT_W-1:0]      status_slot_q;
-  logic [1:0]             status_code_q;
-  count_t                 status_groups_q;
-  logic [RING_INDEX_W-1:0] status_index_field_q;
-  logic [1:0]             status_resp_q;
-  logic [31:0]            status_count_q;
-  logic [RING_INDEX_W-1:0] status_slot_index_q;
-  logic [RING_INDEX_W-1:0] status_slot_index_d;
-  line_t                  status_line_q;
+  logic                      status_pending_q;
+  logic                      status_fetch_q;
+  logic                      status_bank_q;
+  logic   [      SLOT_W-1:0] status_slot_q;
+  logic   [             1:0] status_code_q;
+  count_t                    status_groups_q;
+  logic   [RING_INDEX_W-1:0] status_index_field_q;
+  logic   [             1:0] status_resp_q;
+  logic   [            31:0] status_count_q;
+  logic   [RING_INDEX_W-1:0] status_slot_index_q;
+  logic   [RING_INDEX_W-1:0] status_slot_index_d;
+  line_t                     status_line_q;
 
   // --------------------------------------------------------------------------
   // Next group of the accepted descriptors
   // --------------------------------------------------------------------------
 
-  logic [NUM_BANK-1:0] bank_hit;
-  logic                entry_bank;
-  logic                group_ready;
-  logic [GROUP_W-1:0]  next_group;
-  line_t               next_line;
+  logic   [    NUM_BANK-1:0] bank_hit;
+  logic                      entry_bank;
+  logic                      group_ready;
+  logic   [     GROUP_W-1:0] next_group;
+  line_t                     next_line;
 
   for (genvar b = 0; b < NUM_BANK; b++) begin : g_hit
     assign bank_hit[b] = (bank_ctrl_i[b].state != BANK_FREE) && (bank_ctrl_i[b].slot == entry_slot_i);
   end
 
-  assign entry_bank  = bank_hit[1];
+  assign entry_bank = bank_hit[1];
   assign group_ready = entry_valid_i && !entry_rejected_i && (|bank_hit)
                     && (done_count_q[entry_bank] != used_count_q[entry_bank]);
-  assign next_group  = entry_open_q ? entry_group_q : entry_first_i;
-  assign next_line   = entry_open_q ? entry_line_q : entry_line_i;
+  assign next_group = entry_open_q ? entry_group_q : entry_first_i;
+  assign next_line = entry_open_q ? entry_line_q : entry_line_i;
 
   // --------------------------------------------------------------------------
   // Status record choice
@@ -337,9 +339,9 @@ module ivm_axi_master_write
                            && !bank_status_ready && fail_valid_i;
   assign start_group        = (mode_q == MODE_IDLE) && !start_status_bank && !start_status_fetch
                            && group_ready;
-  assign skip_entry         = (mode_q == MODE_IDLE) && entry_valid_i && entry_rejected_i;
+  assign skip_entry = (mode_q == MODE_IDLE) && entry_valid_i && entry_rejected_i;
 
-  assign order_pop   = start_status_bank;
+  assign order_pop = start_status_bank;
   assign entry_pop_o = skip_entry || (start_group && (next_group == entry_last_i));
 
   always_comb begin
@@ -351,15 +353,15 @@ module ivm_axi_master_write
   // Beat issue
   // --------------------------------------------------------------------------
 
-  logic [W_LEVEL_W-1:0] w_level;
-  stage_t               stage1_q;
-  stage_t               stage2_q;
-  logic [W_LEVEL_W:0]   w_committed;
-  logic                 w_room;
+  logic   [W_LEVEL_W-1:0] w_level;
+  stage_t                 stage1_q;
+  stage_t                 stage2_q;
+  logic   [  W_LEVEL_W:0] w_committed;
+  logic                   w_room;
 
   assign w_committed = (W_LEVEL_W + 1)'(w_level) + (W_LEVEL_W + 1)'(stage1_q.valid)
                      + (W_LEVEL_W + 1)'(stage2_q.valid);
-  assign w_room      = w_committed < (W_LEVEL_W + 1)'(W_DEPTH);
+  assign w_room = w_committed < (W_LEVEL_W + 1)'(W_DEPTH);
 
   beat_kind_e beat_kind;
   logic       beat_read;
@@ -411,8 +413,8 @@ module ivm_axi_master_write
 
   // Burst length at a burst start
   logic [BURST_W-1:0] burst_beats;
-  logic [BEAT_W-1:0]  record_left;
-  logic [PAGE_W-1:0]  page_left;
+  logic [ BEAT_W-1:0] record_left;
+  logic [ PAGE_W-1:0] page_left;
 
   assign record_left = BEAT_W'(RECORD_BEATS) - beat_q;
   assign page_left   = PAGE_W'(AXI_PAGE_BEATS) - PAGE_W'(line_q[$clog2(AXI_PAGE_BEATS)-1:0]);
@@ -430,19 +432,19 @@ module ivm_axi_master_write
     end
   end
 
-  logic       burst_start;
-  logic       aw_room;
-  logic       issue;
-  logic       issue_last;
-  logic       record_end;
+  logic               burst_start;
+  logic               aw_room;
+  logic               issue;
+  logic               issue_last;
+  logic               record_end;
   logic [BURST_W-1:0] burst_left_next;
 
   assign burst_start = (mode_q != MODE_IDLE) && (burst_left_q == '0);
   assign issue = (mode_q != MODE_IDLE) && w_room && !read_conflict
               && (!burst_start || (!tag_full && aw_room));
   assign burst_left_next = (burst_start ? burst_beats : burst_left_q) - 1'b1;
-  assign issue_last      = (burst_left_next == '0);
-  assign record_end      = (mode_q == MODE_STATUS) || (beat_q == BEAT_W'(RECORD_BEATS - 1));
+  assign issue_last = (burst_left_next == '0);
+  assign record_end = (mode_q == MODE_STATUS) || (beat_q == BEAT_W'(RECORD_BEATS - 1));
 
   // --------------------------------------------------------------------------
   // Walk registers
@@ -596,12 +598,13 @@ module ivm_axi_master_write
     logic [WEIGHT_W-1:0] im;
     re = weight[WEIGHT_W-1:0];
     im = weight[WEIGHT_IQ_W-1:WEIGHT_W];
-    return {{(SAMPLE_W - WEIGHT_W) {im[WEIGHT_W-1]}}, im,
-            {(SAMPLE_W - WEIGHT_W) {re[WEIGHT_W-1]}}, re};
+    return {
+      {(SAMPLE_W - WEIGHT_W) {im[WEIGHT_W-1]}}, im, {(SAMPLE_W - WEIGHT_W) {re[WEIGHT_W-1]}}, re
+    };
   endfunction
 
-  logic [WORDS-1:0][31:0]            beat_words;
-  logic [MAX_LAYER-1:0][GAIN_W-1:0]  gain_now;
+  logic [    WORDS-1:0][      31:0] beat_words;
+  logic [MAX_LAYER-1:0][GAIN_W-1:0] gain_now;
 
   assign gain_now = gain_rdata_q;
 
@@ -682,9 +685,9 @@ module ivm_axi_master_write
       .level    (w_level)
   );
 
-  axi_addr_t aw_in;
-  logic      aw_push;
-  logic [1:0] aw_level;
+  axi_addr_t       aw_in;
+  logic            aw_push;
+  logic      [1:0] aw_level;
 
   assign aw_push = issue && burst_start;
   assign aw_room = (aw_level < 2'd2);
@@ -717,12 +720,12 @@ module ivm_axi_master_write
 
   // One tag per burst from its address to its response. The tag queue level
   // is the outstanding count, and every ID is zero, so responses come in order.
-  tag_t                   tag_in;
-  tag_t                   tag_head;
-  logic                   tag_valid;
-  logic                   tag_in_ready;
+  tag_t                     tag_in;
+  tag_t                     tag_head;
+  logic                     tag_valid;
+  logic                     tag_in_ready;
   logic [OUTSTANDING_W-1:0] tag_level;
-  logic                   response;
+  logic                     response;
 
   always_comb begin
     tag_in            = '0;
@@ -760,13 +763,13 @@ module ivm_axi_master_write
   assign response_error = b_resp_i[1];
 
   always_comb begin
-    burst_start_bank  = '0;
-    burst_done_bank   = '0;
-    burst_failed_bank = '0;
-    group_ok_bank     = '0;
+    burst_start_bank             = '0;
+    burst_done_bank              = '0;
+    burst_failed_bank            = '0;
+    group_ok_bank                = '0;
     burst_start_bank[cur_bank_q] = aw_push && (mode_q == MODE_GROUP);
     if (response && !tag_head.status) begin
-      burst_done_bank[tag_head.bank]   = 1'b1;
+      burst_done_bank[tag_head.bank] = 1'b1;
       burst_failed_bank[tag_head.bank] = response_error;
       group_ok_bank[tag_head.bank]     = !response_error && tag_head.group_last
                                       && !failed_q[tag_head.bank];
@@ -868,12 +871,12 @@ module ivm_axi_master_write
     end
   end
 
-  assign bank_release_o   = release_q;
+  assign bank_release_o = release_q;
   // Released in the response cycle, so the entry is never reported twice
-  assign fail_ack_o       = status_response && status_fetch_q;
+  assign fail_ack_o = status_response && status_fetch_q;
   assign status_written_o = status_written_q;
-  assign status_count_o   = status_count_q;
-  assign outstanding_o    = 4'(tag_level);
+  assign status_count_o = status_count_q;
+  assign outstanding_o = 4'(tag_level);
   assign status_pending_o = status_pending_q;
   assign slot_busy_o      = (mode_q == MODE_GROUP) || (order_count_q != '0)
                          || (done_count_q[0] != used_count_q[0])
@@ -896,9 +899,13 @@ module ivm_axi_master_write
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> tag_valid);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_o));
+                   aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-                   w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_o));
+                   w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
 
   // Reads complete exactly when the beat reaches the data stage
   assert property (@(posedge clk) disable iff (!rst_n)
