@@ -1279,17 +1279,17 @@ address.
 8.2 Registers
 -------------
 
-The registers of this build occupy offsets 0x080 to 0x0BC and follow the
-rules of section 3. In the inline build these offsets are answered SLVERR.
-Descriptors reach the queue only from the ring. ``DESC_DATA`` still holds its
+The registers of this build occupy offsets 0x080 to 0x0BC and follow the rules
+of section 3. Descriptors reach the queue only from the ring. ``DESC_DATA`` still holds its
 staged words, but every write to ``DESC_PUSH`` is refused as if the queue were
 full (SLVERR, ``QUEUE_FULL`` logged), and ``STATUS[5]`` reads 1.
 ``DESC_LEVEL`` and ``STATUS[4:0]`` read the queue level as before.
 ``IRQ_STATUS[1]`` (slot ready) is set when a status record has been written
 (section 8.5), rather than when a bank becomes complete. The registers that
-belong to the apply array and the streams (``WATCHDOG``, ``SAT_ANT``, ``SAT_LANE``,
-``SINR``, ``CNT_SATURATION`` and the stream fields of ``STATUS`` and
-``SLOT_STATUS``) keep their reset values. The new registers are listed below.
+belong to the apply array and the streams (``WATCHDOG``, ``SAT_ANT``,
+``SAT_LANE``, ``SINR``, ``CNT_SATURATION`` and the stream fields of ``STATUS``
+and ``SLOT_STATUS``) keep their reset values. The new registers are listed
+below.
 
 .. list-table:: Weights-only registers
    :header-rows: 1
@@ -1353,22 +1353,22 @@ belong to the apply array and the streams (``WATCHDOG``, ``SAT_ANT``, ``SAT_LANE
      - [3:0] write bursts outstanding, [4] read burst outstanding, [5] a
        slot is being written out, [6] a status record is outstanding
 
-``RING_BASE`` and ``RING_SIZE`` must be written only while ``CTRL.ENABLE``
-is clear and no read burst is outstanding (``AXI_STATUS[4]`` clear).
-``RING_PROD`` can be written at any time. ``STATUS_BASE`` and ``STATUS_SIZE`` must be
-written only while no slot is being written out and no status record is
-outstanding (``AXI_STATUS[6:5]`` clear). Otherwise the outcome is undefined.
+``RING_BASE`` and ``RING_SIZE`` must be written only while ``CTRL.ENABLE`` is
+clear and no read burst is outstanding (``AXI_STATUS[4]`` clear).
+``RING_PROD`` can be written at any time. ``STATUS_BASE`` and ``STATUS_SIZE``
+must be written only while no slot is being written out and no status record
+is outstanding (``AXI_STATUS[6:5]`` clear). Otherwise the outcome is
+undefined.
 
 8.3 Descriptor ring
 -------------------
 
 The ring holds ``RING_SIZE`` entries of 64 bytes. Entry ``i`` is at
-``RING_BASE + 64 i`` and holds one descriptor of section 4, word ``w`` at
-byte offset ``4 w``. Software fills
-entries from ``RING_PROD`` onward and then writes the index after the last
-filled entry, modulo ``RING_SIZE``, to ``RING_PROD``. The ring is empty when
-``RING_PROD`` equals ``RING_CONS``, so it holds at most ``RING_SIZE - 1``
-descriptors.
+``RING_BASE + 64 i`` and holds one descriptor of section 4, word ``w`` at byte
+offset ``4 w``. Software fills entries from ``RING_PROD`` onward and then
+writes the index after the last filled entry, modulo ``RING_SIZE``, to
+``RING_PROD``. The ring is empty when ``RING_PROD`` equals ``RING_CONS``, so
+it holds at most ``RING_SIZE - 1`` descriptors.
 
 While ``CTRL.ENABLE`` is set, ``RING_SIZE`` is not zero, ``RING_PROD`` is
 below ``RING_SIZE`` and ``RING_PROD`` differs from ``RING_CONS``, the master
@@ -1430,15 +1430,14 @@ A weight occupies 32 bits, with the real mantissa in bits 15:0 and the
 imaginary mantissa in bits 31:16, each sign-extended from 12 bits. The
 downlink weight of layer ``k`` and antenna ``a`` stands for
 ``w 2^(dl_exp - 11)`` and the uplink weight for ``v 2^(ul_exp - 11)``
-(Ivinghoe-MIMO Numerics Specification, sections 8 and 9). For ``k`` below
-the number ``K`` of set bits of ``own_mask``, the weights are those that the
+(Ivinghoe-MIMO Numerics Specification, sections 8 and 9). For ``k`` below the
+number ``K`` of set bits of ``own_mask``, the weights are those that the
 engine wrote into the bank, including the zero weights of a collapsed layer.
 The weights of layers ``k >= K`` are zero. A muted group has zero weights,
 zero gains and errors, and its side beat carries ``slot``, ``group``,
-``muted``, ``K``, ``own_mask`` and ``layer_map``, with every other field
-zero. Every
-record is written whole, so the memory image of a slot depends only on its
-descriptors, its channel estimates and the registers of section 3.
+``muted``, ``K``, ``own_mask`` and ``layer_map``, with every other field zero.
+Every record is written whole, so the memory image of a slot depends only on
+its descriptors, its channel estimates and the registers of section 3.
 
 The side beat is a sequence of 32-bit words, listed below. Bits not listed
 are zero.
@@ -1520,13 +1519,13 @@ overwritten. Its fields are listed below, and bits not listed are zero.
      - 17:16
      - the first error response (``bresp`` or ``rresp``), 0 when ok
 
-``groups`` is the number of groups of the slot that precede the group of
-the first error response, in write order. For an ok slot it is the number of
-groups of the slot's accepted descriptors, and for a fetch failure it is
-zero. The status record of a slot is written
-after the slot's bank has become complete (section 5.1), so a slot must be
-closed by an ``end_of_slot`` descriptor or by a descriptor of a later slot.
-Status records are written in the order of the events that cause them.
+``groups`` is the number of groups of the slot that precede the group of the
+first error response, in write order. For an ok slot it is the number of
+groups of the slot's accepted descriptors, and for a fetch failure it is zero.
+The status record of a slot is written after the slot's bank has become
+complete (section 5.1), so a slot must be closed by an ``end_of_slot``
+descriptor or by a descriptor of a later slot. Status records are written in
+the order of the events that cause them.
 
 8.6 Slots, banks and errors
 ---------------------------
@@ -1542,11 +1541,11 @@ starts, so no slot is declared late and ``STALE_SLOT``, ``SYMBOL_COUNT``,
 An error response on a write of slot ``s`` aborts the slot. ``AXI`` is logged
 with slot ``s`` and the group of the failed burst. Bursts already issued
 complete, and no write is issued for a later group of the slot. The engine
-still computes those groups and the bank still completes. The failed status record is then written and the bank released as
-for an ok slot, and later slots go on. A failed slot's records after the
-first error are undefined in memory. An error response on the status record
-write itself logs ``AXI`` with the slot and group 0, and the record still
-counts as written.
+still computes those groups and the bank still completes. The failed status
+record is then written and the bank released as for an ok slot, and later
+slots go on. A failed slot's records after the first error are undefined in
+memory. An error response on the status record write itself logs ``AXI`` with
+the slot and group 0, and the record still counts as written.
 
 An error response on a descriptor read drops that entry. It is not pushed
 into the queue, ``RING_CONS`` still advances past it, ``AXI`` is logged with
@@ -1595,10 +1594,11 @@ can be written before the status record of slot ``s``.
 
 A group record is read from the bank at one beat per cycle, except in cycles
 in which the engine writes the same macro, and up to 8 bursts of up to 16
-beats are outstanding. 8 bursts of 16 beats cover 128 beats in flight, about
-one group, so memory with a write latency of several hundred cycles is hidden
-at the engine's rate of one group per 1,100 to 2,400 cycles. The measured
-figures are listed below.
+beats are outstanding. The 128 beats that can be in flight are about one
+record, so a write latency of ``T`` cycles adds about ``T`` cycles to the
+write-out of a group, which must stay below the engine's time per group
+(about 1,100 cycles without nulls, at most 2,400 cycles). The measured figures
+are listed below.
 
 .. list-table:: Measured weights-only throughput
    :header-rows: 1
@@ -1609,9 +1609,9 @@ figures are listed below.
      - Test
    * - 64 antennas, 16 layers, empty nulling set, write latency 50 to 200
        cycles, random backpressure
-     - not yet measured
+     - not yet measured by a committed test
      - 2,400 (with 8 nulls)
-     - ``make test`` (weights-only top-level test)
+     - weights-only top-level test (to be added)
 
 
 9. Errors and Interrupts
