@@ -92,23 +92,9 @@ module ivm_axi_master_write
   localparam int OUTSTANDING_W = $clog2(AXI_WRITE_OUTSTANDING + 1);
   localparam int W_DEPTH = 4;
   localparam int W_LEVEL_W = $clog2(W_DEPTH + 1);
-  localparam int GAIN_DEPTH = NUM_BANK * CFG.NUM_GROUP;
-  localparam int GAIN_AW = $clog2(GAIN_DEPTH);
-  localparam int WORDS = AXI_DATA_W / 32;
-
-  localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << (GAIN_W - 1);
 
   typedef logic [AXI_LINE_W-1:0] line_t;
   typedef logic [COUNT_W-1:0] count_t;
-
-  typedef enum logic [2:0] {
-    BEAT_SIDE   = 3'd0,
-    BEAT_GAIN   = 3'd1,
-    BEAT_ERROR  = 3'd2,
-    BEAT_ZERO   = 3'd3,
-    BEAT_WEIGHT = 3'd4,
-    BEAT_STATUS = 3'd5
-  } beat_kind_e;
 
   typedef enum logic [1:0] {
     MODE_IDLE   = 2'd0,
@@ -122,45 +108,6 @@ module ivm_axi_master_write
     logic [GROUP_W-1:0] group;
     logic               group_last;
   } tag_t;
-
-  typedef struct packed {
-    logic valid;
-    beat_kind_e kind;
-    logic read;
-    logic last;
-  } stage_t;
-
-  // --------------------------------------------------------------------------
-  // Gains of every written group
-  // --------------------------------------------------------------------------
-
-  // The weight store keeps only the sums of the gains, so the master keeps
-  // each group's own. The error field is formed again from the gain.
-  logic                        gain_read;
-  logic [         GAIN_AW-1:0] gain_read_addr;
-  logic [MAX_LAYER*GAIN_W-1:0] gain_rdata;
-  logic [MAX_LAYER*GAIN_W-1:0] gain_rdata_q;
-
-  function automatic logic [GAIN_AW-1:0] gain_addr(logic bank, logic [GROUP_W-1:0] group);
-    return GAIN_AW'(bank ? CFG.NUM_GROUP : 0) + GAIN_AW'(group);
-  endfunction
-
-  ivm_ram_1r1w #(
-      .WIDTH(MAX_LAYER * GAIN_W),
-      .DEPTH(GAIN_DEPTH)
-  ) u_gain_ram (
-      .clk  (clk),
-      .re   (gain_read),
-      .raddr(gain_read_addr),
-      .rdata(gain_rdata),
-      .we   (side_wr_i.valid),
-      .waddr(gain_addr(side_wr_i.bank, side_wr_i.group)),
-      .wdata(side_wr_i.gain)
-  );
-
-  always_ff @(posedge clk) begin
-    gain_rdata_q <= gain_rdata;
-  end
 
   // --------------------------------------------------------------------------
   // Per-bank bookkeeping
@@ -280,9 +227,8 @@ module ivm_axi_master_write
   line_t                     entry_line_q;
 
   // Side fields of the current record, captured from the side read
-  logic                      record_muted_q;
-  logic   [       LAYER_W:0] record_layers_q;
-  logic   [   MAX_LAYER-1:0] record_collapsed_q;
+  logic                      record_muted;
+  logic   [       LAYER_W:0] record_layers;
 
   // Status record
   logic                      status_pending_q;
@@ -353,22 +299,22 @@ module ivm_axi_master_write
   // Beat issue
   // --------------------------------------------------------------------------
 
-  logic   [W_LEVEL_W-1:0] w_level;
-  stage_t                 stage1_q;
-  stage_t                 stage2_q;
-  logic   [  W_LEVEL_W:0] w_committed;
-  logic                   w_room;
+  logic           [W_LEVEL_W-1:0] w_level;
+  ivm_axim_beat_t                 stage1_q;
+  ivm_axim_beat_t                 stage2_q;
+  logic           [  W_LEVEL_W:0] w_committed;
+  logic                           w_room;
 
   assign w_committed = (W_LEVEL_W + 1)'(w_level) + (W_LEVEL_W + 1)'(stage1_q.valid)
                      + (W_LEVEL_W + 1)'(stage2_q.valid);
   assign w_room = w_committed < (W_LEVEL_W + 1)'(W_DEPTH);
 
-  beat_kind_e beat_kind;
-  logic       beat_read;
-  logic       layer_active;
-  logic       read_conflict;
+  ivm_axim_beat_e beat_kind;
+  logic           beat_read;
+  logic           layer_active;
+  logic           read_conflict;
 
-  assign layer_active = !record_muted_q && ((LAYER_W + 1)'(weight_layer_q) < record_layers_q);
+  assign layer_active = !record_muted && ((LAYER_W + 1)'(weight_layer_q) < record_layers);
 
   always_comb begin
     beat_kind = BEAT_WEIGHT;
@@ -539,8 +485,9 @@ module ivm_axi_master_write
     side_rd_req_o.group = cur_group_q;
   end
 
-  assign gain_read      = do_read && (beat_kind == BEAT_GAIN);
-  assign gain_read_addr = gain_addr(cur_bank_q, cur_group_q);
+  logic gain_read;
+
+  assign gain_read = do_read && (beat_kind == BEAT_GAIN);
 
   // --------------------------------------------------------------------------
   // Beat pipeline, matched to the read latency of the weight store
@@ -559,131 +506,55 @@ module ivm_axi_master_write
     end
   end
 
-  // Side fields, kept for the error beat and the weight reads
-  logic [LAYER_W:0] side_layers;
-
-  always_comb begin
-    side_layers = '0;
-    for (int user = 0; user < MAX_LAYER; user++) begin
-      side_layers = side_layers + (LAYER_W + 1)'(side_rd_rsp_i.side.own_mask[user]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_muted_q     <= 1'b0;
-      record_layers_q    <= '0;
-      record_collapsed_q <= '0;
-    end else if (stage2_q.valid && (stage2_q.kind == BEAT_SIDE)) begin
-      record_muted_q     <= side_rd_rsp_i.side.muted;
-      record_layers_q    <= side_layers;
-      record_collapsed_q <= side_rd_rsp_i.side.collapsed;
-    end
-  end
-
-  logic [MAX_LAYER-1:0][GAIN_W-1:0] record_gain_q;
-
-  always_ff @(posedge clk) begin
-    if (stage2_q.valid && (stage2_q.kind == BEAT_GAIN)) begin
-      record_gain_q <= gain_rdata_q;
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Beat data
   // --------------------------------------------------------------------------
 
-  function automatic logic [31:0] weight_word(logic [WEIGHT_IQ_W-1:0] weight);
-    logic [WEIGHT_W-1:0] re;
-    logic [WEIGHT_W-1:0] im;
-    re = weight[WEIGHT_W-1:0];
-    im = weight[WEIGHT_IQ_W-1:WEIGHT_W];
-    return {
-      {(SAMPLE_W - WEIGHT_W) {im[WEIGHT_W-1]}}, im, {(SAMPLE_W - WEIGHT_W) {re[WEIGHT_W-1]}}, re
-    };
-  endfunction
-
-  logic [    WORDS-1:0][      31:0] beat_words;
-  logic [MAX_LAYER-1:0][GAIN_W-1:0] gain_now;
-
-  assign gain_now = gain_rdata_q;
+  ivm_axim_record_t status_record;
 
   always_comb begin
-    beat_words = '0;
-    case (stage2_q.kind)
-      BEAT_SIDE: begin
-        beat_words[0][7:0]   = cur_slot_q;
-        beat_words[0][14:8]  = cur_group_q;
-        beat_words[0][16]    = side_rd_rsp_i.side.muted;
-        beat_words[0][28:24] = side_layers;
-        beat_words[1][15:0]  = side_rd_rsp_i.side.own_mask;
-        beat_words[1][31:16] = side_rd_rsp_i.side.collapsed;
-        {beat_words[3], beat_words[2]} = side_rd_rsp_i.side.layer_map;
-        beat_words[4][7:0]   = side_rd_rsp_i.side.dl_exp;
-        beat_words[4][15:8]  = side_rd_rsp_i.side.ul_exp;
-        beat_words[4][19:16] = 4'(side_rd_rsp_i.side.rank);
-      end
-      BEAT_GAIN: begin
-        for (int layer = 0; layer < MAX_LAYER; layer++) begin
-          beat_words[layer] = 32'(gain_now[layer]);
-        end
-      end
-      BEAT_ERROR: begin
-        for (int layer = 0; layer < MAX_LAYER; layer++) begin
-          if (!record_muted_q && ((LAYER_W + 1)'(layer) < record_layers_q)
-              && !record_collapsed_q[layer]) begin
-            beat_words[layer] = 32'(GAIN_ONE - record_gain_q[layer]);
-          end
-        end
-      end
-      BEAT_WEIGHT: begin
-        if (stage2_q.read) begin
-          for (int antenna = 0; antenna < WS_ANT_WORD; antenna++) begin
-            beat_words[antenna] = weight_word(ws_rd_rsp_i.data[WEIGHT_IQ_W*antenna+:WEIGHT_IQ_W]);
-          end
-        end
-      end
-      BEAT_STATUS: begin
-        beat_words[0][7:0]   = status_slot_q;
-        beat_words[0][9:8]   = status_code_q;
-        beat_words[0][19:16] = (status_code_q != 2'd0) ? 4'(ERR_AXI) : 4'd0;
-        beat_words[1]        = 32'(status_groups_q);
-        beat_words[2]        = status_count_q;
-        beat_words[3][15:0]  = status_index_field_q;
-        beat_words[3][17:16] = status_resp_q;
-      end
-      default: ;
-    endcase
+    status_record            = '0;
+    status_record.slot       = status_slot_q;
+    status_record.status     = status_code_q;
+    status_record.groups     = status_groups_q;
+    status_record.number     = status_count_q;
+    status_record.ring_index = status_index_field_q;
+    status_record.resp       = status_resp_q;
   end
 
-  // --------------------------------------------------------------------------
-  // Write data, address and response queues
-  // --------------------------------------------------------------------------
-
-  axi_wdata_t w_in;
-  logic       w_in_ready;
-
-  always_comb begin
-    w_in      = '0;
-    w_in.data = beat_words;
-    w_in.strb = '1;
-    w_in.last = stage2_q.last;
-  end
-
-  ivm_fifo #(
-      .data_t(axi_wdata_t),
-      .DEPTH (W_DEPTH)
-  ) u_w_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (stage2_q.valid),
-      .in_ready (w_in_ready),
-      .in_data  (w_in),
-      .out_valid(w_valid_o),
-      .out_ready(w_ready_i),
-      .out_data (w_o),
-      .level    (w_level)
+  ivm_axi_master_pack #(
+      .CFG          (CFG),
+      .axi_wdata_t  (axi_wdata_t),
+      .beat_t       (ivm_axim_beat_t),
+      .record_t     (ivm_axim_record_t),
+      .side_wr_t    (side_wr_t),
+      .ws_rd_rsp_t  (ws_rd_rsp_t),
+      .side_rd_rsp_t(side_rd_rsp_t),
+      .W_DEPTH      (W_DEPTH)
+  ) u_pack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .side_wr_i    (side_wr_i),
+      .gain_read_i  (gain_read),
+      .gain_bank_i  (cur_bank_q),
+      .gain_group_i (cur_group_q),
+      .beat_i       (stage2_q),
+      .slot_i       (cur_slot_q),
+      .group_i      (cur_group_q),
+      .record_i     (status_record),
+      .ws_rd_rsp_i  (ws_rd_rsp_i),
+      .side_rd_rsp_i(side_rd_rsp_i),
+      .muted_o      (record_muted),
+      .layers_o     (record_layers),
+      .w_valid_o    (w_valid_o),
+      .w_o          (w_o),
+      .w_ready_i    (w_ready_i),
+      .w_level_o    (w_level)
   );
+
+  // --------------------------------------------------------------------------
+  // Write address and response queues
+  // --------------------------------------------------------------------------
 
   axi_addr_t       aw_in;
   logic            aw_push;
@@ -894,7 +765,6 @@ module ivm_axi_master_write
     else $error("ivm_axi_master_write: records shorter than the read pipeline");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) stage2_q.valid |-> w_in_ready);
   assert property (@(posedge clk) disable iff (!rst_n) aw_push |-> aw_in_ready && tag_in_ready);
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> tag_valid);
 
@@ -902,44 +772,11 @@ module ivm_axi_master_write
                    aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
       aw_o
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   w_valid_o && !w_ready_i |=> w_valid_o && $stable(
-      w_o
-  ));
-
-  // Reads complete exactly when the beat reaches the data stage
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stage2_q.valid && stage2_q.read && (stage2_q.kind == BEAT_WEIGHT)
-                   |-> ws_rd_rsp_i.valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stage2_q.valid && (stage2_q.kind == BEAT_SIDE) |-> side_rd_rsp_i.valid);
-
-  // A group read out of its bank has been written there
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stage2_q.valid && (stage2_q.kind == BEAT_SIDE) |-> side_rd_rsp_i.scheduled);
 
   // The engine's writes land only in a writing bank of their own slot
   assert property (@(posedge clk) disable iff (!rst_n)
                    group_done_i.valid |-> (bank_ctrl_i[group_done_i.bank].state == BANK_WRITING)
                                        && (bank_ctrl_i[group_done_i.bank].slot == group_done_i.slot));
-
-  // The error field is the complement of the gain, so only the gain is kept
-  logic [LAYER_W:0] written_layers;
-
-  always_comb begin
-    written_layers = '0;
-    for (int user = 0; user < MAX_LAYER; user++) begin
-      written_layers = written_layers + (LAYER_W + 1)'(side_wr_i.side.own_mask[user]);
-    end
-  end
-
-  for (genvar layer = 0; layer < MAX_LAYER; layer++) begin : g_error_assert
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     side_wr_i.valid |-> side_wr_i.error[layer]
-                         == ((!side_wr_i.side.muted && ((LAYER_W + 1)'(layer) < written_layers)
-                              && !side_wr_i.side.collapsed[layer])
-                             ? GAIN_ONE - side_wr_i.gain[layer] : '0));
-  end
 
   for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank_assert
     assert property (@(posedge clk) disable iff (!rst_n) used_count_q[b] <= done_count_q[b]);

@@ -500,6 +500,33 @@ package ivm_pkg;
     logic                   r_last;
   } ivm_axi_rsp_t;
 
+  // Beats of a group record, and the status record beat
+  typedef enum logic [2:0] {
+    BEAT_SIDE   = 3'd0,
+    BEAT_GAIN   = 3'd1,
+    BEAT_ERROR  = 3'd2,
+    BEAT_ZERO   = 3'd3,
+    BEAT_WEIGHT = 3'd4,
+    BEAT_STATUS = 3'd5
+  } ivm_axim_beat_e;
+
+  typedef struct packed {
+    logic                    valid;
+    ivm_axim_beat_e          kind;
+    logic                    read;
+    logic                    last;
+  } ivm_axim_beat_t;
+
+  // Fields of a status record
+  typedef struct packed {
+    logic [SLOT_W-1:0]       slot;
+    logic [1:0]              status;
+    logic [GROUP_W:0]        groups;
+    logic [31:0]             number;
+    logic [RING_INDEX_W-1:0] ring_index;
+    logic [1:0]              resp;
+  } ivm_axim_record_t;
+
   // Ring and status area set up by software
   typedef struct packed {
     logic [AXI_LINE_W-1:0]   ring_base;

@@ -2,6 +2,7 @@ ivm_pkg.sv
 ivm_num_pkg.sv
 ivm_axi_master.sv
 ivm_axi_master_fetch.sv
+ivm_axi_master_pack.sv
 ivm_axi_master_write.sv
 ivm_axil_cdc.sv
 ivm_chan_ingest.sv
