@@ -145,7 +145,7 @@ def build_value(preset, weights_only=0):
             | cfg["NUM_GROUP"] << 20 | cfg["NUM_COLUMN"] << 28 | weights_only << 31)
 
 
-# Error codes, section 8
+# Error codes, section 9
 ERR = dict(LATE_JOB=1, DESC_REJECT=2, QUEUE_FULL=3, GROUP_MALFORMED=4, GROUP_ORDER=5,
            SYMBOL_LENGTH=6, PORT_MISMATCH=7, STALE_SLOT=8, SYMBOL_COUNT=9,
            WATCHDOG=10, AXI=11)
