@@ -258,12 +258,14 @@ registers are reset by the core reset.
      - ``RANK_THRESHOLD``
      - RW
      - 0x0100
-     - [15:0] neighbor rank threshold
+     - [15:0] neighbor rank threshold, a power ratio with 16 fraction bits
+       (Ivinghoe-MIMO Numerics Specification, section 13)
    * - 0x018
      - ``COLLAPSE_RATIO``
      - RW
      - 0x0100
-     - [15:0] own-row collapse ratio
+     - [15:0] own-row collapse ratio, a power ratio with 16 fraction bits
+       (Ivinghoe-MIMO Numerics Specification, section 14)
    * - 0x01C
      - ``PIVOT_FLOOR``
      - RW
@@ -329,12 +331,14 @@ registers are reset by the core reset.
      - ``CNT_RANK_DROP``
      - RC
      - 0
-     - neighbor rows dropped by the rank threshold
+     - neighbor directions dropped by the rank threshold, added once per
+       group when its basis is complete
    * - 0x060
      - ``CNT_LAYER_COLLAPSE``
      - RC
      - 0
-     - own layers flagged as collapsed
+     - set bits of ``side.collapsed`` of every written group, that is own
+       layers flagged by the projection or zero on arrival
    * - 0x064
      - ``CNT_PIVOT_FLOOR``
      - RC
@@ -498,7 +502,6 @@ holds.
 * ``first_group > last_group``, or ``last_group >= NUM_GROUP``.
 * ``own_mask`` is zero or has a bit at or above ``NUM_LAYER``.
 * Two active own users map to the same stream lane.
-* ``null_mask`` is not zero (this build forms no nulls).
 * Its slot is older than the slot of the descriptor before it.
 * Its slot is that of the descriptor before it, and that slot has been
   closed.

@@ -21,15 +21,24 @@ Interface Specification.
 
 The group is solved in the following order.
 
-1. The own rows ``h`` of the group sit in the row file of the vector engine
-   (section 3).
-2. ``ivm_gram`` forms ``G = h h^H`` and the two regularization terms
+1. The own rows ``h`` and the neighbor rows of the group sit in the row file
+   of the vector engine (section 3).
+2. ``ivm_orth`` forms an orthonormal basis ``Q`` of the neighbor rows and
+   drops dependent directions (section 13).
+3. ``ivm_proj`` replaces every own row by its projection
+   ``H_p = H - (H Q^H) Q`` in place and flags collapsed layers (section 14).
+   From here on ``h`` denotes the projected rows.
+4. ``ivm_gram`` forms ``G = h h^H`` and the two regularization terms
    (section 4).
-3. ``ivm_chol`` factors ``G + alpha I`` (downlink) and ``G + sigma^2 I``
+5. ``ivm_chol`` factors ``G + alpha I`` (downlink) and ``G + sigma^2 I``
    (uplink) with the reciprocal square root of section 5 (section 6).
-4. ``ivm_solve`` runs the forward and backward substitutions on the row file
+6. ``ivm_solve`` runs the forward and backward substitutions on the row file
    for both sets (section 7), normalizes the downlink set (section 8), forms
    the uplink gains (section 9) and writes the weight store (section 10).
+
+Steps 2 and 3 run only for an unmuted group with at least one active layer
+and at least one neighbor row. Otherwise the own rows are used as loaded, so
+``H_p = H``.
 
 1.1 Conventions
 ---------------
@@ -443,7 +452,8 @@ weight word. Its fields are listed below.
      - bit ``k`` set for collapsed layer ``k``
      - 0
    * - ``side.rank``
-     - neighbor rows kept, 0 while no orthonormalizer feeds the solve
+     - basis rows kept (section 13), 0 when steps 2 and 3 of section 1 do
+       not run
      - 0
    * - ``gain[k]``, ``error[k]``
      - section 9 for ``k < K``, zero above
@@ -497,3 +507,176 @@ grows with the condition number of ``G + r I``. A layer whose pivot lies
 close to the floor has few significant bits in its weights. Comparisons
 against a float64 model must use a tolerance that scales with this condition
 number, while the bit-accurate model of this document matches exactly.
+
+13. Neighbor Basis
+==================
+
+``ivm_orth`` turns the neighbor rows of a group into an orthonormal basis by
+modified Gram-Schmidt in right-looking order, with one re-orthogonalization
+pass. It works in place on the row file with the operations of section 3 and
+its own instance of the reciprocal square root of section 5.
+
+13.1 Rows and formats
+---------------------
+
+``L`` is the number of set bits of ``null_mask``, and neighbor ``j`` (0 to
+``L - 1``) is the ``j``-th set bit ``n_j`` in ascending order. Its channel is
+normalized with the rest of the group (section 2) and loaded sign-extended
+into row ``ROW_BASIS + n_j``, which is called ``r_j`` below. The basis row
+``q_j`` replaces ``r_j`` in the same row.
+
+The values of this section and section 14 have the formats listed below.
+
+.. list-table:: Basis formats
+   :header-rows: 1
+
+   * - Value
+     - Format
+   * - ``r_j``, ``q_j``, own rows
+     - 18-bit signed lanes, as every row of section 3
+   * - ``q_j`` after its scale
+     - ``sum_l |q_j[l]|^2 ~ 2^32``, so ``2^16`` stands for a unit norm
+   * - ``P_j``, ``d_j``, ``P_k``, ``P'_k``
+     - ``dot_re`` of ``VOP_DOT`` of a row with itself, unsigned, below
+       ``2^42``
+   * - ``c``
+     - complex ``VOP_DOT`` result, exact
+   * - ``cq``
+     - coefficient of section 13.2, 18-bit signed parts with
+       ``|cq.re|, |cq.im| <= 2^16``
+   * - ``RANK_THRESHOLD``, ``COLLAPSE_RATIO``
+     - unsigned power ratios with 16 fraction bits (``0x0100`` is
+       ``2^-8``)
+
+13.2 Removal of a basis row
+---------------------------
+
+``remove(b, q, c)`` takes the component along the basis row ``q`` out of row
+``b``, where ``c`` is ``VOP_DOT`` with ``a = b`` and ``b = q`` (the exact
+``b q^H``). The coefficient is reduced to 17 significant bits.
+
+1. ``m = max(|c.re|, |c.im|)``.
+2. ``e = max(0, bitlen(m) - 16)``.
+3. ``cq = rnd(c, e)``, so ``|cq|`` is at most ``2^16`` in each part.
+4. ``VOP_UPDATE`` with ``a = q``, ``b = b``, ``c = cq`` and ``s = 32 - e``,
+   that is ``b[l] = sat(b[l] - rnd(cq q[l], 32 - e), 18)``.
+
+The shift ``32 - e`` divides by the squared norm ``2^32`` of ``q``.
+
+13.3 First pass
+---------------
+
+1. ``P_j = dot_re`` of ``VOP_DOT`` with ``a = b = r_j`` for every ``j``,
+   before any row changes. ``P_j`` is the original power of neighbor ``j``.
+2. For ``j`` from 0 to ``L - 1``:
+
+   a. ``d_j = dot_re`` of ``VOP_DOT`` with ``a = b = r_j``, taken after the
+      removals of the earlier steps (``d_0 = P_0``). ``d_j`` is the square
+      of the first-pass diagonal ``r_jj``.
+   b. Direction ``j`` is dropped when ``2^16 d_j <= RANK_THRESHOLD P_j``,
+      exact in integers. A dropped row is not scaled, is not removed from
+      any later row, takes part in neither the second pass nor the
+      projection, and is never read again.
+   c. Otherwise direction ``j`` is kept. With ``(y_j, k_j) = rsqrt(d_j)``,
+      ``VOP_SCALE`` of ``r_j`` in place with ``c = (y_j, 0)`` and
+      ``s = k_j`` turns it into ``q_j``.
+   d. For a kept direction, ``remove(r_i, q_j, c_ij)`` for every later row
+      ``i > j``, dropped or not yet decided, with ``c_ij`` taken by
+      ``VOP_DOT`` of ``r_i`` and ``q_j`` just before its removal.
+
+A dropped direction changes no other row, so the rows after it are reduced
+only by the kept directions before them. An all-zero neighbor row always has
+``d_j = 0`` and is dropped, whatever the threshold.
+
+13.4 Second pass
+----------------
+
+The kept rows ``q_j`` are taken in ascending ``j``. For each kept ``j`` in
+that order:
+
+1. ``d'_j = dot_re`` of ``VOP_DOT`` with ``a = b = q_j``.
+2. With ``(y'_j, k'_j) = rsqrt(d'_j)``, ``VOP_SCALE`` of ``q_j`` in place
+   with ``c = (y'_j, 0)`` and ``s = k'_j``.
+3. ``remove(q_i, q_j, c)`` for every later kept row ``i``, with ``c`` taken
+   by ``VOP_DOT`` of ``q_i`` and ``q_j`` just before its removal.
+
+The second pass has no rank test, so it keeps every row that the first pass
+kept.
+
+13.5 Result
+-----------
+
+The rank ``R`` of the group is the number of kept directions, and ``L - R``
+directions are dropped. The basis ``Q`` has ``R`` rows, the kept ``q_j`` in
+ascending ``j``, which stay in rows ``ROW_BASIS + n_j``. ``R`` is written to
+``side.rank`` (section 10), and ``L - R`` is reported once per group to
+``CNT_RANK_DROP`` when the basis is complete.
+
+``RANK_THRESHOLD`` is the square of the smallest kept first-pass diagonal
+relative to the norm of the original row. Its reset value ``0x0100`` drops a
+direction whose part outside the earlier kept directions carries at most
+``2^-8`` of its power, that is at most 1/16 of its amplitude. A value of 0
+drops only rows that are exactly dependent in fixed point.
+
+The results above equal those of executing the operations one at a time in
+the order given. The RTL interleaves operations on different rows, which
+gives the same results under the rules of section 3.
+
+13.6 Basis accuracy
+-------------------
+
+With ``Q`` in units of ``2^16``, every entry of ``Q Q^H 2^-32 - I`` has a
+magnitude below ``2^-12`` (2.4e-4) at ``N = 64``. The bound follows from the
+second pass. The scale of ``q_j`` leaves a lane rounding error of at most 1/2
+in each part, a vector of norm at most ``sqrt(2N) / 2 = 5.7``, which is
+``2^-13.5`` relative to ``2^16``. The reciprocal square root is accurate to
+``2^-15``. The diagonal therefore lies within
+``2 (2^-15 + 2^-13.5) < 2^-12`` of 1. An off-diagonal entry collects the
+rounding of one removal and of one scale, each at most ``2^-13.5``, and
+second-order terms from the first pass, which stay below ``2^-12`` in total.
+The bound was checked with the bit-exact steps of this section on Rayleigh
+groups of 1 to 8 neighbors and 1 to 16 layers, on neighbor rows from full
+scale down to an RMS of 8, and on pairs of neighbors that differ by 1 to 10
+percent. The largest entry seen was 8.7e-5.
+
+14. Projection
+==============
+
+``ivm_proj`` projects the ``K`` own rows ``h_k`` (the own rows of the job's
+copy, in layer order) onto the complement of the basis ``Q`` of section 13,
+in place. The projection is the order-independent form
+``H_p = H - (H Q^H) Q``, so every coefficient is taken from the original own
+rows. It runs for every group in which ``ivm_orth`` runs, also when ``R = 0``.
+
+1. ``P_k = dot_re`` of ``VOP_DOT`` with ``a = b = h_k``, for every ``k``.
+2. ``c_kj = VOP_DOT`` with ``a = h_k`` and ``b = q_j``, for every ``k`` and
+   every kept ``j``, all before any own row changes.
+3. For every ``k``, ``remove(h_k, q_j, c_kj)`` (section 13.2) for the kept
+   ``j`` in ascending order.
+4. ``P'_k = dot_re`` of ``VOP_DOT`` with ``a = b = h_k`` after the removals
+   of step 3.
+5. Layer ``k`` is flagged when ``2^16 P'_k <= COLLAPSE_RATIO P_k``, exact in
+   integers. A flagged row is written as zero by ``VOP_SCALE`` of ``h_k`` in
+   place with ``c = (0, 0)`` and ``s = 0``.
+
+A flagged layer has ``G[k][k] = 0`` and is therefore collapsed under
+sections 6 to 10. It gets zero weights in both sets, adds nothing to the
+power normalization, has ``gain = error = 0`` and sets its bit of
+``side.collapsed``. ``CNT_LAYER_COLLAPSE`` counts the set bits of
+``side.collapsed`` of every written group, so it counts flagged layers
+together with layers whose row was zero on arrival. An own row that is zero
+on arrival has ``P_k = 0`` and is flagged as well, with no change to the
+result.
+
+``COLLAPSE_RATIO`` is the smallest fraction of its power that a layer must
+keep. Its reset value ``0x0100`` flags a layer that keeps at most ``2^-8`` of
+its power after the projection. Only an own row that lies close to the span
+of the neighbor rows is flagged.
+
+Rows of ``H_p`` can exceed the 16-bit range of the loaded rows, up to the
+18-bit saturation of the updates. The sections that follow read them as
+18-bit rows, and the uplink gain of section 9 is taken against ``H_p``.
+
+``RANK_THRESHOLD`` and ``COLLAPSE_RATIO`` are read when each comparison is
+made. They must be changed only while the engine is idle (``STATUS`` bit 14
+clear), because a group in progress may otherwise see either value.
