@@ -21,6 +21,10 @@ ivm_chol.sv
 ivm_clock_gate.sv
 ivm_fifo.sv
 ivm_gram.sv
+ivm_basis_coef.sv
+ivm_ratio_cmp.sv
+ivm_orth.sv
+ivm_proj.sv
 ivm_job_seq.sv
 ivm_job_seq_bank.sv
 ivm_job_seq_dispatch.sv

@@ -40,29 +40,36 @@ module ivm_weight_engine
 
   // Owner of the vector engine. The front of a group runs in the order of
   // front_step_e, and solve then takes the oldest finished group.
-  typedef enum logic [1:0] {
-    OWNER_NONE  = 2'd0,
-    OWNER_LOAD  = 2'd1,
-    OWNER_GRAM  = 2'd2,
-    OWNER_SOLVE = 2'd3
+  typedef enum logic [2:0] {
+    OWNER_NONE  = 3'd0,
+    OWNER_LOAD  = 3'd1,
+    OWNER_ORTH  = 3'd2,
+    OWNER_PROJ  = 3'd3,
+    OWNER_GRAM  = 3'd4,
+    OWNER_SOLVE = 3'd5
   } owner_e;
 
   // Front phases in the order they run on a group
-  typedef enum logic {
-    STEP_LOAD = 1'b0,
-    STEP_GRAM = 1'b1
+  typedef enum logic [1:0] {
+    STEP_LOAD = 2'd0,
+    STEP_ORTH = 2'd1,
+    STEP_PROJ = 2'd2,
+    STEP_GRAM = 2'd3
   } front_step_e;
 
-  localparam int NUM_UNIT   = 4;
+  localparam int NUM_UNIT   = 6;
   localparam int UNIT_VEC   = 0;
   localparam int UNIT_LOAD  = 1;
-  localparam int UNIT_GRAM  = 2;
-  localparam int UNIT_SOLVE = 3;
+  localparam int UNIT_ORTH  = 2;
+  localparam int UNIT_PROJ  = 3;
+  localparam int UNIT_GRAM  = 4;
+  localparam int UNIT_SOLVE = 5;
 
   // Groups that finished the front and wait for solve
   localparam int SOLVE_SLOTS = 2;
 
   localparam logic [MAX_LAYER-1:0] LAYER_MASK = MAX_LAYER'((1 << CFG.NUM_LAYER) - 1);
+  localparam logic [MAX_NULL-1:0]  NULL_MASK  = MAX_NULL'((1 << CFG.NUM_NULL) - 1);
 
   // --------------------------------------------------------------------------
   // Sequencing state
@@ -77,15 +84,30 @@ module ivm_weight_engine
   ivm_engine_job_t [SOLVE_SLOTS-1:0] waiting_q;
   logic            [1:0]             waiting_count_q;
 
+  // Neighbor rows kept for the front group, and the rank of each waiting
+  // group, which only the side entry needs
+  logic [MAX_NULL-1:0]                 front_basis_q;
+  logic [NULL_W:0]                     front_rank_q;
+  logic [SOLVE_SLOTS-1:0][NULL_W:0]    waiting_rank_q;
+
   ivm_engine_job_t                   load_job;
+  ivm_engine_job_t                   orth_job;
+  ivm_engine_job_t                   proj_job;
   ivm_engine_job_t                   gram_job;
   ivm_engine_job_t                   solve_job;
   logic                              load_job_ready;
+  logic                              orth_job_ready;
+  logic                              proj_job_ready;
   logic                              gram_job_ready;
   logic                              solve_job_ready;
   logic                              load_done;
+  logic                              orth_done;
+  logic                              proj_done;
   logic                              gram_done;
   logic                              solve_done;
+  logic [MAX_NULL-1:0]               orth_basis;
+  logic [NULL_W:0]                   orth_rank;
+  logic [NULL_W:0]                   orth_drops;
   logic                              factor_ready;
 
   // --------------------------------------------------------------------------
@@ -96,6 +118,7 @@ module ivm_weight_engine
   // the last group of a slot never waits for the next slot
   logic   picking;
   logic   front_empty;
+  logic   front_nulling;
   logic   take_group;
   owner_e next_owner;
   logic   front_finish;
@@ -104,6 +127,10 @@ module ivm_weight_engine
   // A muted group, or one without a layer, has no Gram matrix
   assign front_empty = front_job_q.group_info.muted
                     || ((front_job_q.group_info.task_info.own_mask & LAYER_MASK) == '0);
+
+  // An empty nulling set leaves the own rows as loaded
+  assign front_nulling = !front_empty
+                      && ((front_job_q.group_info.task_info.null_mask & NULL_MASK) != '0);
 
   always_comb begin
     next_owner   = OWNER_NONE;
@@ -115,6 +142,8 @@ module ivm_weight_engine
       if (front_valid_q) begin
         unique case (front_step_q)
           STEP_LOAD: next_owner = OWNER_LOAD;
+          STEP_ORTH: next_owner = OWNER_ORTH;
+          STEP_PROJ: next_owner = OWNER_PROJ;
           STEP_GRAM: begin
             if (front_empty) begin
               front_finish = 1'b1;
@@ -149,6 +178,8 @@ module ivm_weight_engine
   always_comb begin
     unique case (owner_q)
       OWNER_LOAD:  phase_done = load_done;
+      OWNER_ORTH:  phase_done = orth_done;
+      OWNER_PROJ:  phase_done = proj_done;
       OWNER_GRAM:  phase_done = gram_done;
       OWNER_SOLVE: phase_done = solve_done;
       default:     phase_done = 1'b0;
@@ -158,6 +189,8 @@ module ivm_weight_engine
   always_comb begin
     unique case (owner_q)
       OWNER_LOAD:  job_accept = load_job.valid && load_job_ready;
+      OWNER_ORTH:  job_accept = orth_job.valid && orth_job_ready;
+      OWNER_PROJ:  job_accept = proj_job.valid && proj_job_ready;
       OWNER_GRAM:  job_accept = gram_job.valid && gram_job_ready;
       OWNER_SOLVE: job_accept = solve_job.valid && solve_job_ready;
       default:     job_accept = 1'b0;
@@ -174,6 +207,9 @@ module ivm_weight_engine
       next_copy_q     <= 1'b0;
       waiting_q       <= '0;
       waiting_count_q <= '0;
+      front_basis_q   <= '0;
+      front_rank_q    <= '0;
+      waiting_rank_q  <= '0;
     end else begin
       if (job_accept) begin
         job_sent_q <= 1'b1;
@@ -185,6 +221,8 @@ module ivm_weight_engine
         front_step_q           <= STEP_LOAD;
         front_job_q.group_info <= group_req_i.group_info;
         front_job_q.copy       <= next_copy_q;
+        front_basis_q          <= '0;
+        front_rank_q           <= '0;
         next_copy_q            <= !next_copy_q;
       end
 
@@ -197,7 +235,13 @@ module ivm_weight_engine
       if (phase_done) begin
         owner_q <= OWNER_NONE;
         unique case (owner_q)
-          OWNER_LOAD: front_step_q <= STEP_GRAM;
+          OWNER_LOAD: front_step_q <= front_nulling ? STEP_ORTH : STEP_GRAM;
+          OWNER_ORTH: begin
+            front_step_q      <= STEP_PROJ;
+            front_basis_q     <= orth_basis;
+            front_rank_q      <= orth_rank;
+          end
+          OWNER_PROJ: front_step_q <= STEP_GRAM;
           OWNER_GRAM: front_valid_q <= 1'b0;
           default: ;
         endcase
@@ -209,10 +253,12 @@ module ivm_weight_engine
 
       // Waiting list: push at the end of the front, pop at the end of solve
       if ((owner_q == OWNER_SOLVE) && phase_done) begin
-        waiting_q[0]    <= waiting_q[1];
+        waiting_q[0]      <= waiting_q[1];
+        waiting_rank_q[0] <= waiting_rank_q[1];
         waiting_count_q <= waiting_count_q - 1'b1;
       end else if (((owner_q == OWNER_GRAM) && phase_done) || front_finish) begin
-        waiting_q[waiting_count_q[0]] <= front_job_q;
+        waiting_q[waiting_count_q[0]]      <= front_job_q;
+        waiting_rank_q[waiting_count_q[0]] <= front_rank_q;
         waiting_count_q               <= waiting_count_q + 1'b1;
       end
     end
@@ -225,6 +271,10 @@ module ivm_weight_engine
   always_comb begin
     load_job        = front_job_q;
     load_job.valid  = (owner_q == OWNER_LOAD) && !job_sent_q;
+    orth_job        = front_job_q;
+    orth_job.valid  = (owner_q == OWNER_ORTH) && !job_sent_q;
+    proj_job        = front_job_q;
+    proj_job.valid  = (owner_q == OWNER_PROJ) && !job_sent_q;
     gram_job        = front_job_q;
     gram_job.valid  = (owner_q == OWNER_GRAM) && !job_sent_q;
     solve_job       = waiting_q[0];
@@ -238,15 +288,21 @@ module ivm_weight_engine
   ivm_vop_req_t vop_req;
   ivm_vop_rsp_t vop_rsp;
   ivm_vop_req_t load_vop_req;
+  ivm_vop_req_t orth_vop_req;
+  ivm_vop_req_t proj_vop_req;
   ivm_vop_req_t gram_vop_req;
   ivm_vop_req_t solve_vop_req;
   ivm_vop_rsp_t load_vop_rsp;
+  ivm_vop_rsp_t orth_vop_rsp;
+  ivm_vop_rsp_t proj_vop_rsp;
   ivm_vop_rsp_t gram_vop_rsp;
   ivm_vop_rsp_t solve_vop_rsp;
 
   always_comb begin
     unique case (owner_q)
       OWNER_LOAD:  vop_req = load_vop_req;
+      OWNER_ORTH:  vop_req = orth_vop_req;
+      OWNER_PROJ:  vop_req = proj_vop_req;
       OWNER_GRAM:  vop_req = gram_vop_req;
       OWNER_SOLVE: vop_req = solve_vop_req;
       default:     vop_req = '0;
@@ -255,10 +311,16 @@ module ivm_weight_engine
 
   always_comb begin
     load_vop_rsp        = vop_rsp;
+    orth_vop_rsp        = vop_rsp;
+    proj_vop_rsp        = vop_rsp;
     gram_vop_rsp        = vop_rsp;
     solve_vop_rsp       = vop_rsp;
     load_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_LOAD);
     load_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_LOAD);
+    orth_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_ORTH);
+    orth_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_ORTH);
+    proj_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_PROJ);
+    proj_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_PROJ);
     gram_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_GRAM);
     gram_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_GRAM);
     solve_vop_rsp.ready = vop_rsp.ready && (owner_q == OWNER_SOLVE);
@@ -302,6 +364,60 @@ module ivm_weight_engine
   );
 
   // --------------------------------------------------------------------------
+  // Neighbor basis
+  // --------------------------------------------------------------------------
+
+  logic orth_busy;
+
+  ivm_orth #(
+      .CFG         (CFG),
+      .ctrl_t      (ctrl_t),
+      .engine_job_t(ivm_engine_job_t),
+      .vop_req_t   (ivm_vop_req_t),
+      .vop_rsp_t   (ivm_vop_rsp_t)
+  ) u_orth (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctrl_i     (ctrl_i),
+      .job_i      (orth_job),
+      .job_ready_o(orth_job_ready),
+      .done_o     (orth_done),
+      .basis_o    (orth_basis),
+      .rank_o     (orth_rank),
+      .drops_o    (orth_drops),
+      .busy_o     (orth_busy),
+      .vop_req_o  (orth_vop_req),
+      .vop_rsp_i  (orth_vop_rsp)
+  );
+
+  // --------------------------------------------------------------------------
+  // Projection
+  // --------------------------------------------------------------------------
+
+  logic                 proj_busy;
+  logic [MAX_LAYER-1:0] proj_flagged;
+
+  ivm_proj #(
+      .CFG         (CFG),
+      .ctrl_t      (ctrl_t),
+      .engine_job_t(ivm_engine_job_t),
+      .vop_req_t   (ivm_vop_req_t),
+      .vop_rsp_t   (ivm_vop_rsp_t)
+  ) u_proj (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctrl_i     (ctrl_i),
+      .job_i      (proj_job),
+      .job_ready_o(proj_job_ready),
+      .done_o     (proj_done),
+      .basis_i    (front_basis_q),
+      .flagged_o  (proj_flagged),
+      .busy_o     (proj_busy),
+      .vop_req_o  (proj_vop_req),
+      .vop_rsp_i  (proj_vop_rsp)
+  );
+
+  // --------------------------------------------------------------------------
   // Gram
   // --------------------------------------------------------------------------
 
@@ -332,6 +448,7 @@ module ivm_weight_engine
   // --------------------------------------------------------------------------
 
   logic [5:0] pivot_hits;
+  side_wr_t   solve_side_wr;
 
   ivm_solve #(
       .CFG         (CFG),
@@ -354,9 +471,26 @@ module ivm_weight_engine
       .vop_req_o     (solve_vop_req),
       .vop_rsp_i     (solve_vop_rsp),
       .ws_wr_o       (ws_wr_o),
-      .side_wr_o     (side_wr_o),
+      .side_wr_o     (solve_side_wr),
       .pivot_hits_o  (pivot_hits)
   );
+
+  // The solve keeps only the group of its job, so the rank of the group
+  // being solved is held here and put into its side entry
+  logic [NULL_W:0] solve_rank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_rank_q <= '0;
+    end else if (solve_job.valid && solve_job_ready) begin
+      solve_rank_q <= waiting_rank_q[0];
+    end
+  end
+
+  always_comb begin
+    side_wr_o           = solve_side_wr;
+    side_wr_o.side.rank = solve_side_wr.valid ? solve_rank_q : '0;
+  end
 
   // --------------------------------------------------------------------------
   // Activity and status
@@ -367,6 +501,8 @@ module ivm_weight_engine
   logic [NUM_UNIT-1:0] unit_active;
 
   assign unit_active[UNIT_LOAD]  = (owner_q == OWNER_LOAD);
+  assign unit_active[UNIT_ORTH]  = (owner_q == OWNER_ORTH) || orth_busy;
+  assign unit_active[UNIT_PROJ]  = (owner_q == OWNER_PROJ) || proj_busy;
   assign unit_active[UNIT_GRAM]  = (owner_q == OWNER_GRAM);
   assign unit_active[UNIT_SOLVE] = (owner_q == OWNER_SOLVE) || (waiting_count_q != '0);
   assign unit_active[UNIT_VEC]   = (owner_q != OWNER_NONE);
@@ -375,6 +511,8 @@ module ivm_weight_engine
     unit_active_o            = '0;
     unit_active_o[ENG_VEC]   = unit_active[UNIT_VEC];
     unit_active_o[ENG_LOAD]  = unit_active[UNIT_LOAD];
+    unit_active_o[ENG_ORTH]  = unit_active[UNIT_ORTH];
+    unit_active_o[ENG_PROJ]  = unit_active[UNIT_PROJ];
     unit_active_o[ENG_GRAM]  = unit_active[UNIT_GRAM];
     unit_active_o[ENG_CHOL]  = unit_active[UNIT_SOLVE];
     unit_active_o[ENG_SOLVE] = unit_active[UNIT_SOLVE];
@@ -397,7 +535,7 @@ module ivm_weight_engine
       status_o <= '0;
     end else begin
       status_o.busy             <= (|unit_active) || front_valid_q;
-      status_o.rank_drops       <= '0;
+      status_o.rank_drops       <= orth_done ? orth_drops : '0;
       status_o.collapsed_layers <= collapsed_count;
       status_o.pivot_hits       <= (LAYER_W + 2)'(pivot_hits);
     end
@@ -414,6 +552,30 @@ module ivm_weight_engine
   // Only the owner drives the vector engine or finishes
   assert property (@(posedge clk) disable iff (!rst_n)
                    load_vop_req.valid |-> (owner_q == OWNER_LOAD));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_vop_req.valid |-> (owner_q == OWNER_ORTH));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_vop_req.valid |-> (owner_q == OWNER_PROJ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_done |-> (owner_q == OWNER_ORTH) && job_sent_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_done |-> (owner_q == OWNER_PROJ) && job_sent_q);
+
+  // Orth and proj never run for a group with an empty nulling set
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (owner_q inside {OWNER_ORTH, OWNER_PROJ}) |-> front_nulling);
+
+  // The kept rows are neighbor rows of the group
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_done |-> ((orth_basis & ~front_job_q.group_info.task_info.null_mask) == '0));
+
+  // Projection only flags active layers
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_done |-> ((proj_flagged & ~front_job_q.group_info.task_info.own_mask) == '0));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    gram_vop_req.valid |-> (owner_q == OWNER_GRAM));
@@ -457,6 +619,12 @@ module ivm_weight_engine
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    gram_job.valid && !gram_job_ready |=> gram_job.valid && $stable(gram_job));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_job.valid && !orth_job_ready |=> orth_job.valid && $stable(orth_job));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_job.valid && !proj_job_ready |=> proj_job.valid && $stable(proj_job));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    solve_job.valid && !solve_job_ready |=> solve_job.valid && $stable(solve_job));
