@@ -29,6 +29,7 @@ module ivm_weight_engine
     output side_wr_t       side_wr_o,
     output engine_status_t status_o,
     output logic [NUM_ENG_UNIT-1:0] unit_active_o,
+    // The Cholesky runs inside the solve, on the solve clock
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NUM_ENG_UNIT-1:0] unit_clk_en_i
     /* verilator lint_on UNUSEDSIGNAL */
@@ -282,6 +283,66 @@ module ivm_weight_engine
   end
 
   // --------------------------------------------------------------------------
+  // Unit clocks
+  // --------------------------------------------------------------------------
+
+  // The gates also open while reset is asserted. A reset that starts low
+  // gives no falling edge, so the flops behind a closed gate would otherwise
+  // never see it in simulation.
+  logic [NUM_ENG_UNIT-1:0] gate_en;
+
+  assign gate_en = unit_clk_en_i | {NUM_ENG_UNIT{!rst_n}};
+
+  logic vec_clk;
+  logic load_clk;
+  logic orth_clk;
+  logic proj_clk;
+  logic gram_clk;
+  logic solve_clk;
+
+  ivm_clock_gate u_vec_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_VEC]),
+      .test_en(1'b0),
+      .gclk   (vec_clk)
+  );
+
+  ivm_clock_gate u_load_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_LOAD]),
+      .test_en(1'b0),
+      .gclk   (load_clk)
+  );
+
+  ivm_clock_gate u_orth_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_ORTH]),
+      .test_en(1'b0),
+      .gclk   (orth_clk)
+  );
+
+  ivm_clock_gate u_proj_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_PROJ]),
+      .test_en(1'b0),
+      .gclk   (proj_clk)
+  );
+
+  ivm_clock_gate u_gram_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_GRAM]),
+      .test_en(1'b0),
+      .gclk   (gram_clk)
+  );
+
+  ivm_clock_gate u_solve_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_SOLVE]),
+      .test_en(1'b0),
+      .gclk   (solve_clk)
+  );
+
+  // --------------------------------------------------------------------------
   // Vector engine ownership
   // --------------------------------------------------------------------------
 
@@ -332,7 +393,7 @@ module ivm_weight_engine
       .vop_req_t(ivm_vop_req_t),
       .vop_rsp_t(ivm_vop_rsp_t)
   ) u_vec_engine (
-      .clk      (clk),
+      .clk      (vec_clk),
       .rst_n    (rst_n),
       .vop_req_i(vop_req),
       .vop_rsp_o(vop_rsp)
@@ -351,7 +412,7 @@ module ivm_weight_engine
       .vop_req_t    (ivm_vop_req_t),
       .vop_rsp_t    (ivm_vop_rsp_t)
   ) u_load (
-      .clk          (clk),
+      .clk          (load_clk),
       .rst_n        (rst_n),
       .job_i        (load_job),
       .job_ready_o  (load_job_ready),
@@ -376,7 +437,7 @@ module ivm_weight_engine
       .vop_req_t   (ivm_vop_req_t),
       .vop_rsp_t   (ivm_vop_rsp_t)
   ) u_orth (
-      .clk        (clk),
+      .clk        (orth_clk),
       .rst_n      (rst_n),
       .ctrl_i     (ctrl_i),
       .job_i      (orth_job),
@@ -404,7 +465,7 @@ module ivm_weight_engine
       .vop_req_t   (ivm_vop_req_t),
       .vop_rsp_t   (ivm_vop_rsp_t)
   ) u_proj (
-      .clk        (clk),
+      .clk        (proj_clk),
       .rst_n      (rst_n),
       .ctrl_i     (ctrl_i),
       .job_i      (proj_job),
@@ -431,7 +492,7 @@ module ivm_weight_engine
       .vop_rsp_t   (ivm_vop_rsp_t),
       .gram_entry_t(ivm_gram_entry_t)
   ) u_gram (
-      .clk           (clk),
+      .clk           (gram_clk),
       .rst_n         (rst_n),
       .ctrl_i        (ctrl_i),
       .job_i         (gram_job),
@@ -460,7 +521,7 @@ module ivm_weight_engine
       .ws_wr_t     (ws_wr_t),
       .side_wr_t   (side_wr_t)
   ) u_solve (
-      .clk           (clk),
+      .clk           (solve_clk),
       .rst_n         (rst_n),
       .ctrl_i        (ctrl_i),
       .gram_i        (gram_entry),
@@ -496,16 +557,38 @@ module ivm_weight_engine
   // Activity and status
   // --------------------------------------------------------------------------
 
-  // One enable per engine unit for the power manager. The vector engine
-  // holds its idle operands at zero on its own.
-  logic [NUM_UNIT-1:0] unit_active;
+  // A unit is active in every cycle at whose end its registers must be
+  // clocked. The solve takes Gram entries while gram owns the engine and
+  // writes its side entry after it hands the engine back, so it stays on
+  // for SOLVE_TAIL cycles after done.
+  localparam int SOLVE_TAIL = 3;
+  localparam int FLIGHT_W   = 5;
+
+  logic [NUM_UNIT-1:0]          unit_active;
+  logic [FLIGHT_W-1:0]          vec_flight_q;
+  logic [$clog2(SOLVE_TAIL+1)-1:0] solve_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_flight_q <= '0;
+      solve_tail_q <= '0;
+    end else begin
+      vec_flight_q <= vec_flight_q + FLIGHT_W'(vop_rsp.ready) - FLIGHT_W'(vop_rsp.valid);
+      if (solve_done) begin
+        solve_tail_q <= ($clog2(SOLVE_TAIL + 1))'(SOLVE_TAIL);
+      end else if (solve_tail_q != '0) begin
+        solve_tail_q <= solve_tail_q - 1'b1;
+      end
+    end
+  end
 
   assign unit_active[UNIT_LOAD]  = (owner_q == OWNER_LOAD);
   assign unit_active[UNIT_ORTH]  = (owner_q == OWNER_ORTH) || orth_busy;
   assign unit_active[UNIT_PROJ]  = (owner_q == OWNER_PROJ) || proj_busy;
   assign unit_active[UNIT_GRAM]  = (owner_q == OWNER_GRAM);
-  assign unit_active[UNIT_SOLVE] = (owner_q == OWNER_SOLVE) || (waiting_count_q != '0);
-  assign unit_active[UNIT_VEC]   = (owner_q != OWNER_NONE);
+  assign unit_active[UNIT_SOLVE] = (owner_q inside {OWNER_GRAM, OWNER_SOLVE})
+                                || (waiting_count_q != '0) || (solve_tail_q != '0);
+  assign unit_active[UNIT_VEC]   = (owner_q != OWNER_NONE) || (vec_flight_q != '0);
 
   always_comb begin
     unit_active_o            = '0;
@@ -597,15 +680,8 @@ module ivm_weight_engine
   logic [4:0] in_flight_q;
   logic [4:0] in_flight_next;
 
+  assign in_flight_q    = vec_flight_q;
   assign in_flight_next = in_flight_q + 5'(vop_rsp.ready) - 5'(vop_rsp.valid);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_flight_q <= '0;
-    end else begin
-      in_flight_q <= in_flight_next;
-    end
-  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    phase_done |-> (in_flight_next == '0));
@@ -658,6 +734,19 @@ module ivm_weight_engine
   cover property (@(posedge clk) disable iff (!rst_n) front_finish);
 
   cover property (@(posedge clk) disable iff (!rst_n) waiting_count_q == 2'(SOLVE_SLOTS));
+
+  // Work reaches a unit only while its clock runs
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_job.valid || orth_busy |-> unit_clk_en_i[ENG_ORTH]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_job.valid || proj_busy |-> unit_clk_en_i[ENG_PROJ]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gram_entry.valid || solve_side_wr.valid |-> unit_clk_en_i[ENG_SOLVE]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vop_req.valid || vop_rsp.valid |-> unit_clk_en_i[ENG_VEC]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -40,6 +40,10 @@ BUF_RD_REQ = Layout("ivm_buf_rd_req_t", [("valid", 1), ("buf_index", 2), ("row",
                                          ("beat", 2)])
 BUF_RD_RSP = Layout("ivm_buf_rd_rsp_t", [("valid", 1), ("data", 512)])
 BUF_RELEASE = Layout("ivm_buf_release_t", [("valid", 1), ("buf_index", 2)])
+# Engine unit indices of ivm_pkg
+ENG_ORTH = 2
+ENG_PROJ = 3
+
 ENGINE_STATUS = Layout("ivm_engine_status_t", [("busy", 1), ("rank_drops", 4),
                                                ("collapsed_layers", 5), ("pivot_hits", 6)])
 
@@ -68,12 +72,14 @@ class EngineBench:
         self.cycle = 0
         self.request = None
         self.taken = 0
+        self.null_cycles = 0
 
     async def start(self, ctrl):
         dut = self.dut
         dut.ctrl_i.value = CTRL.pack(**ctrl)
         dut.group_req_i.value = 0
         dut.buf_rd_rsp_i.value = 0
+        dut.unit_clk_en_i.value = 0
         dut.rst_n.value = 0
         await Timer(1, unit="ns")
         self.tasks = [cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, unit="ps",
@@ -107,6 +113,13 @@ class EngineBench:
 
     def _sample(self):
         dut = self.dut
+
+        # Clock enables follow the activity, as the top level wires them. The
+        # gates latch them while the clock is low.
+        active = int(dut.unit_active_o.value)
+        dut.unit_clk_en_i.value = active
+        if active >> ENG_ORTH & 1 or active >> ENG_PROJ & 1:
+            self.null_cycles += 1
         read = BUF_RD_REQ.unpack(dut.buf_rd_req_o.value)
         if read["valid"]:
             entry = self.entries[read["buf_index"]]
@@ -245,6 +258,9 @@ async def run_cases(dut, cases, seed, **changes):
     finally:
         engine.stop()
     engine.check(cases, ctrl)
+
+    # No case has neighbor rows, so orth and proj never run
+    assert engine.null_cycles == 0, f"orth or proj active in {engine.null_cycles} cycles"
     return engine
 
 
