@@ -1315,3 +1315,28 @@ and a side write meet in one cycle, the clear takes effect first and the
 write lands in the cleared bank. The
 engine never writes a bank that a stream can still read, so the single-port
 macros of a bank never see a read and a write together.
+
+The weight engine reports the activity of its units on ``unit_active_o`` and
+clocks each unit through its own clock gate, enabled by ``unit_clk_en_i``
+with the unit indices ``ENG_*`` of ``ivm_pkg``. ``unit_active_o[u]`` is high
+in every cycle at whose end unit ``u`` must be clocked, as listed below. An
+enable may be high in more cycles than its activity without changing any
+output, but never in fewer. Every gate is also open while ``rst_n`` is low.
+
+.. list-table:: Engine unit activity
+   :header-rows: 1
+
+   * - Unit
+     - Active while
+   * - ``ENG_VEC``
+     - a phase owns the vector engine, or an operation is in its pipe
+   * - ``ENG_LOAD``, ``ENG_GRAM``
+     - the unit owns the vector engine
+   * - ``ENG_ORTH``, ``ENG_PROJ``
+     - the unit owns the vector engine or has not yet finished its group,
+       which never happens for a group with an empty nulling set
+   * - ``ENG_SOLVE``, ``ENG_CHOL``
+     - Gram entries are sent, a group waits for or runs its solve, and for
+       three cycles after a solve ends. The Cholesky runs inside the solve on
+       the solve clock, so both bits are equal and ``unit_clk_en_i[ENG_CHOL]``
+       is not used.
