@@ -29,6 +29,9 @@ RTL_SOURCES = [
     "ivm_pkg.sv",
     "ivm_fifo.sv",
     "ivm_ram_1r1w.sv",
+    "ivm_clock_gate.sv",
+    "ivm_rsqrt_table.sv",
+    "ivm_rsqrt.sv",
     "ivm_vec_row_file.sv",
     "ivm_vec_adder_tree.sv",
     "ivm_vec_max_tree.sv",
@@ -36,6 +39,10 @@ RTL_SOURCES = [
     "ivm_vec_engine.sv",
     "ivm_load.sv",
     "ivm_gram.sv",
+    "ivm_basis_coef.sv",
+    "ivm_ratio_cmp.sv",
+    "ivm_orth.sv",
+    "ivm_proj.sv",
     "ivm_weight_engine.sv",
 ]
 
@@ -43,12 +50,12 @@ RTL_SOURCES = [
 STANDIN_SOURCES = [str(HERE / "solve_standin.sv")]
 
 # The solve unit and its sub-modules
-SOLVE_SOURCES = ["ivm_num_pkg.sv", "ivm_ram_1rw.sv", "ivm_rsqrt_table.sv", "ivm_rsqrt.sv"] + sorted(
+SOLVE_SOURCES = ["ivm_num_pkg.sv", "ivm_ram_1rw.sv"] + sorted(
     path.name for pattern in ("ivm_chol*.sv", "ivm_solve*.sv")
     for path in runner.RTL.glob(pattern))
 
 # Encoding of owner_q while solve holds the vector engine
-OWNER_SOLVE = 3
+OWNER_SOLVE = 5
 
 # ----------------------------------------------------------------------------
 # Ingest side
@@ -211,10 +218,30 @@ class EngineBench:
             self.errors.append(f"{len(entries)} extra Gram entries")
 
 
+def engine_groups(*args, **kwargs):
+    """Random groups with an empty nulling set.
+
+    The Gram entries are checked against the loaded own rows, which a
+    nonempty nulling set would project first.
+    """
+    groups = make_groups(*args, **kwargs)
+    for group in groups:
+        group["null_mask"] = 0
+    return groups
+
+
+async def follow_activity(dut):
+    """Clock enables equal to the unit activity, as the top level wires them."""
+    while True:
+        await FallingEdge(dut.clk)
+        dut.unit_clk_en_i.value = dut.unit_active_o.value
+
+
 async def start(dut):
     dut.group_req_i.value = 0
     dut.buf_rd_rsp_i.value = 0
     dut.ctrl_i.value = 0
+    dut.unit_clk_en_i.value = 0
     # Reset is applied by its edge before the first clock, as the random
     # initial state may already hold it low
     dut.rst_n.value = 1
@@ -222,6 +249,7 @@ async def start(dut):
     dut.rst_n.value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
+    cocotb.start_soon(follow_activity(dut))
     await ClockCycles(dut.clk, 4)
     dut.rst_n.value = 1
     await RisingEdge(dut.clk)
@@ -254,7 +282,7 @@ async def random_groups(dut):
     num_ant, num_layer = sizes(dut)
     rng = random.Random(21 + num_ant)
     await start(dut)
-    groups = make_groups(rng, 12, num_ant, num_layer, null_full=False, muted_chance=0.25)
+    groups = engine_groups(rng, 12, num_ant, num_layer, null_full=False, muted_chance=0.25)
     bench = EngineBench(dut, groups, num_ant)
     bench.gaps = (rng, 0.99)
     await bench.run(40000)
@@ -272,7 +300,7 @@ async def drain_at_slot_end(dut):
     num_ant, num_layer = sizes(dut)
     rng = random.Random(5)
     await start(dut)
-    groups = make_groups(rng, 3, num_ant, num_layer, own_full=True)
+    groups = engine_groups(rng, 3, num_ant, num_layer, own_full=True)
     bench = EngineBench(dut, groups, num_ant)
     bench.hold_after = 3
     await bench.run(20000)
@@ -287,7 +315,7 @@ async def reset_mid_group(dut):
     num_ant, num_layer = sizes(dut)
     rng = random.Random(17)
     await start(dut)
-    groups = make_groups(rng, 3, num_ant, num_layer, own_full=True)
+    groups = engine_groups(rng, 3, num_ant, num_layer, own_full=True)
     bench = EngineBench(dut, groups, num_ant)
     await bench.run(rng.randint(30, 200))
 
@@ -300,7 +328,7 @@ async def reset_mid_group(dut):
     dut.rst_n.value = 1
     await RisingEdge(dut.clk)
 
-    groups = make_groups(rng, 4, num_ant, num_layer, muted_chance=0.25)
+    groups = engine_groups(rng, 4, num_ant, num_layer, muted_chance=0.25)
     bench = EngineBench(dut, groups, num_ant)
     await bench.run(40000)
     bench.check()
@@ -314,7 +342,7 @@ async def steady_state_cycles(dut):
     rng = random.Random(9)
     await start(dut)
     count = 10
-    groups = make_groups(rng, count, num_ant, num_layer, own_full=True)
+    groups = engine_groups(rng, count, num_ant, num_layer, own_full=True)
     bench = EngineBench(dut, groups, num_ant)
     await bench.run(60000)
     bench.check()
