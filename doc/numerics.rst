@@ -612,8 +612,8 @@ ascending ``j``, which stay in rows ``ROW_BASIS + n_j``. ``R`` is written to
 ``side.rank`` (section 10), and ``L - R`` is reported once per group to
 ``CNT_RANK_DROP`` when the basis is complete.
 
-``RANK_THRESHOLD`` is the square of the smallest kept first-pass diagonal
-relative to the norm of the original row. Its reset value ``0x0100`` drops a
+``RANK_THRESHOLD`` bounds the square of the first-pass diagonal relative to
+the power of the original row. Its reset value ``0x0100`` drops a
 direction whose part outside the earlier kept directions carries at most
 ``2^-8`` of its power, that is at most 1/16 of its amplitude. A value of 0
 drops only rows that are exactly dependent in fixed point.
