@@ -260,12 +260,14 @@ registers are reset by the core reset.
      - ``RANK_THRESHOLD``
      - RW
      - 0x0100
-     - [15:0] neighbor rank threshold
+     - [15:0] neighbor rank threshold, a power ratio with 16 fraction bits
+       (Ivinghoe-MIMO Numerics Specification, section 13)
    * - 0x018
      - ``COLLAPSE_RATIO``
      - RW
      - 0x0100
-     - [15:0] own-row collapse ratio
+     - [15:0] own-row collapse ratio, a power ratio with 16 fraction bits
+       (Ivinghoe-MIMO Numerics Specification, section 14)
    * - 0x01C
      - ``PIVOT_FLOOR``
      - RW
@@ -331,12 +333,14 @@ registers are reset by the core reset.
      - ``CNT_RANK_DROP``
      - RC
      - 0
-     - neighbor rows dropped by the rank threshold
+     - neighbor directions dropped by the rank threshold, added once per
+       group when its basis is complete
    * - 0x060
      - ``CNT_LAYER_COLLAPSE``
      - RC
      - 0
-     - own layers flagged as collapsed
+     - set bits of ``side.collapsed`` of every written group, that is own
+       layers flagged by the projection or zero on arrival
    * - 0x064
      - ``CNT_PIVOT_FLOOR``
      - RC
@@ -503,7 +507,6 @@ holds.
 * ``first_group > last_group``, or ``last_group >= NUM_GROUP``.
 * ``own_mask`` is zero or has a bit at or above ``NUM_LAYER``.
 * Two active own users map to the same stream lane.
-* ``null_mask`` is not zero (this build forms no nulls).
 * Its slot is older than the slot of the descriptor before it.
 * Its slot is that of the descriptor before it, and that slot has been
   closed.
@@ -1757,3 +1760,28 @@ The master also watches ``group_done`` and the bank states, and it tells an
 accepted descriptor from a rejected one by the fall of the queue level
 together with the ``desc_reject`` status pulse, because the queue does not
 keep the destination address.
+
+The weight engine reports the activity of its units on ``unit_active_o`` and
+clocks each unit through its own clock gate, enabled by ``unit_clk_en_i``
+with the unit indices ``ENG_*`` of ``ivm_pkg``. ``unit_active_o[u]`` is high
+in every cycle at whose end unit ``u`` must be clocked, as listed below. An
+enable may be high in more cycles than its activity without changing any
+output, but never in fewer. Every gate is also open while ``rst_n`` is low.
+
+.. list-table:: Engine unit activity
+   :header-rows: 1
+
+   * - Unit
+     - Active while
+   * - ``ENG_VEC``
+     - a phase owns the vector engine, or an operation is in its pipe
+   * - ``ENG_LOAD``, ``ENG_GRAM``
+     - the unit owns the vector engine
+   * - ``ENG_ORTH``, ``ENG_PROJ``
+     - the unit owns the vector engine or has not yet finished its group,
+       which never happens for a group with an empty nulling set
+   * - ``ENG_SOLVE``, ``ENG_CHOL``
+     - Gram entries are sent, a group waits for or runs its solve, and for
+       three cycles after a solve ends. The Cholesky runs inside the solve on
+       the solve clock, so both bits are equal and ``unit_clk_en_i[ENG_CHOL]``
+       is not used.

@@ -29,6 +29,7 @@ module ivm_weight_engine
     output side_wr_t       side_wr_o,
     output engine_status_t status_o,
     output logic [NUM_ENG_UNIT-1:0] unit_active_o,
+    // The Cholesky runs inside the solve, on the solve clock
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NUM_ENG_UNIT-1:0] unit_clk_en_i
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,29 +41,36 @@ module ivm_weight_engine
 
   // Owner of the vector engine. The front of a group runs in the order of
   // front_step_e, and solve then takes the oldest finished group.
-  typedef enum logic [1:0] {
-    OWNER_NONE  = 2'd0,
-    OWNER_LOAD  = 2'd1,
-    OWNER_GRAM  = 2'd2,
-    OWNER_SOLVE = 2'd3
+  typedef enum logic [2:0] {
+    OWNER_NONE  = 3'd0,
+    OWNER_LOAD  = 3'd1,
+    OWNER_ORTH  = 3'd2,
+    OWNER_PROJ  = 3'd3,
+    OWNER_GRAM  = 3'd4,
+    OWNER_SOLVE = 3'd5
   } owner_e;
 
   // Front phases in the order they run on a group
-  typedef enum logic {
-    STEP_LOAD = 1'b0,
-    STEP_GRAM = 1'b1
+  typedef enum logic [1:0] {
+    STEP_LOAD = 2'd0,
+    STEP_ORTH = 2'd1,
+    STEP_PROJ = 2'd2,
+    STEP_GRAM = 2'd3
   } front_step_e;
 
-  localparam int NUM_UNIT   = 4;
+  localparam int NUM_UNIT   = 6;
   localparam int UNIT_VEC   = 0;
   localparam int UNIT_LOAD  = 1;
-  localparam int UNIT_GRAM  = 2;
-  localparam int UNIT_SOLVE = 3;
+  localparam int UNIT_ORTH  = 2;
+  localparam int UNIT_PROJ  = 3;
+  localparam int UNIT_GRAM  = 4;
+  localparam int UNIT_SOLVE = 5;
 
   // Groups that finished the front and wait for solve
   localparam int SOLVE_SLOTS = 2;
 
   localparam logic [MAX_LAYER-1:0] LAYER_MASK = MAX_LAYER'((1 << CFG.NUM_LAYER) - 1);
+  localparam logic [MAX_NULL-1:0]  NULL_MASK  = MAX_NULL'((1 << CFG.NUM_NULL) - 1);
 
   // --------------------------------------------------------------------------
   // Sequencing state
@@ -77,15 +85,30 @@ module ivm_weight_engine
   ivm_engine_job_t [SOLVE_SLOTS-1:0] waiting_q;
   logic            [1:0]             waiting_count_q;
 
+  // Neighbor rows kept for the front group, and the rank of each waiting
+  // group, which only the side entry needs
+  logic [MAX_NULL-1:0]                 front_basis_q;
+  logic [NULL_W:0]                     front_rank_q;
+  logic [SOLVE_SLOTS-1:0][NULL_W:0]    waiting_rank_q;
+
   ivm_engine_job_t                   load_job;
+  ivm_engine_job_t                   orth_job;
+  ivm_engine_job_t                   proj_job;
   ivm_engine_job_t                   gram_job;
   ivm_engine_job_t                   solve_job;
   logic                              load_job_ready;
+  logic                              orth_job_ready;
+  logic                              proj_job_ready;
   logic                              gram_job_ready;
   logic                              solve_job_ready;
   logic                              load_done;
+  logic                              orth_done;
+  logic                              proj_done;
   logic                              gram_done;
   logic                              solve_done;
+  logic [MAX_NULL-1:0]               orth_basis;
+  logic [NULL_W:0]                   orth_rank;
+  logic [NULL_W:0]                   orth_drops;
   logic                              factor_ready;
 
   // --------------------------------------------------------------------------
@@ -96,6 +119,7 @@ module ivm_weight_engine
   // the last group of a slot never waits for the next slot
   logic   picking;
   logic   front_empty;
+  logic   front_nulling;
   logic   take_group;
   owner_e next_owner;
   logic   front_finish;
@@ -104,6 +128,10 @@ module ivm_weight_engine
   // A muted group, or one without a layer, has no Gram matrix
   assign front_empty = front_job_q.group_info.muted
                     || ((front_job_q.group_info.task_info.own_mask & LAYER_MASK) == '0);
+
+  // An empty nulling set leaves the own rows as loaded
+  assign front_nulling = !front_empty
+                      && ((front_job_q.group_info.task_info.null_mask & NULL_MASK) != '0);
 
   always_comb begin
     next_owner   = OWNER_NONE;
@@ -115,6 +143,8 @@ module ivm_weight_engine
       if (front_valid_q) begin
         unique case (front_step_q)
           STEP_LOAD: next_owner = OWNER_LOAD;
+          STEP_ORTH: next_owner = OWNER_ORTH;
+          STEP_PROJ: next_owner = OWNER_PROJ;
           STEP_GRAM: begin
             if (front_empty) begin
               front_finish = 1'b1;
@@ -149,6 +179,8 @@ module ivm_weight_engine
   always_comb begin
     unique case (owner_q)
       OWNER_LOAD:  phase_done = load_done;
+      OWNER_ORTH:  phase_done = orth_done;
+      OWNER_PROJ:  phase_done = proj_done;
       OWNER_GRAM:  phase_done = gram_done;
       OWNER_SOLVE: phase_done = solve_done;
       default:     phase_done = 1'b0;
@@ -158,6 +190,8 @@ module ivm_weight_engine
   always_comb begin
     unique case (owner_q)
       OWNER_LOAD:  job_accept = load_job.valid && load_job_ready;
+      OWNER_ORTH:  job_accept = orth_job.valid && orth_job_ready;
+      OWNER_PROJ:  job_accept = proj_job.valid && proj_job_ready;
       OWNER_GRAM:  job_accept = gram_job.valid && gram_job_ready;
       OWNER_SOLVE: job_accept = solve_job.valid && solve_job_ready;
       default:     job_accept = 1'b0;
@@ -174,6 +208,9 @@ module ivm_weight_engine
       next_copy_q     <= 1'b0;
       waiting_q       <= '0;
       waiting_count_q <= '0;
+      front_basis_q   <= '0;
+      front_rank_q    <= '0;
+      waiting_rank_q  <= '0;
     end else begin
       if (job_accept) begin
         job_sent_q <= 1'b1;
@@ -185,6 +222,8 @@ module ivm_weight_engine
         front_step_q           <= STEP_LOAD;
         front_job_q.group_info <= group_req_i.group_info;
         front_job_q.copy       <= next_copy_q;
+        front_basis_q          <= '0;
+        front_rank_q           <= '0;
         next_copy_q            <= !next_copy_q;
       end
 
@@ -197,7 +236,13 @@ module ivm_weight_engine
       if (phase_done) begin
         owner_q <= OWNER_NONE;
         unique case (owner_q)
-          OWNER_LOAD: front_step_q <= STEP_GRAM;
+          OWNER_LOAD: front_step_q <= front_nulling ? STEP_ORTH : STEP_GRAM;
+          OWNER_ORTH: begin
+            front_step_q      <= STEP_PROJ;
+            front_basis_q     <= orth_basis;
+            front_rank_q      <= orth_rank;
+          end
+          OWNER_PROJ: front_step_q <= STEP_GRAM;
           OWNER_GRAM: front_valid_q <= 1'b0;
           default: ;
         endcase
@@ -209,10 +254,12 @@ module ivm_weight_engine
 
       // Waiting list: push at the end of the front, pop at the end of solve
       if ((owner_q == OWNER_SOLVE) && phase_done) begin
-        waiting_q[0]    <= waiting_q[1];
+        waiting_q[0]      <= waiting_q[1];
+        waiting_rank_q[0] <= waiting_rank_q[1];
         waiting_count_q <= waiting_count_q - 1'b1;
       end else if (((owner_q == OWNER_GRAM) && phase_done) || front_finish) begin
-        waiting_q[waiting_count_q[0]] <= front_job_q;
+        waiting_q[waiting_count_q[0]]      <= front_job_q;
+        waiting_rank_q[waiting_count_q[0]] <= front_rank_q;
         waiting_count_q               <= waiting_count_q + 1'b1;
       end
     end
@@ -225,11 +272,75 @@ module ivm_weight_engine
   always_comb begin
     load_job        = front_job_q;
     load_job.valid  = (owner_q == OWNER_LOAD) && !job_sent_q;
+    orth_job        = front_job_q;
+    orth_job.valid  = (owner_q == OWNER_ORTH) && !job_sent_q;
+    proj_job        = front_job_q;
+    proj_job.valid  = (owner_q == OWNER_PROJ) && !job_sent_q;
     gram_job        = front_job_q;
     gram_job.valid  = (owner_q == OWNER_GRAM) && !job_sent_q;
     solve_job       = waiting_q[0];
     solve_job.valid = (owner_q == OWNER_SOLVE) && !job_sent_q;
   end
+
+  // --------------------------------------------------------------------------
+  // Unit clocks
+  // --------------------------------------------------------------------------
+
+  // The gates also open while reset is asserted. A reset that starts low
+  // gives no falling edge, so the flops behind a closed gate would otherwise
+  // never see it in simulation.
+  logic [NUM_ENG_UNIT-1:0] gate_en;
+
+  assign gate_en = unit_clk_en_i | {NUM_ENG_UNIT{!rst_n}};
+
+  logic vec_clk;
+  logic load_clk;
+  logic orth_clk;
+  logic proj_clk;
+  logic gram_clk;
+  logic solve_clk;
+
+  ivm_clock_gate u_vec_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_VEC]),
+      .test_en(1'b0),
+      .gclk   (vec_clk)
+  );
+
+  ivm_clock_gate u_load_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_LOAD]),
+      .test_en(1'b0),
+      .gclk   (load_clk)
+  );
+
+  ivm_clock_gate u_orth_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_ORTH]),
+      .test_en(1'b0),
+      .gclk   (orth_clk)
+  );
+
+  ivm_clock_gate u_proj_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_PROJ]),
+      .test_en(1'b0),
+      .gclk   (proj_clk)
+  );
+
+  ivm_clock_gate u_gram_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_GRAM]),
+      .test_en(1'b0),
+      .gclk   (gram_clk)
+  );
+
+  ivm_clock_gate u_solve_gate (
+      .clk    (clk),
+      .en     (gate_en[ENG_SOLVE]),
+      .test_en(1'b0),
+      .gclk   (solve_clk)
+  );
 
   // --------------------------------------------------------------------------
   // Vector engine ownership
@@ -238,15 +349,21 @@ module ivm_weight_engine
   ivm_vop_req_t vop_req;
   ivm_vop_rsp_t vop_rsp;
   ivm_vop_req_t load_vop_req;
+  ivm_vop_req_t orth_vop_req;
+  ivm_vop_req_t proj_vop_req;
   ivm_vop_req_t gram_vop_req;
   ivm_vop_req_t solve_vop_req;
   ivm_vop_rsp_t load_vop_rsp;
+  ivm_vop_rsp_t orth_vop_rsp;
+  ivm_vop_rsp_t proj_vop_rsp;
   ivm_vop_rsp_t gram_vop_rsp;
   ivm_vop_rsp_t solve_vop_rsp;
 
   always_comb begin
     unique case (owner_q)
       OWNER_LOAD:  vop_req = load_vop_req;
+      OWNER_ORTH:  vop_req = orth_vop_req;
+      OWNER_PROJ:  vop_req = proj_vop_req;
       OWNER_GRAM:  vop_req = gram_vop_req;
       OWNER_SOLVE: vop_req = solve_vop_req;
       default:     vop_req = '0;
@@ -255,10 +372,16 @@ module ivm_weight_engine
 
   always_comb begin
     load_vop_rsp        = vop_rsp;
+    orth_vop_rsp        = vop_rsp;
+    proj_vop_rsp        = vop_rsp;
     gram_vop_rsp        = vop_rsp;
     solve_vop_rsp       = vop_rsp;
     load_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_LOAD);
     load_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_LOAD);
+    orth_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_ORTH);
+    orth_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_ORTH);
+    proj_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_PROJ);
+    proj_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_PROJ);
     gram_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_GRAM);
     gram_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_GRAM);
     solve_vop_rsp.ready = vop_rsp.ready && (owner_q == OWNER_SOLVE);
@@ -270,7 +393,7 @@ module ivm_weight_engine
       .vop_req_t(ivm_vop_req_t),
       .vop_rsp_t(ivm_vop_rsp_t)
   ) u_vec_engine (
-      .clk      (clk),
+      .clk      (vec_clk),
       .rst_n    (rst_n),
       .vop_req_i(vop_req),
       .vop_rsp_o(vop_rsp)
@@ -289,7 +412,7 @@ module ivm_weight_engine
       .vop_req_t    (ivm_vop_req_t),
       .vop_rsp_t    (ivm_vop_rsp_t)
   ) u_load (
-      .clk          (clk),
+      .clk          (load_clk),
       .rst_n        (rst_n),
       .job_i        (load_job),
       .job_ready_o  (load_job_ready),
@@ -299,6 +422,60 @@ module ivm_weight_engine
       .buf_release_o(buf_release_o),
       .vop_req_o    (load_vop_req),
       .vop_rsp_i    (load_vop_rsp)
+  );
+
+  // --------------------------------------------------------------------------
+  // Neighbor basis
+  // --------------------------------------------------------------------------
+
+  logic orth_busy;
+
+  ivm_orth #(
+      .CFG         (CFG),
+      .ctrl_t      (ctrl_t),
+      .engine_job_t(ivm_engine_job_t),
+      .vop_req_t   (ivm_vop_req_t),
+      .vop_rsp_t   (ivm_vop_rsp_t)
+  ) u_orth (
+      .clk        (orth_clk),
+      .rst_n      (rst_n),
+      .ctrl_i     (ctrl_i),
+      .job_i      (orth_job),
+      .job_ready_o(orth_job_ready),
+      .done_o     (orth_done),
+      .basis_o    (orth_basis),
+      .rank_o     (orth_rank),
+      .drops_o    (orth_drops),
+      .busy_o     (orth_busy),
+      .vop_req_o  (orth_vop_req),
+      .vop_rsp_i  (orth_vop_rsp)
+  );
+
+  // --------------------------------------------------------------------------
+  // Projection
+  // --------------------------------------------------------------------------
+
+  logic                 proj_busy;
+  logic [MAX_LAYER-1:0] proj_flagged;
+
+  ivm_proj #(
+      .CFG         (CFG),
+      .ctrl_t      (ctrl_t),
+      .engine_job_t(ivm_engine_job_t),
+      .vop_req_t   (ivm_vop_req_t),
+      .vop_rsp_t   (ivm_vop_rsp_t)
+  ) u_proj (
+      .clk        (proj_clk),
+      .rst_n      (rst_n),
+      .ctrl_i     (ctrl_i),
+      .job_i      (proj_job),
+      .job_ready_o(proj_job_ready),
+      .done_o     (proj_done),
+      .basis_i    (front_basis_q),
+      .flagged_o  (proj_flagged),
+      .busy_o     (proj_busy),
+      .vop_req_o  (proj_vop_req),
+      .vop_rsp_i  (proj_vop_rsp)
   );
 
   // --------------------------------------------------------------------------
@@ -315,7 +492,7 @@ module ivm_weight_engine
       .vop_rsp_t   (ivm_vop_rsp_t),
       .gram_entry_t(ivm_gram_entry_t)
   ) u_gram (
-      .clk           (clk),
+      .clk           (gram_clk),
       .rst_n         (rst_n),
       .ctrl_i        (ctrl_i),
       .job_i         (gram_job),
@@ -332,6 +509,7 @@ module ivm_weight_engine
   // --------------------------------------------------------------------------
 
   logic [5:0] pivot_hits;
+  side_wr_t   solve_side_wr;
 
   ivm_solve #(
       .CFG         (CFG),
@@ -343,7 +521,7 @@ module ivm_weight_engine
       .ws_wr_t     (ws_wr_t),
       .side_wr_t   (side_wr_t)
   ) u_solve (
-      .clk           (clk),
+      .clk           (solve_clk),
       .rst_n         (rst_n),
       .ctrl_i        (ctrl_i),
       .gram_i        (gram_entry),
@@ -354,27 +532,70 @@ module ivm_weight_engine
       .vop_req_o     (solve_vop_req),
       .vop_rsp_i     (solve_vop_rsp),
       .ws_wr_o       (ws_wr_o),
-      .side_wr_o     (side_wr_o),
+      .side_wr_o     (solve_side_wr),
       .pivot_hits_o  (pivot_hits)
   );
+
+  // The solve keeps only the group of its job, so the rank of the group
+  // being solved is held here and put into its side entry
+  logic [NULL_W:0] solve_rank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_rank_q <= '0;
+    end else if (solve_job.valid && solve_job_ready) begin
+      solve_rank_q <= waiting_rank_q[0];
+    end
+  end
+
+  always_comb begin
+    side_wr_o           = solve_side_wr;
+    side_wr_o.side.rank = solve_side_wr.valid ? solve_rank_q : '0;
+  end
 
   // --------------------------------------------------------------------------
   // Activity and status
   // --------------------------------------------------------------------------
 
-  // One enable per engine unit for the power manager. The vector engine
-  // holds its idle operands at zero on its own.
-  logic [NUM_UNIT-1:0] unit_active;
+  // A unit is active in every cycle at whose end its registers must be
+  // clocked. The solve takes Gram entries while gram owns the engine and
+  // writes its side entry after it hands the engine back, so it stays on
+  // for SOLVE_TAIL cycles after done.
+  localparam int SOLVE_TAIL = 3;
+  localparam int FLIGHT_W   = 5;
+
+  logic [NUM_UNIT-1:0]          unit_active;
+  logic [FLIGHT_W-1:0]          vec_flight_q;
+  logic [$clog2(SOLVE_TAIL+1)-1:0] solve_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_flight_q <= '0;
+      solve_tail_q <= '0;
+    end else begin
+      vec_flight_q <= vec_flight_q + FLIGHT_W'(vop_rsp.ready) - FLIGHT_W'(vop_rsp.valid);
+      if (solve_done) begin
+        solve_tail_q <= ($clog2(SOLVE_TAIL + 1))'(SOLVE_TAIL);
+      end else if (solve_tail_q != '0) begin
+        solve_tail_q <= solve_tail_q - 1'b1;
+      end
+    end
+  end
 
   assign unit_active[UNIT_LOAD]  = (owner_q == OWNER_LOAD);
+  assign unit_active[UNIT_ORTH]  = (owner_q == OWNER_ORTH) || orth_busy;
+  assign unit_active[UNIT_PROJ]  = (owner_q == OWNER_PROJ) || proj_busy;
   assign unit_active[UNIT_GRAM]  = (owner_q == OWNER_GRAM);
-  assign unit_active[UNIT_SOLVE] = (owner_q == OWNER_SOLVE) || (waiting_count_q != '0);
-  assign unit_active[UNIT_VEC]   = (owner_q != OWNER_NONE);
+  assign unit_active[UNIT_SOLVE] = (owner_q inside {OWNER_GRAM, OWNER_SOLVE})
+                                || (waiting_count_q != '0) || (solve_tail_q != '0);
+  assign unit_active[UNIT_VEC]   = (owner_q != OWNER_NONE) || (vec_flight_q != '0);
 
   always_comb begin
     unit_active_o            = '0;
     unit_active_o[ENG_VEC]   = unit_active[UNIT_VEC];
     unit_active_o[ENG_LOAD]  = unit_active[UNIT_LOAD];
+    unit_active_o[ENG_ORTH]  = unit_active[UNIT_ORTH];
+    unit_active_o[ENG_PROJ]  = unit_active[UNIT_PROJ];
     unit_active_o[ENG_GRAM]  = unit_active[UNIT_GRAM];
     unit_active_o[ENG_CHOL]  = unit_active[UNIT_SOLVE];
     unit_active_o[ENG_SOLVE] = unit_active[UNIT_SOLVE];
@@ -397,7 +618,7 @@ module ivm_weight_engine
       status_o <= '0;
     end else begin
       status_o.busy             <= (|unit_active) || front_valid_q;
-      status_o.rank_drops       <= '0;
+      status_o.rank_drops       <= orth_done ? orth_drops : '0;
       status_o.collapsed_layers <= collapsed_count;
       status_o.pivot_hits       <= (LAYER_W + 2)'(pivot_hits);
     end
@@ -414,6 +635,30 @@ module ivm_weight_engine
   // Only the owner drives the vector engine or finishes
   assert property (@(posedge clk) disable iff (!rst_n)
                    load_vop_req.valid |-> (owner_q == OWNER_LOAD));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_vop_req.valid |-> (owner_q == OWNER_ORTH));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_vop_req.valid |-> (owner_q == OWNER_PROJ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_done |-> (owner_q == OWNER_ORTH) && job_sent_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_done |-> (owner_q == OWNER_PROJ) && job_sent_q);
+
+  // Orth and proj never run for a group with an empty nulling set
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (owner_q inside {OWNER_ORTH, OWNER_PROJ}) |-> front_nulling);
+
+  // The kept rows are neighbor rows of the group
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_done |-> ((orth_basis & ~front_job_q.group_info.task_info.null_mask) == '0));
+
+  // Projection only flags active layers
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_done |-> ((proj_flagged & ~front_job_q.group_info.task_info.own_mask) == '0));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    gram_vop_req.valid |-> (owner_q == OWNER_GRAM));
@@ -435,15 +680,8 @@ module ivm_weight_engine
   logic [4:0] in_flight_q;
   logic [4:0] in_flight_next;
 
+  assign in_flight_q    = vec_flight_q;
   assign in_flight_next = in_flight_q + 5'(vop_rsp.ready) - 5'(vop_rsp.valid);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_flight_q <= '0;
-    end else begin
-      in_flight_q <= in_flight_next;
-    end
-  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    phase_done |-> (in_flight_next == '0));
@@ -457,6 +695,12 @@ module ivm_weight_engine
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    gram_job.valid && !gram_job_ready |=> gram_job.valid && $stable(gram_job));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_job.valid && !orth_job_ready |=> orth_job.valid && $stable(orth_job));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_job.valid && !proj_job_ready |=> proj_job.valid && $stable(proj_job));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    solve_job.valid && !solve_job_ready |=> solve_job.valid && $stable(solve_job));
@@ -490,6 +734,19 @@ module ivm_weight_engine
   cover property (@(posedge clk) disable iff (!rst_n) front_finish);
 
   cover property (@(posedge clk) disable iff (!rst_n) waiting_count_q == 2'(SOLVE_SLOTS));
+
+  // Work reaches a unit only while its clock runs
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   orth_job.valid || orth_busy |-> unit_clk_en_i[ENG_ORTH]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   proj_job.valid || proj_busy |-> unit_clk_en_i[ENG_PROJ]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gram_entry.valid || solve_side_wr.valid |-> unit_clk_en_i[ENG_SOLVE]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vop_req.valid || vop_rsp.valid |-> unit_clk_en_i[ENG_VEC]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
