@@ -59,13 +59,15 @@ elab:
 	@for preset in $(PRESETS); do \
 	  if [ $$preset = FULL ]; then cfg="$(CFG_FULL)"; else cfg="$(CFG_LAYOUT)"; fi; \
 	  echo "elab: yosys $$preset"; \
+	  rm -f $(BUILD)/elab/latches_$$preset.txt $(BUILD)/elab/gate_latches_$$preset.txt; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys_$$preset.log \
 	    -p "read_slang -D SYNTHESIS -F $(FILELIST) --top $(TOP) -G CFG=$$cfg; \
 	        hierarchy -check -top $(TOP); proc; opt_clean; check; \
-	        tee -o $(BUILD)/elab/latches_$$preset.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	        tee -o $(BUILD)/elab/latches_$$preset.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	        tee -o $(BUILD)/elab/gate_latches_$$preset.txt select -list t:\$$dlatch a:src=*ivm_clock_gate.sv:* %i" \
 	    > /dev/null 2>&1; \
 	  $(PYTHON) syn/elab_check.py $(BUILD)/elab/yosys_$$preset.log \
-	    $(BUILD)/elab/latches_$$preset.txt || exit 1; \
+	    $(BUILD)/elab/latches_$$preset.txt $(BUILD)/elab/gate_latches_$$preset.txt || exit 1; \
 	done
 
 # ----------------------------------------------------------------------------

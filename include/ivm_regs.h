@@ -35,6 +35,12 @@
 #define IVM_REG_CNT_LAYER_COLLAPSE  0x060u
 #define IVM_REG_CNT_PIVOT_FLOOR     0x064u
 #define IVM_REG_CNT_SATURATION      0x068u
+#define IVM_REG_PM_CTRL             0x070u
+#define IVM_REG_PM_WINDOW           0x074u
+#define IVM_REG_PM_CLEAR            0x078u
+#define IVM_REG_PM_STATUS           0x07Cu
+#define IVM_REG_PM_COLUMN(c)        (0x0C0u + 4u * (unsigned)(c))
+#define IVM_REG_PM_UNIT(u)          (0x0E0u + 4u * (unsigned)(u))
 #define IVM_REG_SAT_ANT(p)          (0x100u + 4u * (unsigned)(p))
 #define IVM_REG_SAT_LANE(i)         (0x140u + 4u * (unsigned)(i))
 #define IVM_REG_SINR(i)             (0x180u + 4u * (unsigned)(i))
@@ -47,6 +53,8 @@
 #define IVM_NUM_SINR                16u
 #define IVM_DESC_WORDS              16u
 #define IVM_DESC_QUEUE_DEPTH        16u
+#define IVM_NUM_PM_COLUMN           8u
+#define IVM_NUM_PM_UNIT             7u
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -61,6 +69,7 @@
 #define IVM_DL_POWER_LIMIT_RESET    0x4000u
 #define IVM_WATCHDOG_RESET          0x004000u
 #define IVM_COUNTER_MAX             0xFFFFFFFFu
+#define IVM_PM_CTRL_RESET           0x00000002u
 
 /* ----------------------------------------------------------------------------
  * Register fields, masks in place
@@ -151,6 +160,25 @@
 
 #define IVM_DESC_LEVEL_SHIFT                0u
 #define IVM_DESC_LEVEL_MASK                 0x0000001Fu
+
+#define IVM_PM_CTRL_FORCE_ON_SHIFT          0u
+#define IVM_PM_CTRL_FORCE_ON_MASK           0x00000001u
+#define IVM_PM_CTRL_FREEZE_SHIFT            1u
+#define IVM_PM_CTRL_FREEZE_MASK             0x00000002u
+
+#define IVM_PM_STATUS_COLUMN_SHIFT          0u
+#define IVM_PM_STATUS_COLUMN_MASK           0x000000FFu
+#define IVM_PM_STATUS_UNIT_SHIFT            8u
+#define IVM_PM_STATUS_UNIT_MASK             0x00007F00u
+
+/* Engine units of PM_UNIT and PM_STATUS */
+#define IVM_PM_UNIT_VEC                     0u
+#define IVM_PM_UNIT_LOAD                    1u
+#define IVM_PM_UNIT_ORTH                    2u
+#define IVM_PM_UNIT_PROJ                    3u
+#define IVM_PM_UNIT_GRAM                    4u
+#define IVM_PM_UNIT_CHOL                    5u
+#define IVM_PM_UNIT_SOLVE                   6u
 
 /* ----------------------------------------------------------------------------
  * Error codes

@@ -19,8 +19,9 @@ module ivm_apply_array
     parameter  type      apply_status_t = ivm_apply_status_t,
     localparam int       P              = num_ant_port(CFG)
 ) (
-    input logic  clk,
-    input logic  rst_n,
+    input logic                      clk,
+    input logic  [CFG.NUM_COLUMN-1:0] column_clk_i,
+    input logic                      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the group count and the watchdog limit concern the array
     input ctrl_t ctrl_i,
@@ -369,7 +370,7 @@ module ivm_apply_array
     ivm_apply_column #(
         .CFG(CFG)
     ) u_column (
-        .clk            (clk),
+        .clk            (column_clk_i[c]),
         .rst_n          (rst_n),
         .load_valid     (load_valid[c]),
         .load_pass      (load_pass),

@@ -90,6 +90,23 @@ module ivm_apply_column
     end
   end
 
+  // Operands of an idle column are forced to zero ahead of the multipliers,
+  // because the shared antenna samples and the pass select keep moving while
+  // other columns compute.
+  logic [NUM_ANT-1:0][WEIGHT_IQ_W-1:0] mac_weight;
+  logic [NUM_ANT-1:0][       IQ_W-1:0] mac_sample;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      mac_weight[a] = '0;
+      mac_sample[a] = '0;
+      if (op_valid) begin
+        mac_weight[a] = current_q[a][op_pass];
+        mac_sample[a] = (op_dir == DIR_UL) ? op_ant_sample[a] : op_layer_sample;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (op_valid) begin
       for (int a = 0; a < NUM_ANT; a++) begin
@@ -100,8 +117,8 @@ module ivm_apply_column
         logic signed [   SAMPLE_W-1:0] x_re;
         logic signed [   SAMPLE_W-1:0] x_im;
 
-        weight = current_q[a][op_pass];
-        sample = (op_dir == DIR_UL) ? op_ant_sample[a] : op_layer_sample;
+        weight = mac_weight[a];
+        sample = mac_sample[a];
         w_re   = weight[WEIGHT_W-1:0];
         w_im   = weight[WEIGHT_IQ_W-1:WEIGHT_W];
         x_re   = sample[SAMPLE_W-1:0];
@@ -180,7 +197,10 @@ module ivm_apply_column
   // Column enable
   // --------------------------------------------------------------------------
 
-  assign enable = load_valid || swap || op_valid || prod_valid_q || tree_active;
+  // Every register of the column runs on a clock gated by this enable, so it
+  // also covers the cycle that clears each valid flag after a run.
+  assign enable = load_valid || swap || op_valid || prod_valid_q || cp_valid_q || tree_active
+                  || sum_valid;
 
   // --------------------------------------------------------------------------
   // Assertions

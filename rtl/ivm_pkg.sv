@@ -500,6 +500,28 @@ package ivm_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   // --------------------------------------------------------------------------
+  // Power manager
+  // --------------------------------------------------------------------------
+
+  // Register space for column counters, above any preset's NUM_COLUMN
+  localparam int MAX_COLUMN   = 8;
+  localparam int PM_COUNT_W   = 32;
+
+  typedef struct packed {
+    logic force_on;
+    logic freeze;
+    logic clear;
+  } ivm_pm_ctrl_t;
+
+  typedef struct packed {
+    logic [MAX_COLUMN-1:0]                    column_enable;
+    logic [NUM_ENG_UNIT-1:0]                  unit_enable;
+    logic [PM_COUNT_W-1:0]                    window;
+    logic [MAX_COLUMN-1:0][PM_COUNT_W-1:0]    column_cycles;
+    logic [NUM_ENG_UNIT-1:0][PM_COUNT_W-1:0]  unit_cycles;
+  } ivm_pm_status_t;
+
+  // --------------------------------------------------------------------------
   // Engine phases: load, gram and solve take one group each
   // --------------------------------------------------------------------------
 

@@ -16,7 +16,9 @@ module ivm_regs
     parameter type      seq_status_t    = ivm_pkg::ivm_seq_status_t,
     parameter type      ingest_status_t = ivm_pkg::ivm_ingest_status_t,
     parameter type      engine_status_t = ivm_pkg::ivm_engine_status_t,
-    parameter type      apply_status_t  = ivm_pkg::ivm_apply_status_t
+    parameter type      apply_status_t  = ivm_pkg::ivm_apply_status_t,
+    parameter type      pm_ctrl_t       = ivm_pkg::ivm_pm_ctrl_t,
+    parameter type      pm_status_t     = ivm_pkg::ivm_pm_status_t
 ) (
     input  logic           clk,
     input  logic           rst_n,
@@ -29,6 +31,8 @@ module ivm_regs
     input  ingest_status_t ingest_status_i,
     input  engine_status_t engine_status_i,
     input  apply_status_t  apply_status_i,
+    output pm_ctrl_t       pm_ctrl_o,
+    input  pm_status_t     pm_status_i,
     output logic           irq_o
 );
 
@@ -56,6 +60,12 @@ module ivm_regs
   localparam addr_t ADDR_ERR_FIRST      = 12'h044;
   localparam addr_t ADDR_ERR_COUNT      = 12'h048;
   localparam addr_t ADDR_CNT_BASE       = 12'h050;
+  localparam addr_t ADDR_PM_CTRL        = 12'h070;
+  localparam addr_t ADDR_PM_WINDOW      = 12'h074;
+  localparam addr_t ADDR_PM_CLEAR       = 12'h078;
+  localparam addr_t ADDR_PM_STATUS      = 12'h07C;
+  localparam addr_t ADDR_PM_COLUMN      = 12'h0C0;
+  localparam addr_t ADDR_PM_UNIT        = 12'h0E0;
   localparam addr_t ADDR_SAT_ANT        = 12'h100;
   localparam addr_t ADDR_SAT_LANE       = 12'h140;
   localparam addr_t ADDR_SINR           = 12'h180;
@@ -70,6 +80,7 @@ module ivm_regs
   localparam word_t PIVOT_FLOOR_RESET    = 32'h0000_0100;
   localparam word_t DL_POWER_LIMIT_RESET = 32'h0000_4000;
   localparam word_t WATCHDOG_RESET       = 32'h0000_4000;
+  localparam word_t PM_CTRL_RESET        = 32'h0000_0002;
 
   // Counters in address order: ERR_COUNT, seven event counters, SAT_ANT, SAT_LANE
   localparam int CNT_ERR       = 0;
@@ -161,6 +172,8 @@ module ivm_regs
   logic write_irq_status;
   logic write_err_status;
   logic write_desc_push;
+  logic write_pm_ctrl;
+  logic write_pm_clear;
 
   assign write_ctrl           = write && (addr == ADDR_CTRL);
   assign write_group_active   = write && (addr == ADDR_GROUP_ACTIVE);
@@ -173,6 +186,8 @@ module ivm_regs
   assign write_irq_status     = write && (addr == ADDR_IRQ_STATUS);
   assign write_err_status     = write && (addr == ADDR_ERR_STATUS);
   assign write_desc_push      = write && (addr == ADDR_DESC_PUSH);
+  assign write_pm_ctrl        = write && (addr == ADDR_PM_CTRL);
+  assign write_pm_clear       = write && (addr == ADDR_PM_CLEAR);
 
   // --------------------------------------------------------------------------
   // Control registers
@@ -186,6 +201,7 @@ module ivm_regs
   word_t dl_power_limit_q;
   word_t watchdog_q;
   word_t irq_enable_q;
+  word_t pm_ctrl_q;
 
   // Only the defined bits are kept, so unused bits read as zero
   localparam word_t CTRL_BITS         = 32'h0000_0001;
@@ -193,6 +209,7 @@ module ivm_regs
   localparam word_t HALF_BITS         = 32'h0000_FFFF;
   localparam word_t WATCHDOG_BITS     = 32'h00FF_FFFF;
   localparam word_t IRQ_BITS          = 32'h0000_000F;
+  localparam word_t PM_CTRL_BITS      = 32'h0000_0003;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,6 +221,7 @@ module ivm_regs
       dl_power_limit_q <= DL_POWER_LIMIT_RESET;
       watchdog_q       <= WATCHDOG_RESET;
       irq_enable_q     <= '0;
+      pm_ctrl_q        <= PM_CTRL_RESET;
     end else begin
       if (write_ctrl) begin
         ctrl_q <= merge(ctrl_q, request_q.wdata, write_mask & CTRL_BITS);
@@ -229,6 +247,9 @@ module ivm_regs
       if (write_irq_enable) begin
         irq_enable_q <= merge(irq_enable_q, request_q.wdata, write_mask & IRQ_BITS);
       end
+      if (write_pm_ctrl) begin
+        pm_ctrl_q <= merge(pm_ctrl_q, request_q.wdata, write_mask & PM_CTRL_BITS);
+      end
     end
   end
 
@@ -241,6 +262,14 @@ module ivm_regs
     ctrl_o.pivot_floor      = pivot_floor_q;
     ctrl_o.dl_power_limit   = dl_power_limit_q[15:0];
     ctrl_o.watchdog_limit   = watchdog_q[23:0];
+  end
+
+  // A clear acts on any write to its offset, whatever its strobes
+  always_comb begin
+    pm_ctrl_o          = '0;
+    pm_ctrl_o.force_on = pm_ctrl_q[0];
+    pm_ctrl_o.freeze   = pm_ctrl_q[1];
+    pm_ctrl_o.clear    = write_pm_clear;
   end
 
   // --------------------------------------------------------------------------
@@ -495,6 +524,7 @@ module ivm_regs
   word_t status_value;
   word_t slot_status_value;
   word_t err_first_value;
+  word_t pm_status_value;
 
   always_comb begin
     build_value            = '0;
@@ -523,6 +553,10 @@ module ivm_regs
     err_first_value[15:8]  = err_first_q.slot;
     err_first_value[22:16] = err_first_q.group;
     err_first_value[31]    = err_first_q.valid;
+
+    pm_status_value        = '0;
+    pm_status_value[7:0]   = pm_status_i.column_enable;
+    pm_status_value[14:8]  = pm_status_i.unit_enable;
   end
 
   word_t read_data;
@@ -549,6 +583,10 @@ module ivm_regs
       ADDR_ERR_FIRST:      read_data = err_first_value;
       ADDR_DESC_PUSH:      read_data = '0;
       ADDR_DESC_LEVEL:     read_data = word_t'(desc_push_rsp_i.level);
+      ADDR_PM_CTRL:        read_data = pm_ctrl_q;
+      ADDR_PM_WINDOW:      read_data = pm_status_i.window;
+      ADDR_PM_CLEAR:       read_data = '0;
+      ADDR_PM_STATUS:      read_data = pm_status_value;
       // Indexed registers, one-hot, so an OR tree rather than a priority chain
       default: begin
         mapped = 1'b0;
@@ -564,6 +602,16 @@ module ivm_regs
         for (int word = 0; word < DESC_WORDS; word++) begin
           read_data |= (addr == ADDR_DESC_DATA + addr_t'(4 * word)) ? desc_data_q[word] : '0;
           mapped    |= (addr == ADDR_DESC_DATA + addr_t'(4 * word));
+        end
+        for (int column = 0; column < MAX_COLUMN; column++) begin
+          read_data |= (addr == ADDR_PM_COLUMN + addr_t'(4 * column)) ?
+                       pm_status_i.column_cycles[column] : '0;
+          mapped    |= (addr == ADDR_PM_COLUMN + addr_t'(4 * column));
+        end
+        for (int unit = 0; unit < NUM_ENG_UNIT; unit++) begin
+          read_data |= (addr == ADDR_PM_UNIT + addr_t'(4 * unit)) ?
+                       pm_status_i.unit_cycles[unit] : '0;
+          mapped    |= (addr == ADDR_PM_UNIT + addr_t'(4 * unit));
         end
       end
     endcase

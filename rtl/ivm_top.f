@@ -46,4 +46,5 @@ ivm_vec_max_tree.sv
 ivm_vec_row_file.sv
 ivm_weight_engine.sv
 ivm_weight_store.sv
+ivm_power_mgr.sv
 ivm_top.sv

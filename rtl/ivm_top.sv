@@ -123,10 +123,11 @@ module ivm_top
   logic [NUM_ENG_UNIT-1:0]     engine_active;
   ivm_apply_status_t           apply_status;
 
-  // Column enables are counted by the testbench until the power manager takes them
-  /* verilator lint_off UNUSEDSIGNAL */
+  ivm_pm_ctrl_t                pm_ctrl;
+  ivm_pm_status_t              pm_status;
+  logic [NUM_ENG_UNIT-1:0]     engine_clk_en;
   logic [CFG.NUM_COLUMN-1:0]   column_enable;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CFG.NUM_COLUMN-1:0]   column_clk;
 
   // --------------------------------------------------------------------------
   // Register port and control
@@ -173,7 +174,9 @@ module ivm_top
     .seq_status_t    (ivm_seq_status_t),
     .ingest_status_t (ivm_ingest_status_t),
     .engine_status_t (ivm_engine_status_t),
-    .apply_status_t  (ivm_apply_status_t)
+    .apply_status_t  (ivm_apply_status_t),
+    .pm_ctrl_t       (ivm_pm_ctrl_t),
+    .pm_status_t     (ivm_pm_status_t)
   ) u_regs (
     .clk             (clk),
     .rst_n           (core_rst_n),
@@ -186,6 +189,8 @@ module ivm_top
     .ingest_status_i (ingest_status),
     .engine_status_i (engine_status),
     .apply_status_i  (apply_status),
+    .pm_ctrl_o       (pm_ctrl),
+    .pm_status_i     (pm_status),
     .irq_o           (irq)
   );
 
@@ -291,7 +296,7 @@ module ivm_top
     .side_wr_o       (side_wr),
     .status_o        (engine_status),
     .unit_active_o   (engine_active),
-    .unit_clk_en_i   (engine_active)
+    .unit_clk_en_i   (engine_clk_en)
   );
 
   // --------------------------------------------------------------------------
@@ -341,6 +346,7 @@ module ivm_top
     .apply_status_t  (ivm_apply_status_t)
   ) u_apply_array (
     .clk             (clk),
+    .column_clk_i    (column_clk),
     .rst_n           (core_rst_n),
     .ctrl_i          (ctrl),
     .s_layer_tvalid  (s_layer_tvalid),
@@ -373,6 +379,26 @@ module ivm_top
     .gain_sum_i      (gain_sum),
     .status_o        (apply_status),
     .column_enable_o (column_enable)
+  );
+
+  // --------------------------------------------------------------------------
+  // Power manager
+  // --------------------------------------------------------------------------
+
+  ivm_power_mgr #(
+    .CFG             (CFG),
+    .COLUMN_GATES    (1'b1),
+    .pm_ctrl_t       (ivm_pm_ctrl_t),
+    .pm_status_t     (ivm_pm_status_t)
+  ) u_power_mgr (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .ctrl_i          (pm_ctrl),
+    .column_active_i (column_enable),
+    .column_clk_o    (column_clk),
+    .unit_active_i   (engine_active),
+    .unit_clk_en_o   (engine_clk_en),
+    .status_o        (pm_status)
   );
 
   // --------------------------------------------------------------------------

@@ -152,15 +152,20 @@ module ivm_weight_store
   // --------------------------------------------------------------------------
 
   logic                                   side_read;
+  logic                                   side_scheduled;
   logic [NUM_BANK-1:0]                    side_ram_read;
   logic [NUM_BANK-1:0]                    side_ram_write;
   logic [NUM_BANK-1:0][       SIDE_W-1:0] side_ram_rdata;
   logic [NUM_BANK-1:0][CFG.NUM_GROUP-1:0] scheduled_q;
 
   assign side_read = side_rd_req_i.valid && (32'(side_rd_req_i.group) < CFG.NUM_GROUP);
+  assign side_scheduled = side_read
+      && scheduled_q[side_rd_req_i.bank][side_addr_t'(side_rd_req_i.group)];
 
+  // The side macro is selected only for a scheduled group. An unscheduled
+  // group is answered from the scheduled map with a zero entry.
   for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_side
-    assign side_ram_read[bank]  = side_read && (side_rd_req_i.bank == 1'(bank));
+    assign side_ram_read[bank]  = side_scheduled && (side_rd_req_i.bank == 1'(bank));
     assign side_ram_write[bank] = side_accept && (side_wr_i.bank == 1'(bank));
 
     ivm_ram_1rw #(
@@ -261,10 +266,6 @@ module ivm_weight_store
   logic     side_valid_q;
   logic     side_bank_q;
   logic     side_scheduled_q;
-  logic     side_scheduled;
-
-  assign side_scheduled = side_read
-      && scheduled_q[side_rd_req_i.bank][side_addr_t'(side_rd_req_i.group)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,7 +310,7 @@ module ivm_weight_store
     end
     if (side_valid_q) begin
       side_rsp_scheduled_q <= side_scheduled_q;
-      side_rsp_entry_q     <= ivm_side_t'(side_ram_rdata[side_bank_q]);
+      side_rsp_entry_q     <= side_scheduled_q ? ivm_side_t'(side_ram_rdata[side_bank_q]) : '0;
     end
   end
 
@@ -367,6 +368,60 @@ module ivm_weight_store
   assert property (@(posedge clk) disable iff (!rst_n)
                    ws_wr_i.valid && (bank_ctrl_i[ws_wr_i.bank].state == BANK_WRITING)
                    |-> ws_wr_in_range);
+
+  // Chip selects. A weight macro is selected only for an active layer of a
+  // scheduled, unmuted group. Reads are checked against the side entry. A
+  // group's words are written before its side entry, so the layers written
+  // since the last clear are checked when the side entry arrives.
+  typedef logic [MAX_LAYER-1:0] layer_mask_t;
+
+  layer_mask_t [NUM_BANK-1:0][CFG.NUM_GROUP-1:0] active_layers_q;
+  layer_mask_t [NUM_BANK-1:0][CFG.NUM_GROUP-1:0] written_layers_q;
+  layer_mask_t                                   side_layers;
+  layer_mask_t                                   read_layers;
+  layer_mask_t                                   written_layers;
+
+  assign side_layers    = side_wr_i.side.muted ? '0 : layer_mask_t'(sum_layer);
+  assign read_layers    = active_layers_q[ws_rd_req_i.bank][side_addr_t'(ws_rd_req_i.group)];
+  assign written_layers = bank_ctrl_i[side_wr_i.bank].clear ? '0
+                        : written_layers_q[side_wr_i.bank][side_addr_t'(side_wr_i.group)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_layers_q  <= '0;
+      written_layers_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANK; bank++) begin
+        if (bank_ctrl_i[bank].clear) begin
+          active_layers_q[bank]  <= '0;
+          written_layers_q[bank] <= '0;
+        end
+        if (side_ram_write[bank]) begin
+          active_layers_q[bank][side_addr_t'(side_wr_i.group)] <= side_layers;
+        end
+        if (ws_ram_write[bank][DIR_DL] || ws_ram_write[bank][DIR_UL]) begin
+          written_layers_q[bank][side_addr_t'(ws_wr_i.group)][ws_wr_i.layer] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ws_read |-> scheduled_q[ws_rd_req_i.bank][side_addr_t'(ws_rd_req_i.group)]
+                               && read_layers[ws_rd_req_i.layer]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   side_accept |-> (written_layers & ~side_layers) == '0);
+
+  for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_select_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     side_ram_read[bank]
+                     |-> scheduled_q[bank][side_addr_t'(side_rd_req_i.group)]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bank_ctrl_i[bank].clear |-> !ws_ram_read[bank][DIR_DL] && !ws_ram_read[bank][DIR_UL]
+                                                 && !side_ram_read[bank]);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

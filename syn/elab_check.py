@@ -6,7 +6,9 @@
 import re
 import sys
 
-# The clock gate holds the only intended latch
+# The clock gate holds the only intended latch. read_slang flattens the
+# design, so a latch is also accepted when its source line lies in the clock
+# gate file, as listed by the second selection of the Makefile.
 LATCH_OWNER = "ivm_clock_gate"
 
 PROBLEMS = (
@@ -18,10 +20,11 @@ PROBLEMS = (
 )
 
 
-def main(log_path, latch_path):
+def main(log_path, latch_path, gate_path):
     try:
         log = open(log_path).read().splitlines()
         latches = open(latch_path).read().split()
+        gate_latches = set(open(gate_path).read().split())
     except OSError as error:
         print(f"elab: cannot read {error.filename}: the run did not finish")
         return 1
@@ -33,7 +36,8 @@ def main(log_path, latch_path):
         failures.append("check summary missing")
     summary = [line for line in log if re.search(r"Found and reported \d+ problems", line)]
     failures += [line for line in summary if not re.search(r"reported 0 problems", line)]
-    failures += [f"latch {name}" for name in latches if not name.startswith(LATCH_OWNER + "/")]
+    failures += [f"latch {name}" for name in latches
+                 if not name.startswith(LATCH_OWNER + "/") and name not in gate_latches]
 
     for line in failures:
         print(f"elab: {line.strip()}")
@@ -42,4 +46,4 @@ def main(log_path, latch_path):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1], sys.argv[2]))
+    sys.exit(main(sys.argv[1], sys.argv[2], sys.argv[3]))

@@ -69,6 +69,10 @@ _TABLE = [
     Register("CNT_LAYER_COLLAPSE",  0x060, RC,  0, _fields(VALUE=(0, 32))),
     Register("CNT_PIVOT_FLOOR",     0x064, RC,  0, _fields(VALUE=(0, 32))),
     Register("CNT_SATURATION",      0x068, RC,  0, _fields(VALUE=(0, 32))),
+    Register("PM_CTRL",             0x070, RW,  0x2, _fields(FORCE_ON=(0, 1), FREEZE=(1, 1))),
+    Register("PM_WINDOW",           0x074, RO,  0, _fields(VALUE=(0, 32))),
+    Register("PM_CLEAR",            0x078, WO,  0, {}),
+    Register("PM_STATUS",           0x07C, RO,  0, _fields(COLUMN=(0, 8), UNIT=(8, 7))),
     Register("DESC_PUSH",           0x240, WO,  0, {}),
     Register("DESC_LEVEL",          0x244, RO,  0, _fields(LEVEL=(0, 5))),
 ]
@@ -79,6 +83,11 @@ for _lane in range(16):
     _TABLE.append(Register(f"SAT_LANE[{_lane}]", 0x140 + 4 * _lane, RC, 0, _fields(VALUE=(0, 32))))
     _TABLE.append(Register(f"SINR[{_lane}]", 0x180 + 4 * _lane, RO, 0, _fields(
         SINR=(0, 8), VALID=(8, 1))))
+for _column in range(8):
+    _TABLE.append(Register(f"PM_COLUMN[{_column}]", 0x0C0 + 4 * _column, RO, 0,
+                           _fields(VALUE=(0, 32))))
+for _unit in range(7):
+    _TABLE.append(Register(f"PM_UNIT[{_unit}]", 0x0E0 + 4 * _unit, RO, 0, _fields(VALUE=(0, 32))))
 for _word in range(16):
     _TABLE.append(Register(f"DESC_DATA[{_word}]", 0x200 + 4 * _word, RW, 0, _fields(VALUE=(0, 32))))
 

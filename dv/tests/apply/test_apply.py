@@ -37,6 +37,9 @@ SOURCES = [
     "ivm_apply_ul_out.sv",
     "ivm_apply_sinr.sv",
     "ivm_apply_array.sv",
+    "ivm_clock_gate.sv",
+    "ivm_power_mgr.sv",
+    str(HERE.parents[1] / "common" / "ivm_apply_gated_tb.sv"),
 ]
 
 REPORT = pathlib.Path(os.environ.get("IVM_APPLY_UNIT_REPORT",
@@ -644,7 +647,7 @@ TESTS = {
 
 
 def run(preset, tests):
-    runner.run("ivm_apply_array", "test_apply", SOURCES, preset=preset,
+    runner.run("ivm_apply_gated_tb", "test_apply", SOURCES, preset=preset,
                build_name=f"vapp_{preset}", testcase=tests)
 
 

@@ -37,6 +37,9 @@ SOURCES = [
     "ivm_apply_ul_out.sv",
     "ivm_apply_sinr.sv",
     "ivm_apply_array.sv",
+    "ivm_clock_gate.sv",
+    "ivm_power_mgr.sv",
+    str(HERE.parents[1] / "common" / "ivm_apply_gated_tb.sv"),
 ]
 
 REPORT = pathlib.Path(os.environ.get("IVM_APPLY_REPORT", HERE.parents[2] / "build" / "apply_rates.txt"))
@@ -394,7 +397,7 @@ async def saturation_edge(dut):
 @pytest.mark.parametrize("preset", ["full", "layout"])
 def test_apply_smoke(preset):
     runner.run(
-        "ivm_apply_array",
+        "ivm_apply_gated_tb",
         "test_apply_smoke",
         SOURCES,
         preset=preset,

@@ -100,6 +100,8 @@ module ivm_regs_tb
       .ingest_status_i(ingest_status),
       .engine_status_i(engine_status),
       .apply_status_i (apply_status),
+      .pm_ctrl_o      (),
+      .pm_status_i    ('0),
       .irq_o          (irq)
   );
 
