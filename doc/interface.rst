@@ -1332,7 +1332,39 @@ the full-band rate is the air rate of both directions together.
 Note that both streams at the full-band rate at the same time carry twice
 the air-time traffic. At 4 layers and a quarter of groups the products alone
 then fill 12.5% of cycles in columns 0 to 3, so that case cannot meet the
-requirement, and it is measured and reported, not checked.
+requirement, and it is measured and reported, not checked. The layout
+preset has two columns, so 4 layers take two passes and its products alone
+fill 12.5% of cycles with one stream. Its figure is reported beside the
+requirement and is not checked against it.
+
+The duties below were measured by ``make test``
+(``dv/tests/apply/test_apply.py``, case ``column_duty``), which counts
+``column_enable_o`` of the array while it runs behind its power manager with
+``FORCE_ON`` clear, so the count equals that of the gate enables. Each stream carried two symbols of 8
+groups with groups 1 and 6 scheduled, 4 active layers and one subcarrier
+every 4 cycles, and the window ran from the first input beat to the last
+output beat.
+
+.. list-table:: Measured column enable duty
+   :header-rows: 1
+
+   * - Build
+     - Downlink alone
+     - Uplink alone
+     - Both streams at once
+   * - full preset, columns 0 to 3 (4 and 5 never enabled)
+     - 7.0%
+     - 7.4%
+     - 13.3%
+   * - layout preset, both columns (two passes)
+     - 12.9%
+     - 13.2%
+     - 25.0%
+
+Against the products alone, the excess per scheduled group is the shadow
+load of the column's layers, the weight copy, the pipeline tail and the
+cycle that clears the valid flags (5 to 7 cycles in the downlink and 7 to
+10 in the uplink).
 
 8. Errors and Interrupts
 ========================

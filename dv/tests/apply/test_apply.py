@@ -658,7 +658,7 @@ def test_apply(preset):
 
 @pytest.mark.xfail(strict=True, reason="the layout preset has two columns, so 4 layers take "
                    "two passes and the column duty exceeds 12% (Interface Specification, "
-                   "section 7.9)")
+                   "section 7.10.4)")
 def test_apply_layout_duty():
     run("layout", ["column_duty"])
 
