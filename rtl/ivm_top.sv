@@ -426,6 +426,70 @@ module ivm_top
   // A bank that is written is never read by a stream
   assert property (@(posedge clk) disable iff (!core_rst_n)
     ws_rd_req.valid |-> bank_ctrl[ws_rd_req.bank].state == BANK_COMPLETE);
+
+  // Weight macros are selected only for active layers of scheduled, unmuted
+  // groups. Reads are checked against the group's side entry. Weight words
+  // come before their side entry, so the layers written since the last clear
+  // are checked when it arrives.
+  typedef logic [MAX_LAYER-1:0] layer_mask_t;
+
+  logic                                    ws_wr_taken;
+  logic                                    side_wr_taken;
+  layer_mask_t                             side_layers;
+  layer_mask_t                             written_layers;
+  layer_mask_t [1:0][CFG.NUM_GROUP-1:0]    active_layers_q;
+  layer_mask_t [1:0][CFG.NUM_GROUP-1:0]    written_layers_q;
+
+  assign ws_wr_taken   = ws_wr.valid && (bank_ctrl[ws_wr.bank].state == BANK_WRITING)
+                         && (bank_ctrl[ws_wr.bank].slot == ws_wr.slot);
+  assign side_wr_taken = side_wr.valid && (bank_ctrl[side_wr.bank].state == BANK_WRITING)
+                         && (bank_ctrl[side_wr.bank].slot == side_wr.slot);
+
+  always_comb begin
+    int count;
+    count = 0;
+    for (int user = 0; user < CFG.NUM_LAYER; user++) begin
+      count += int'(side_wr.side.own_mask[user]);
+    end
+    side_layers = '0;
+    for (int layer = 0; layer < MAX_LAYER; layer++) begin
+      side_layers[layer] = (layer < count) && !side_wr.side.muted;
+    end
+    written_layers = bank_ctrl[side_wr.bank].clear ? '0 : written_layers_q[side_wr.bank][side_wr.group];
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      active_layers_q  <= '0;
+      written_layers_q <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (bank_ctrl[bank].clear) begin
+          active_layers_q[bank]  <= '0;
+          written_layers_q[bank] <= '0;
+        end
+      end
+      if (side_wr_taken) begin
+        active_layers_q[side_wr.bank][side_wr.group] <= side_layers;
+      end
+      if (ws_wr_taken) begin
+        written_layers_q[ws_wr.bank][ws_wr.group][ws_wr.layer] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    ws_rd_req.valid |-> active_layers_q[ws_rd_req.bank][ws_rd_req.group][ws_rd_req.layer]);
+
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    side_wr_taken |-> (written_layers & ~side_layers) == '0);
+
+  // A bank clear meets no read of that bank
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    ws_rd_req.valid |-> !bank_ctrl[ws_rd_req.bank].clear);
+
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    side_rd_req.valid |-> !bank_ctrl[side_rd_req.bank].clear);
 `endif
 
 endmodule

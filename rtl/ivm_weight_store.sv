@@ -369,58 +369,11 @@ module ivm_weight_store
                    ws_wr_i.valid && (bank_ctrl_i[ws_wr_i.bank].state == BANK_WRITING)
                    |-> ws_wr_in_range);
 
-  // Chip selects. A weight macro is selected only for an active layer of a
-  // scheduled, unmuted group. Reads are checked against the side entry. A
-  // group's words are written before its side entry, so the layers written
-  // since the last clear are checked when the side entry arrives.
-  typedef logic [MAX_LAYER-1:0] layer_mask_t;
-
-  layer_mask_t [NUM_BANK-1:0][CFG.NUM_GROUP-1:0] active_layers_q;
-  layer_mask_t [NUM_BANK-1:0][CFG.NUM_GROUP-1:0] written_layers_q;
-  layer_mask_t                                   side_layers;
-  layer_mask_t                                   read_layers;
-  layer_mask_t                                   written_layers;
-
-  assign side_layers    = side_wr_i.side.muted ? '0 : layer_mask_t'(sum_layer);
-  assign read_layers    = active_layers_q[ws_rd_req_i.bank][side_addr_t'(ws_rd_req_i.group)];
-  assign written_layers = bank_ctrl_i[side_wr_i.bank].clear ? '0
-                        : written_layers_q[side_wr_i.bank][side_addr_t'(side_wr_i.group)];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_layers_q  <= '0;
-      written_layers_q <= '0;
-    end else begin
-      for (int bank = 0; bank < NUM_BANK; bank++) begin
-        if (bank_ctrl_i[bank].clear) begin
-          active_layers_q[bank]  <= '0;
-          written_layers_q[bank] <= '0;
-        end
-        if (side_ram_write[bank]) begin
-          active_layers_q[bank][side_addr_t'(side_wr_i.group)] <= side_layers;
-        end
-        if (ws_ram_write[bank][DIR_DL] || ws_ram_write[bank][DIR_UL]) begin
-          written_layers_q[bank][side_addr_t'(ws_wr_i.group)][ws_wr_i.layer] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ws_read |-> scheduled_q[ws_rd_req_i.bank][side_addr_t'(ws_rd_req_i.group)]
-                               && read_layers[ws_rd_req_i.layer]);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   side_accept |-> (written_layers & ~side_layers) == '0);
-
+  // The side macro is read only for a scheduled group
   for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_select_assert
     assert property (@(posedge clk) disable iff (!rst_n)
                      side_ram_read[bank]
                      |-> scheduled_q[bank][side_addr_t'(side_rd_req_i.group)]);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     bank_ctrl_i[bank].clear |-> !ws_ram_read[bank][DIR_DL] && !ws_ram_read[bank][DIR_UL]
-                                                 && !side_ram_read[bank]);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
