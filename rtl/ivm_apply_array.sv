@@ -19,12 +19,12 @@ module ivm_apply_array
     parameter  type      apply_status_t = ivm_apply_status_t,
     localparam int       P              = num_ant_port(CFG)
 ) (
-    input logic                      clk,
+    input logic                       clk,
     input logic  [CFG.NUM_COLUMN-1:0] column_clk_i,
-    input logic                      rst_n,
+    input logic                       rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the group count and the watchdog limit concern the array
-    input ctrl_t ctrl_i,
+    input ctrl_t                      ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic                    s_layer_tvalid,

@@ -21,6 +21,15 @@ if {[llength [get_ports -quiet s_axil_aclk]] > 0} {
   create_clock -name s_axil_aclk -period $bus_period [get_ports s_axil_aclk]
 }
 
+# The apply array synthesized alone takes its gated column clocks on ports.
+# In ivm_top they come from clock gates on clk, so they are declared with the
+# same period and edges, and paths from clk into a column are timed as one
+# clock.
+set column_clock_ports [get_ports -quiet column_clk_i*]
+if {[llength $column_clock_ports] > 0} {
+  create_clock -name column_clk -period $clk_period $column_clock_ports
+}
+
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
@@ -44,7 +53,7 @@ set bus_outputs       {}
 
 foreach port [get_ports -quiet *] {
   set name [get_full_name $port]
-  if {[lsearch -exact $clock_ports $name] >= 0} {
+  if {[lsearch -exact $clock_ports $name] >= 0 || [string match column_clk_i* $name]} {
     continue
   }
   set on_bus [string match s_axil_* $name]
