@@ -54,22 +54,21 @@ test:
 # Elaboration: Yosys reads the whole design
 # ----------------------------------------------------------------------------
 
-# read_slang flattens the design, so the latches of ivm_clock_gate are told
-# apart by their source file and left out of the latch list
-
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for top in $(TOPS); do for preset in $(PRESETS); do \
 	  if [ $$preset = FULL ]; then cfg="$(CFG_FULL)"; else cfg="$(CFG_LAYOUT)"; fi; \
 	  log=$(BUILD)/elab/$${top}_$$preset; \
 	  echo "elab: yosys $$top $$preset"; \
+	  rm -f $${log}_latches.txt $${log}_gate_latches.txt; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $${log}_yosys.log \
 	    -p "read_slang -D SYNTHESIS -F rtl/$$top.f --top $$top -G CFG=$$cfg; \
 	        hierarchy -check -top $$top; proc; opt_clean; check; \
-	        tee -o $${log}_latches.txt select -list t:\$$dlatch t:\$$adlatch %u \
-	          t:\$$dlatchsr %u t:\$$sr %u a:src=*ivm_clock_gate.sv* %d" \
+	        tee -o $${log}_latches.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	        tee -o $${log}_gate_latches.txt select -list t:\$$dlatch a:src=*ivm_clock_gate.sv:* %i" \
 	    > /dev/null 2>&1; \
-	  $(PYTHON) syn/elab_check.py $${log}_yosys.log $${log}_latches.txt || exit 1; \
+	  $(PYTHON) syn/elab_check.py $${log}_yosys.log $${log}_latches.txt \
+	    $${log}_gate_latches.txt || exit 1; \
 	done; done
 
 # ----------------------------------------------------------------------------

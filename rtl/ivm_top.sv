@@ -128,10 +128,12 @@ module ivm_top
   ivm_axim_ctrl_t              axim_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Column enables are counted by the testbench until the power manager takes them
-  /* verilator lint_off UNUSEDSIGNAL */
+
+  ivm_pm_ctrl_t                pm_ctrl;
+  ivm_pm_status_t              pm_status;
+  logic [NUM_ENG_UNIT-1:0]     engine_clk_en;
   logic [CFG.NUM_COLUMN-1:0]   column_enable;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CFG.NUM_COLUMN-1:0]   column_clk;
 
   // --------------------------------------------------------------------------
   // Register port and control
@@ -180,7 +182,9 @@ module ivm_top
     .engine_status_t (ivm_engine_status_t),
     .apply_status_t  (ivm_apply_status_t),
     .axim_ctrl_t     (ivm_axim_ctrl_t),
-    .axim_status_t   (ivm_axim_status_t)
+    .axim_status_t   (ivm_axim_status_t),
+    .pm_ctrl_t       (ivm_pm_ctrl_t),
+    .pm_status_t     (ivm_pm_status_t)
   ) u_regs (
     .clk             (clk),
     .rst_n           (core_rst_n),
@@ -195,6 +199,8 @@ module ivm_top
     .apply_status_i  (apply_status),
     .axim_ctrl_o     (axim_ctrl),
     .axim_status_i   ('0),
+    .pm_ctrl_o       (pm_ctrl),
+    .pm_status_i     (pm_status),
     .irq_o           (irq)
   );
 
@@ -300,7 +306,7 @@ module ivm_top
     .side_wr_o       (side_wr),
     .status_o        (engine_status),
     .unit_active_o   (engine_active),
-    .unit_clk_en_i   (engine_active)
+    .unit_clk_en_i   (engine_clk_en)
   );
 
   // --------------------------------------------------------------------------
@@ -350,6 +356,7 @@ module ivm_top
     .apply_status_t  (ivm_apply_status_t)
   ) u_apply_array (
     .clk             (clk),
+    .column_clk_i    (column_clk),
     .rst_n           (core_rst_n),
     .ctrl_i          (ctrl),
     .s_layer_tvalid  (s_layer_tvalid),
@@ -385,6 +392,26 @@ module ivm_top
   );
 
   // --------------------------------------------------------------------------
+  // Power manager
+  // --------------------------------------------------------------------------
+
+  ivm_power_mgr #(
+    .CFG             (CFG),
+    .COLUMN_GATES    (1'b1),
+    .pm_ctrl_t       (ivm_pm_ctrl_t),
+    .pm_status_t     (ivm_pm_status_t)
+  ) u_power_mgr (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .ctrl_i          (pm_ctrl),
+    .column_active_i (column_enable),
+    .column_clk_o    (column_clk),
+    .unit_active_i   (engine_active),
+    .unit_clk_en_o   (engine_clk_en),
+    .status_o        (pm_status)
+  );
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
@@ -409,6 +436,70 @@ module ivm_top
   // A bank that is written is never read by a stream
   assert property (@(posedge clk) disable iff (!core_rst_n)
     ws_rd_req.valid |-> bank_ctrl[ws_rd_req.bank].state == BANK_COMPLETE);
+
+  // Weight macros are selected only for active layers of scheduled, unmuted
+  // groups. Reads are checked against the group's side entry. Weight words
+  // come before their side entry, so the layers written since the last clear
+  // are checked when it arrives.
+  typedef logic [MAX_LAYER-1:0] layer_mask_t;
+
+  logic                                    ws_wr_taken;
+  logic                                    side_wr_taken;
+  layer_mask_t                             side_layers;
+  layer_mask_t                             written_layers;
+  layer_mask_t [1:0][CFG.NUM_GROUP-1:0]    active_layers_q;
+  layer_mask_t [1:0][CFG.NUM_GROUP-1:0]    written_layers_q;
+
+  assign ws_wr_taken   = ws_wr.valid && (bank_ctrl[ws_wr.bank].state == BANK_WRITING)
+                         && (bank_ctrl[ws_wr.bank].slot == ws_wr.slot);
+  assign side_wr_taken = side_wr.valid && (bank_ctrl[side_wr.bank].state == BANK_WRITING)
+                         && (bank_ctrl[side_wr.bank].slot == side_wr.slot);
+
+  always_comb begin
+    int count;
+    count = 0;
+    for (int user = 0; user < CFG.NUM_LAYER; user++) begin
+      count += int'(side_wr.side.own_mask[user]);
+    end
+    side_layers = '0;
+    for (int layer = 0; layer < MAX_LAYER; layer++) begin
+      side_layers[layer] = (layer < count) && !side_wr.side.muted;
+    end
+    written_layers = bank_ctrl[side_wr.bank].clear ? '0 : written_layers_q[side_wr.bank][side_wr.group];
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      active_layers_q  <= '0;
+      written_layers_q <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (bank_ctrl[bank].clear) begin
+          active_layers_q[bank]  <= '0;
+          written_layers_q[bank] <= '0;
+        end
+      end
+      if (side_wr_taken) begin
+        active_layers_q[side_wr.bank][side_wr.group] <= side_layers;
+      end
+      if (ws_wr_taken) begin
+        written_layers_q[ws_wr.bank][ws_wr.group][ws_wr.layer] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    ws_rd_req.valid |-> active_layers_q[ws_rd_req.bank][ws_rd_req.group][ws_rd_req.layer]);
+
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    side_wr_taken |-> (written_layers & ~side_layers) == '0);
+
+  // A bank clear meets no read of that bank
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    ws_rd_req.valid |-> !bank_ctrl[ws_rd_req.bank].clear);
+
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+    side_rd_req.valid |-> !bank_ctrl[side_rd_req.bank].clear);
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ ivm_basis_coef.sv
 ivm_ratio_cmp.sv
 ivm_orth.sv
 ivm_proj.sv
+ivm_power_mgr.sv
 ivm_job_seq.sv
 ivm_job_seq_bank.sv
 ivm_job_seq_dispatch.sv

@@ -142,6 +142,9 @@ module ivm_top_weights
   ivm_ingest_status_t          ingest_status;
   ivm_engine_status_t          engine_status;
   logic [NUM_ENG_UNIT-1:0]     engine_active;
+  logic [NUM_ENG_UNIT-1:0]     engine_clk_en;
+  ivm_pm_ctrl_t                pm_ctrl;
+  ivm_pm_status_t              pm_status;
 
   // --------------------------------------------------------------------------
   // Build differences seen by the register file
@@ -209,7 +212,9 @@ module ivm_top_weights
     .engine_status_t (ivm_engine_status_t),
     .apply_status_t  (ivm_apply_status_t),
     .axim_ctrl_t     (ivm_axim_ctrl_t),
-    .axim_status_t   (ivm_axim_status_t)
+    .axim_status_t   (ivm_axim_status_t),
+    .pm_ctrl_t       (ivm_pm_ctrl_t),
+    .pm_status_t     (ivm_pm_status_t)
   ) u_regs (
     .clk             (clk),
     .rst_n           (core_rst_n),
@@ -224,6 +229,8 @@ module ivm_top_weights
     .apply_status_i  ('0),
     .axim_ctrl_o     (axim_ctrl),
     .axim_status_i   (axim_status),
+    .pm_ctrl_o       (pm_ctrl),
+    .pm_status_i     (pm_status),
     .irq_o           (irq)
   );
 
@@ -329,7 +336,7 @@ module ivm_top_weights
     .side_wr_o       (side_wr),
     .status_o        (engine_status),
     .unit_active_o   (engine_active),
-    .unit_clk_en_i   (engine_active)
+    .unit_clk_en_i   (engine_clk_en)
   );
 
   // --------------------------------------------------------------------------
@@ -449,6 +456,29 @@ module ivm_top_weights
     axi_rsp.r_resp   = m_axi_rresp;
     axi_rsp.r_last   = m_axi_rlast;
   end
+
+  // --------------------------------------------------------------------------
+  // Power manager
+  // --------------------------------------------------------------------------
+
+  // No apply array in this build, so only the engine enables are used
+  /* verilator lint_off PINCONNECTEMPTY */
+  ivm_power_mgr #(
+    .CFG             (CFG),
+    .COLUMN_GATES    (1'b0),
+    .pm_ctrl_t       (ivm_pm_ctrl_t),
+    .pm_status_t     (ivm_pm_status_t)
+  ) u_power_mgr (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .ctrl_i          (pm_ctrl),
+    .column_active_i ('0),
+    .column_clk_o    (),
+    .unit_active_i   (engine_active),
+    .unit_clk_en_o   (engine_clk_en),
+    .status_o        (pm_status)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -152,15 +152,20 @@ module ivm_weight_store
   // --------------------------------------------------------------------------
 
   logic                                   side_read;
+  logic                                   side_scheduled;
   logic [NUM_BANK-1:0]                    side_ram_read;
   logic [NUM_BANK-1:0]                    side_ram_write;
   logic [NUM_BANK-1:0][       SIDE_W-1:0] side_ram_rdata;
   logic [NUM_BANK-1:0][CFG.NUM_GROUP-1:0] scheduled_q;
 
   assign side_read = side_rd_req_i.valid && (32'(side_rd_req_i.group) < CFG.NUM_GROUP);
+  assign side_scheduled = side_read
+      && scheduled_q[side_rd_req_i.bank][side_addr_t'(side_rd_req_i.group)];
 
+  // The side macro is selected only for a scheduled group. An unscheduled
+  // group is answered from the scheduled map with a zero entry.
   for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_side
-    assign side_ram_read[bank]  = side_read && (side_rd_req_i.bank == 1'(bank));
+    assign side_ram_read[bank]  = side_scheduled && (side_rd_req_i.bank == 1'(bank));
     assign side_ram_write[bank] = side_accept && (side_wr_i.bank == 1'(bank));
 
     ivm_ram_1rw #(
@@ -261,10 +266,6 @@ module ivm_weight_store
   logic     side_valid_q;
   logic     side_bank_q;
   logic     side_scheduled_q;
-  logic     side_scheduled;
-
-  assign side_scheduled = side_read
-      && scheduled_q[side_rd_req_i.bank][side_addr_t'(side_rd_req_i.group)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,7 +310,7 @@ module ivm_weight_store
     end
     if (side_valid_q) begin
       side_rsp_scheduled_q <= side_scheduled_q;
-      side_rsp_entry_q     <= ivm_side_t'(side_ram_rdata[side_bank_q]);
+      side_rsp_entry_q     <= side_scheduled_q ? ivm_side_t'(side_ram_rdata[side_bank_q]) : '0;
     end
   end
 
@@ -367,6 +368,13 @@ module ivm_weight_store
   assert property (@(posedge clk) disable iff (!rst_n)
                    ws_wr_i.valid && (bank_ctrl_i[ws_wr_i.bank].state == BANK_WRITING)
                    |-> ws_wr_in_range);
+
+  // The side macro is read only for a scheduled group
+  for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_select_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     side_ram_read[bank]
+                     |-> scheduled_q[bank][side_addr_t'(side_rd_req_i.group)]);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -38,6 +38,9 @@ SOURCES = [
     "ivm_apply_ul_out.sv",
     "ivm_apply_sinr.sv",
     "ivm_apply_array.sv",
+    "ivm_clock_gate.sv",
+    "ivm_power_mgr.sv",
+    str(HERE.parents[1] / "common" / "ivm_apply_gated_tb.sv"),
 ]
 
 REPORT = pathlib.Path(os.environ.get("IVM_APPLY_UNIT_REPORT",
@@ -645,7 +648,7 @@ TESTS = {
 
 
 def run(preset, tests):
-    runner.run("ivm_apply_array", "test_apply", SOURCES, preset=preset,
+    runner.run("ivm_apply_gated_tb", "test_apply", SOURCES, preset=preset,
                build_name=f"vapp_{preset}", testcase=tests)
 
 
@@ -656,7 +659,7 @@ def test_apply(preset):
 
 @pytest.mark.xfail(strict=True, reason="the layout preset has two columns, so 4 layers take "
                    "two passes and the column duty exceeds 12% (Interface Specification, "
-                   "section 7.9)")
+                   "section 7.10.4)")
 def test_apply_layout_duty():
     run("layout", ["column_duty"])
 

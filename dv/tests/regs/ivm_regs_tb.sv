@@ -103,6 +103,8 @@ module ivm_regs_tb
       .apply_status_i (apply_status),
       .axim_ctrl_o    (axim_ctrl),
       .axim_status_i  ('0),
+      .pm_ctrl_o      (),
+      .pm_status_i    ('0),
       .irq_o          (irq)
   );
 
