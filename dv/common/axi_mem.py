@@ -69,9 +69,10 @@ class DelayLine:
                 self.wake.clear()
                 await self.wake.wait()
             await RisingEdge(self.clock)
-            while self.queue and self.queue[0][0] <= self.now():
-                _, item = self.queue.popleft()
-                await self.channel.send(item)
+
+            # Never hold a response across a wait, so that a reset clears them all
+            while self.queue and self.queue[0][0] <= self.now() and not self.channel.full():
+                self.channel.send_nowait(self.queue.popleft()[1])
 
 
 # ----------------------------------------------------------------------------
@@ -114,7 +115,7 @@ class TestMemory(Memory):
     at ``stall`` probability, and error windows. ``writes`` and ``reads`` log
     every accepted data beat with its cycle."""
 
-    def __init__(self, dut, prefix, clock, reset, seed=1, size=2 ** 32,
+    def __init__(self, dut, prefix, clock, reset, seed=1, size=2 ** 64,
                  latency=(20, 60), stall=0.25):
         super().__init__(size)
         self.rng = random.Random(seed)

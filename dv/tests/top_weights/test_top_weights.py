@@ -1,0 +1,274 @@
+# ============================================================================
+# test_top_weights.py
+# Weights-only build against the memory image model
+# ============================================================================
+
+import os
+import pathlib
+import sys
+
+import pytest
+
+HERE = pathlib.Path(__file__).resolve().parent
+DV = HERE.parents[1]
+for path in (DV, HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
+
+from common import runner  # noqa: E402
+from common.env import BUS_FAST_PS  # noqa: E402
+from model import memory_image as image  # noqa: E402
+from weights_bench import (ERR_AXI, OKAY, SLVERR, ScoreboardError,  # noqa: E402
+                           WeightsBench, wait_cycles_until)
+
+GROUP_TARGET = 2400
+
+RING_BASE   = 0x2_0000_0F00
+STATUS_BASE = 0x3_0000_0000
+
+
+def preset():
+    return os.environ.get("VWEIGHTS_PRESET", "layout")
+
+
+# ----------------------------------------------------------------------------
+# Slots in a row
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def many_slots(dut):
+    """Six slots through a ring of five entries and a status area of four."""
+    bench = WeightsBench(dut, seed=11, latency=(20, 80), stall=0.3)
+    await bench.start(RING_BASE, ring_size=5, status_base=STATUS_BASE, status_size=4)
+    layers = bench.num_layer
+    slots = [
+        [bench.job(10, 0, 3, layers)],
+        [bench.job(11, 0, 1, 2, end_of_slot=False),
+         bench.job(11, 2, 5, min(3, layers), muted={3})],
+        [bench.job(12, 5, 6, 1, end_of_slot=False)],
+        [bench.job(13, 0, 0, layers, misalign=0x2C)],
+        [bench.job(14, 0, 2, 2)],
+        [bench.job(15, 3, 4, layers, muted={4})],
+    ]
+    for jobs in slots:
+        bench.queue(jobs)
+        bench.expect_ok(jobs)
+    bench.start_feeder()
+    await bench.wait_status(len(slots))
+    await bench.feeder
+    await bench.env.core_cycles(500)
+    await bench.check()
+
+
+# ----------------------------------------------------------------------------
+# Error responses
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def axi_errors(dut):
+    """SLVERR on a descriptor read and on a weight write, each followed by good slots."""
+    bench = WeightsBench(dut, seed=12, latency=(10, 60), stall=0.2)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=16)
+    env = bench.env
+    layers = bench.num_layer
+
+    # A good slot first
+    jobs = [bench.job(20, 0, 2, layers)]
+    bench.queue(jobs)
+    bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await bench.wait_status(1)
+
+    # The descriptor of slot 21 fails on its read, slot 22 behind it goes on
+    lost = bench.job(21, 0, 1, layers)
+    bench.image.forget_group(21, 0)
+    bench.image.forget_group(21, 1)
+    bench.queue([lost], chan=False)
+    fetch_fault = bench.memory.fail_read(bench.ring_address(bench.prod),
+                                         bench.ring_address(bench.prod) + 63)
+    bench.status.append(image.StatusRecord(slot=0, status=image.STATUS_FETCH_FAILED,
+                                           groups=0, code=ERR_AXI,
+                                           ring_index=bench.prod, resp=SLVERR))
+    bench.errors.append((ERR_AXI, 0, 0))
+    jobs = [bench.job(22, 1, 3, layers)]
+    bench.queue(jobs)
+    bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await bench.wait_status(3)
+    assert fetch_fault.hits, "the ring entry of slot 21 was never read"
+    assert int(dut.irq.value), "irq low after an AXI error"
+    first = await env.read("ERR_FIRST")
+    assert first == (ERR_AXI | 1 << 31), f"ERR_FIRST {first:#x} after the fetch failure"
+    await bench.check()
+
+    # Clear the error log so that the write failure is the first error again
+    await env.write("ERR_STATUS", 0xFFF)
+    await env.write("ERR_COUNT", 0)
+    await env.write("IRQ_STATUS", 0x1F)
+    bench.errors = []
+
+    # Slot 23 fails on a write inside the record of group 2, slot 24 goes on
+    jobs = [bench.job(23, 0, 1, layers, end_of_slot=False), bench.job(23, 2, 4, layers)]
+    address, data = bench.image.records[(23, 2)]
+    write_fault = bench.memory.fail_write(address + len(data) // 2,
+                                          address + len(data) // 2 + 63)
+    for group in (2, 3, 4):
+        start, record = bench.image.records.pop((23, group))
+        bench.undefined.update(range(start, start + len(record), 64))
+    bench.status.append(image.StatusRecord(slot=23, status=image.STATUS_WRITE_FAILED,
+                                           groups=2, code=ERR_AXI, resp=SLVERR))
+    bench.errors.append((ERR_AXI, 23, 2))
+    bench.queue(jobs)
+    later = [bench.job(24, 0, 3, layers)]
+    bench.queue(later)
+    bench.expect_ok(later)
+    await bench.fill_ring()
+    await bench.wait_status(5)
+    assert write_fault.hits, "the record of slot 23 group 2 was never written"
+    assert int(dut.irq.value), "irq low after an AXI error"
+    await env.core_cycles(300)
+    await bench.check()
+
+
+# ----------------------------------------------------------------------------
+# Resets
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def core_reset(dut):
+    """rst_n with write bursts outstanding, a register read in the first cycle
+    after it, then a fresh ring and slot."""
+    bench = WeightsBench(dut, seed=13, latency=(60, 120), stall=0.3)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=8)
+    env = bench.env
+    dut_clk = dut.clk
+    jobs = [bench.job(30, 0, 5, bench.num_layer)]
+    bench.queue(jobs)
+    await bench.fill_ring()
+    await wait_cycles_until(env, lambda: env.checker.write_bursts >= 2, 200000,
+                            "no two write bursts outstanding")
+
+    # Reset the core alone, mid-slot, on a random phase of the clock
+    await Timer(int(env.rng.randint(1, 2700)), unit="ps")
+    dut.rst_n.value = 0
+    env.chan_source.clear()
+    await env.core_cycles(6)
+    await FallingEdge(dut_clk)
+    dut.rst_n.value = 1
+    read = cocotb.start_soon(env.read_resp("RING_CONS"))
+    handshakes = env.checker.handshakes
+    value, resp = await read
+    assert resp == OKAY and value == 0, f"RING_CONS {value} resp {resp} after the core reset"
+    for name in ("CTRL", "RING_SIZE", "RING_BASE_HI", "STATUS_COUNT", "AXI_STATUS",
+                 "DESC_LEVEL", "ERR_STATUS", "IRQ_STATUS"):
+        seen = await env.read(name)
+        assert seen == 0, f"{name} {seen:#x} after the core reset"
+    await env.core_cycles(200)
+    assert env.checker.handshakes == handshakes, "m_axi active before the ring was set up"
+
+    # Start again on a fresh ring with the records of slot 30 forgotten
+    bench.image.records.clear()
+    bench.pending.clear()
+    await bench.setup(RING_BASE + 0x1000, ring_size=4, status_base=STATUS_BASE + 0x1000,
+                      status_size=2)
+    jobs = [bench.job(31, 0, 3, bench.num_layer)]
+    bench.queue(jobs)
+    bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await bench.wait_status(1)
+    await env.core_cycles(300)
+    await bench.check()
+
+
+@cocotb.test()
+async def bus_reset(dut):
+    """s_axil_aresetn alone while slots are written out and a read is in flight."""
+    bench = WeightsBench(dut, seed=14, latency=(20, 80), stall=0.3, bus_period_ps=BUS_FAST_PS)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=8)
+    env = bench.env
+    layers = bench.num_layer
+    for slot in (40, 41, 42):
+        jobs = [bench.job(slot, 0, 3, layers)]
+        bench.queue(jobs)
+        bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await wait_cycles_until(env, lambda: env.checker.write_bursts >= 1, 200000,
+                            "no write burst outstanding")
+
+    read = cocotb.start_soon(env.read_resp("STATUS_COUNT"))
+    await env.core_cycles(env.rng.randint(2, 20))
+    dut.s_axil_aresetn.value = 0
+    await env.bus_cycles(4)
+    await FallingEdge(dut.s_axil_aclk)
+    dut.s_axil_aresetn.value = 1
+    first = cocotb.start_soon(env.read_resp("CTRL"))
+    value, resp = await read
+    assert resp in (None, OKAY), f"read in flight at the bus reset answered {resp}"
+    value, resp = await first
+    assert resp == OKAY and value == 1, f"CTRL {value} resp {resp} after the bus reset"
+
+    # A doorbell after the bus reset is taken as before
+    jobs = [bench.job(43, 0, 1, layers)]
+    bench.queue(jobs)
+    bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await bench.wait_status(4)
+    await env.core_cycles(300)
+    await bench.check()
+
+
+# ----------------------------------------------------------------------------
+# Throughput
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def throughput(dut):
+    """68 groups at the preset's full layer count, memory latency 50 to 200 cycles."""
+    bench = WeightsBench(dut, seed=15, latency=(50, 200), stall=0.25, source_gap=0.0)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    env = bench.env
+    groups = env.cfg["NUM_GROUP"]
+    jobs = [bench.job(50, 0, groups - 1, bench.num_layer, row_exp=[-12] * bench.num_layer)]
+    bench.queue(jobs)
+    bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await bench.wait_status(1, timeout=600000, period=1000)
+    await env.core_cycles(300)
+
+    done = bench.record_done_cycles(jobs)
+    steady = (done[60] - done[10]) / 50
+    dut._log.info("%s preset, %d antennas, %d layers, empty nulling set: %.0f cycles per "
+                  "group between records 10 and 60 (target %d), peak %d write bursts "
+                  "outstanding", preset(), bench.num_ant, bench.num_layer, steady, GROUP_TARGET,
+                  env.checker.peak_writes)
+    await bench.check()
+    assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
+
+
+# ----------------------------------------------------------------------------
+# pytest
+# ----------------------------------------------------------------------------
+
+LAYOUT_CASES = ["many_slots", "axi_errors", "core_reset", "bus_reset"]
+
+KNOWN_ISSUES = {}
+
+
+def run_preset(name, case):
+    os.environ["VWEIGHTS_PRESET"] = name
+    runner.run("ivm_top_weights", "test_top_weights", ["ivm_top_weights.f"], preset=name,
+               build_name=f"vweights_{name}", testcase=case, seed=2)
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+    if case in KNOWN_ISSUES else case for case in LAYOUT_CASES])
+def test_top_weights(case):
+    run_preset("layout", case)
+
+
+def test_top_weights_throughput():
+    run_preset("full", "throughput")

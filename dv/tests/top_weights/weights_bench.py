@@ -1,0 +1,479 @@
+# ============================================================================
+# weights_bench.py
+# Ring, memory and record scoreboard of ivm_top_weights
+# ============================================================================
+
+import pathlib
+import random
+import sys
+from collections import deque
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+ENGINE_TESTS = pathlib.Path(__file__).resolve().parents[1] / "engine"
+if str(ENGINE_TESTS) not in sys.path:
+    sys.path.insert(0, str(ENGINE_TESTS))
+
+import engine_bench as plans_lib  # noqa: E402
+from common import regmap  # noqa: E402
+from common.axi_mem import TestMemory  # noqa: E402
+from common.descriptor import DESC_WORDS, Descriptor  # noqa: E402
+from common.env import BUS_SLOW_PS, PRESETS, ChanSender, IvmEnv, StreamSource  # noqa: E402
+from model import memory_image as image  # noqa: E402
+from model.control import ERR_AXI, ERR_GROUP_MALFORMED  # noqa: E402
+
+PIVOT_FLOOR    = 0x100
+DL_POWER_LIMIT = 0x4000
+
+IRQ_ERROR      = 1 << 0
+IRQ_SLOT_READY = 1 << 1
+IRQ_WRITTEN    = regmap.IRQ_STATUS_WRITTEN
+
+OKAY   = 0
+SLVERR = 2
+
+# AXI4 master limits and fixed values
+MAX_WRITE_BURSTS = 8
+MAX_READ_BURSTS  = 1
+MAX_WRITE_LEN    = 15
+MAX_READ_LEN     = 3
+BEAT_SIZE        = 6
+BURST_INCR       = 1
+CACHE_VALUE      = 3
+PAGE             = 4096
+
+
+class ScoreboardError(AssertionError):
+    pass
+
+
+# ----------------------------------------------------------------------------
+# AXI4 master checks
+# ----------------------------------------------------------------------------
+
+class MasterChecker:
+    """Checks every handshake of m_axi against the fixed values and limits of the
+    memory port, and that no channel is active in or just after a core reset."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.errors = []
+        self.write_bursts = 0
+        self.read_bursts = 0
+        self.peak_writes = 0
+        self.in_reset = True
+        self.aw_log = []
+        self.ar_log = []
+        self.handshakes = 0
+
+    def drive(self):
+        pass
+
+    def clear(self):
+        pass
+
+    def _value(self, name):
+        return int(getattr(self.dut, f"m_axi_{name}").value)
+
+    def _error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"cycle {self.env.cycle}: {text}")
+
+    def _burst(self, kind, log, max_len):
+        address = self._value(f"{kind}addr")
+        length = self._value(f"{kind}len")
+        log.append((self.env.cycle, address, length))
+        fixed = {"id": 0, "size": BEAT_SIZE, "burst": BURST_INCR, "lock": 0,
+                 "cache": CACHE_VALUE, "prot": 0, "qos": 0}
+        for name, want in fixed.items():
+            seen = self._value(f"{kind}{name}")
+            if seen != want:
+                self._error(f"{kind}{name} {seen}, expected {want}")
+        if address % 64:
+            self._error(f"{kind}addr {address:#x} not a multiple of 64")
+        if length > max_len:
+            self._error(f"{kind}len {length} above {max_len}")
+        if (address % PAGE) + 64 * (length + 1) > PAGE:
+            self._error(f"{kind} burst at {address:#x} of {length + 1} beats crosses 4 KB")
+
+    def sample(self):
+        dut = self.dut
+        raw = dut.rst_n.value
+        reset = not raw.is_resolvable or not int(raw)
+        valids = ("awvalid", "wvalid", "arvalid", "bready", "rready")
+        if reset or self.in_reset:
+            for name in valids:
+                raw = getattr(dut, f"m_axi_{name}").value
+                if not raw.is_resolvable or int(raw):
+                    self._error(f"m_axi_{name} is {raw} in or just after a core reset")
+            if reset:
+                self.write_bursts = 0
+                self.read_bursts = 0
+            self.in_reset = reset
+            return
+        if self._value("awvalid") and self._value("awready"):
+            self._burst("aw", self.aw_log, MAX_WRITE_LEN)
+            self.write_bursts += 1
+            self.handshakes += 1
+        if self._value("wvalid") and self._value("wready"):
+            if self._value("wstrb") != (1 << 64) - 1:
+                self._error(f"wstrb {self._value('wstrb'):#x}")
+            self.handshakes += 1
+        if self._value("arvalid") and self._value("arready"):
+            self._burst("ar", self.ar_log, MAX_READ_LEN)
+            self.read_bursts += 1
+            self.handshakes += 1
+        if self._value("bvalid") and self._value("bready"):
+            self.write_bursts -= 1
+        if self._value("rvalid") and self._value("rready") and self._value("rlast"):
+            self.read_bursts -= 1
+        self.peak_writes = max(self.peak_writes, self.write_bursts)
+        if self.write_bursts > MAX_WRITE_BURSTS:
+            self._error(f"{self.write_bursts} write bursts outstanding")
+        if self.read_bursts > MAX_READ_BURSTS:
+            self._error(f"{self.read_bursts} read bursts outstanding")
+
+
+# ----------------------------------------------------------------------------
+# Environment
+# ----------------------------------------------------------------------------
+
+class WeightsEnv(IvmEnv):
+    """Clocks, resets, register port, channel stream and test memory of
+    ivm_top_weights."""
+
+    def __init__(self, dut, seed=1, preset="layout", bus_period_ps=BUS_SLOW_PS,
+                 source_gap=0.1, latency=(20, 60), stall=0.25):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.ports = 0
+        self.preset = preset
+        self.cfg = dict(PRESETS[preset])
+        self.num_ant = self.cfg["NUM_ANT"]
+        self.num_layer = self.cfg["NUM_LAYER"]
+        self.bus_period_ps = bus_period_ps
+        self.components = []
+        self.staged = [None] * DESC_WORDS
+        self.cycle = 0
+        self.chan_source = StreamSource(self, "s_chan", gap=source_gap)
+        self.chan = ChanSender(self, self.chan_source)
+        self.axil = None
+        self.checker = MasterChecker(self)
+        self.components.append(self.checker)
+        self.memory = TestMemory(dut, "m_axi", dut.clk, dut.rst_n, seed=seed,
+                                 latency=latency, stall=stall)
+
+    @staticmethod
+    def offset(name_or_offset):
+        if isinstance(name_or_offset, str) and name_or_offset in regmap.WEIGHTS_REGISTERS:
+            return regmap.WEIGHTS_REGISTERS[name_or_offset].offset
+        return IvmEnv.offset(name_or_offset)
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+
+class Job:
+    """One descriptor with the channel plans of its groups."""
+
+    def __init__(self, descriptor, plans):
+        self.descriptor = descriptor
+        self.plans = plans
+
+    @property
+    def slot(self):
+        return self.descriptor.slot
+
+
+class WeightsBench:
+    def __init__(self, dut, seed, preset="layout", latency=(20, 60), stall=0.25,
+                 source_gap=0.1, bus_period_ps=BUS_SLOW_PS):
+        self.dut = dut
+        self.log = dut._log
+        self.env = WeightsEnv(dut, seed=seed, preset=preset, bus_period_ps=bus_period_ps,
+                              source_gap=source_gap, latency=latency, stall=stall)
+        self.memory = self.env.memory
+        self.rng = np.random.default_rng(seed)
+        self.num_ant = self.env.num_ant
+        self.num_layer = self.env.num_layer
+        self.image = image.ImageModel(self.num_layer, self.num_ant)
+        self.pending = deque()
+        self.ring_index = {}
+        self.status = []
+        self.errors = []
+        self.undefined = set()
+        self.dest = 0x1_0000_0000
+        self.ring_base = 0
+        self.ring_size = 0
+        self.prod = 0
+        self.status_base = 0
+        self.status_size = 0
+        self.status_start = 0
+        self.feeder = None
+
+    # ---- setup -------------------------------------------------------------
+
+    async def start(self, ring_base, ring_size, status_base, status_size, enable=True):
+        await self.env.start()
+        await self.setup(ring_base, ring_size, status_base, status_size, enable)
+
+    async def setup(self, ring_base, ring_size, status_base, status_size, enable=True):
+        env = self.env
+        self.ring_base, self.ring_size = ring_base, ring_size
+        self.status_base, self.status_size = status_base, status_size
+        self.prod = 0
+        self.status_start = len(self.memory.writes)
+        await env.write("RING_BASE_LO", ring_base & 0xFFFFFFFF)
+        await env.write("RING_BASE_HI", ring_base >> 32)
+        await env.write("RING_SIZE", ring_size)
+        await env.write("STATUS_BASE_LO", status_base & 0xFFFFFFFF)
+        await env.write("STATUS_BASE_HI", status_base >> 32)
+        await env.write("STATUS_SIZE", status_size)
+        await env.write("PIVOT_FLOOR", PIVOT_FLOOR)
+        await env.write("DL_POWER_LIMIT", DL_POWER_LIMIT)
+        await env.write("IRQ_ENABLE", IRQ_ERROR | IRQ_SLOT_READY | IRQ_WRITTEN)
+        if enable:
+            await env.write("CTRL", 1)
+
+    # ---- slots -------------------------------------------------------------
+
+    def allocate(self, groups, misalign=0):
+        """Destination of a descriptor, with ``misalign`` in the ignored low bits.
+        Regions are spaced by a random number of lines so that records cross
+        4 KB boundaries at varying offsets."""
+        base = self.dest
+        self.dest += groups * self.image.record_size + 64 * int(self.rng.integers(1, 40))
+        return base | misalign
+
+    def job(self, slot, first, last, layers, muted=(), end_of_slot=True, misalign=0,
+            row_exp=None):
+        """Plan one descriptor of ``layers`` own users, compute its weights and add its
+        records to the expected image."""
+        users = sorted(int(u) for u in self.rng.choice(self.num_layer, layers, replace=False))
+        own_mask = sum(1 << user for user in users)
+        layer_map = [int(lane) for lane in self.rng.permutation(16)]
+        exps = [int(e) for e in self.rng.integers(-13, -10, size=layers)] \
+            if row_exp is None else list(row_exp)
+        plans = []
+        for group in range(first, last + 1):
+            terms = {} if not plans else {"dl_reg": plans[0].dl_reg,
+                                          "ul_noise": plans[0].ul_noise}
+            plan = plans_lib.plan_group(self.rng, group, own_mask, layer_map, self.num_ant,
+                                        row_exp=exps, **terms)
+            plan.muted = group in muted
+            plans_lib.compute_weights(plan, PIVOT_FLOOR, DL_POWER_LIMIT)
+            plans.append(plan)
+        descriptor = Descriptor(slot=slot, first_group=first, last_group=last,
+                                own_mask=own_mask, end_of_slot=end_of_slot,
+                                dl_reg=plans[0].dl_reg, ul_noise=plans[0].ul_noise,
+                                layer_map=layer_map,
+                                dest_addr=self.allocate(last - first + 1, misalign))
+        for plan in plans:
+            self.image.expect_group(descriptor, plan.group, plan.weights)
+            if plan.muted:
+                self.errors.append((ERR_GROUP_MALFORMED, slot, plan.group))
+        return Job(descriptor, plans)
+
+    def queue(self, jobs, chan=True):
+        """Put descriptors in line for the ring and their groups on s_chan."""
+        for job in jobs:
+            self.pending.append(job)
+            if chan:
+                self.send_groups(job)
+
+    def send_groups(self, job):
+        for plan in job.plans:
+            rows, exps = plan.chan_rows()
+
+            # A group without its last row is malformed, so the ingest mutes it
+            corrupt = {"missing_row": ("u", plan.users[-1])} if plan.muted else None
+            self.env.chan.send_group(job.slot, plan.group, 0, job.descriptor.own_mask,
+                                     rows=rows, row_exp=exps, corrupt=corrupt)
+
+    def expect_ok(self, jobs):
+        slot = jobs[0].slot
+        groups = sum(len(job.plans) for job in jobs)
+        self.status.append(image.StatusRecord(slot=slot, status=image.STATUS_OK,
+                                              groups=groups))
+
+    # ---- ring --------------------------------------------------------------
+
+    def ring_address(self, index):
+        return self.ring_base + 64 * index
+
+    async def fill_ring(self):
+        """Write as many pending descriptors as the ring has room for, then ring
+        the doorbell. Returns the number written."""
+        if not self.pending:
+            return 0
+        cons = await self.env.read("RING_CONS")
+        room = (cons - self.prod - 1) % self.ring_size
+        count = 0
+        while self.pending and count < room:
+            job = self.pending.popleft()
+            self.memory.write(self.ring_address(self.prod), image.ring_entry(job.descriptor))
+            self.ring_index[id(job)] = self.prod
+            job.ring_index = self.prod
+            self.prod = (self.prod + 1) % self.ring_size
+            count += 1
+        if count:
+            await self.env.write("RING_PROD", self.prod)
+        return count
+
+    def start_feeder(self, period=300):
+        async def feed():
+            while self.pending:
+                await self.fill_ring()
+                await self.env.core_cycles(period)
+        self.feeder = cocotb.start_soon(feed())
+
+    async def wait_status(self, count, timeout=400000, period=400):
+        waited = 0
+        while True:
+            seen = await self.env.read("STATUS_COUNT")
+            if seen >= count:
+                return seen
+            if waited > timeout:
+                raise ScoreboardError(f"STATUS_COUNT {seen} after {timeout} cycles, "
+                                      f"expected {count}")
+            await self.env.core_cycles(period)
+            waited += period
+
+    # ---- checks ------------------------------------------------------------
+
+    def status_writes(self):
+        first = self.status_base
+        last = self.status_base + 64 * max(self.status_size, 1)
+        return [(cycle, address, data) for cycle, address, data
+                in self.memory.writes[self.status_start:] if first <= address < last]
+
+    def check_status_records(self):
+        errors = []
+        writes = self.status_writes()
+        size = max(self.status_size, 1)
+        if len(writes) != len(self.status):
+            errors.append(f"{len(writes)} status records written, expected {len(self.status)}")
+        ordered = []
+        others = []
+        for sequence, (_, address, data) in enumerate(writes):
+            want_address = self.status_base + 64 * (sequence % size)
+            record, number, words = image.parse_status(data)
+            if address != want_address or len(data) != 64:
+                errors.append(f"status record {sequence} at {address:#x} ({len(data)} bytes), "
+                              f"expected {want_address:#x}")
+            if number != sequence:
+                errors.append(f"status record {sequence} carries n = {number}")
+            if any(words[4:]) or words[0] >> 20 or words[0] & 0xFC00 or words[1] >> 8 \
+                    or words[3] >> 18:
+                errors.append(f"status record {sequence}: reserved bits set {words}")
+            (others if record.status == image.STATUS_FETCH_FAILED else ordered).append(record)
+        want_ordered = [r for r in self.status if r.status != image.STATUS_FETCH_FAILED]
+        want_others = [r for r in self.status if r.status == image.STATUS_FETCH_FAILED]
+        if ordered != want_ordered:
+            errors.append(f"slot status records {ordered}, model {want_ordered}")
+        key = lambda r: (r.ring_index, r.slot)  # noqa: E731
+        if sorted(others, key=key) != sorted(want_others, key=key):
+            errors.append(f"fetch failure records {others}, model {want_others}")
+        return errors
+
+    def check_lines(self):
+        """Every expected record line was written, and nothing outside the records,
+        the undefined regions and the status area."""
+        errors = []
+        allowed = self.image.lines() | self.undefined
+        status_end = self.status_base + 64 * max(self.status_size, 1)
+        written = set()
+        for _, address, data in self.memory.writes[self.status_start:]:
+            line = address // 64 * 64
+            written.add(line)
+            if line not in allowed and not self.status_base <= line < status_end:
+                errors.append(f"write at {address:#x} outside every record")
+                if len(errors) > 5:
+                    break
+        missing = self.image.lines() - written
+        if missing:
+            errors.append(f"{len(missing)} record lines never written, first "
+                          f"{min(missing):#x}")
+        return errors
+
+    def expected_error_registers(self):
+        status = 0
+        for code, _, _ in self.errors:
+            status |= 1 << code
+        first = 0
+        if self.errors:
+            code, slot, group = self.errors[0]
+            first = code | (slot & 0xFF) << 8 | (group & 0x7F) << 16 | 1 << 31
+        return {"ERR_STATUS": status, "ERR_FIRST": first, "ERR_COUNT": len(self.errors),
+                "CNT_GROUP_MALFORMED": sum(1 for e in self.errors
+                                           if e[0] == ERR_GROUP_MALFORMED)}
+
+    async def check_registers(self, irq_expected=None):
+        errors = []
+        for name, want in self.expected_error_registers().items():
+            seen = await self.env.read(name)
+            if seen != want:
+                errors.append(f"{name} {seen:#x}, expected {want:#x}")
+        checks = {"STATUS_COUNT": len(self.status), "RING_CONS": self.prod,
+                  "DESC_LEVEL": 0, "AXI_STATUS": 0}
+        for name, want in checks.items():
+            seen = await self.env.read(name)
+            if seen != want:
+                errors.append(f"{name} {seen:#x}, expected {want:#x}")
+        irq_status = await self.env.read("IRQ_STATUS")
+        want_bits = (IRQ_WRITTEN if self.status else 0) | (IRQ_ERROR if self.errors else 0)
+        if irq_status & (IRQ_WRITTEN | IRQ_ERROR) != want_bits or irq_status & 0xC:
+            errors.append(f"IRQ_STATUS {irq_status:#x}, expected bits {want_bits:#x} and no "
+                          f"swap bits")
+        if int(self.dut.irq.value) != int(bool(irq_status & 0x13)):
+            errors.append(f"irq {int(self.dut.irq.value)} with IRQ_STATUS {irq_status:#x}")
+        return errors
+
+    async def check(self):
+        errors = self.image.compare(self.memory)
+        errors += self.check_lines()
+        errors += self.check_status_records()
+        errors += await self.check_registers()
+        errors += self.env.checker.errors
+        for line in errors[:20]:
+            self.log.error(line)
+        if errors:
+            raise ScoreboardError(f"{len(errors)} differences, first: {errors[0]}")
+
+    # ---- measurements ------------------------------------------------------
+
+    def record_done_cycles(self, jobs):
+        """Per group, in order, the cycle of the last data beat written into its record."""
+        spans = []
+        for job in jobs:
+            for plan in job.plans:
+                address, data = self.image.records[(job.slot, plan.group)]
+                spans.append((address, address + len(data)))
+        done = [0] * len(spans)
+        starts = np.array([span[0] for span in spans])
+        order = np.argsort(starts)
+        sorted_starts = starts[order]
+        for cycle, address, _ in self.memory.writes:
+            index = int(np.searchsorted(sorted_starts, address, side="right")) - 1
+            if index < 0:
+                continue
+            span = spans[order[index]]
+            if span[0] <= address < span[1]:
+                done[order[index]] = max(done[order[index]], cycle)
+        return done
+
+
+async def wait_cycles_until(env, condition, timeout, what):
+    for _ in range(timeout):
+        if condition():
+            return
+        await RisingEdge(env.dut.clk)
+    raise ScoreboardError(f"{what} within {timeout} cycles")
+
+
+__all__ = ["WeightsBench", "ScoreboardError", "ERR_AXI", "SLVERR", "OKAY", "wait_cycles_until"]
