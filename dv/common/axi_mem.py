@@ -115,7 +115,7 @@ class TestMemory(Memory):
     at ``stall`` probability, and error windows. ``writes`` and ``reads`` log
     every accepted data beat with its cycle."""
 
-    def __init__(self, dut, prefix, clock, reset, seed=1, size=2 ** 64,
+    def __init__(self, dut, prefix, clock, reset, seed=1, size=2 ** 48,
                  latency=(20, 60), stall=0.25):
         super().__init__(size)
         self.rng = random.Random(seed)

@@ -83,25 +83,6 @@ for _word in range(16):
     _TABLE.append(Register(f"DESC_DATA[{_word}]", 0x200 + 4 * _word, RW, 0, _fields(VALUE=(0, 32))))
 
 REGISTERS = {register.name: register for register in _TABLE}
-
-# Weights-only build, answered SLVERR by the inline build
-_WEIGHTS_TABLE = [
-    Register("RING_BASE_LO",        0x080, RW,  0, _fields(ADDR=(6, 26))),
-    Register("RING_BASE_HI",        0x084, RW,  0, _fields(ADDR=(0, 32))),
-    Register("RING_SIZE",           0x088, RW,  0, _fields(SIZE=(0, 16))),
-    Register("RING_PROD",           0x08C, RW,  0, _fields(INDEX=(0, 16))),
-    Register("RING_CONS",           0x090, RO,  0, _fields(INDEX=(0, 16))),
-    Register("STATUS_BASE_LO",      0x094, RW,  0, _fields(ADDR=(6, 26))),
-    Register("STATUS_BASE_HI",      0x098, RW,  0, _fields(ADDR=(0, 32))),
-    Register("STATUS_SIZE",         0x09C, RW,  0, _fields(SIZE=(0, 16))),
-    Register("STATUS_COUNT",        0x0A0, RO,  0, _fields(COUNT=(0, 32))),
-    Register("AXI_STATUS",          0x0A4, RO,  0, _fields(
-        WRITES=(0, 4), READ=(4, 1), WRITING_OUT=(5, 1), STATUS_PENDING=(6, 1))),
-]
-
-WEIGHTS_REGISTERS = {register.name: register for register in _WEIGHTS_TABLE}
-
-IRQ_STATUS_WRITTEN = 1 << 4
 BY_OFFSET = {register.offset: register for register in _TABLE}
 
 # Offsets inside the 4 KiB window that are not listed, for SLVERR checks

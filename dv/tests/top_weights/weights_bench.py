@@ -67,6 +67,8 @@ class MasterChecker:
         self.in_reset = True
         self.aw_log = []
         self.ar_log = []
+        self.w_bursts = []
+        self.w_beats = 0
         self.handshakes = 0
 
     def drive(self):
@@ -81,6 +83,7 @@ class MasterChecker:
     def _error(self, text):
         if len(self.errors) < 20:
             self.errors.append(f"cycle {self.env.cycle}: {text}")
+            self.env.log.error("m_axi: cycle %d: %s", self.env.cycle, text)
 
     def _burst(self, kind, log, max_len):
         address = self._value(f"{kind}addr")
@@ -112,6 +115,9 @@ class MasterChecker:
             if reset:
                 self.write_bursts = 0
                 self.read_bursts = 0
+                self.aw_log.clear()
+                self.w_bursts.clear()
+                self.w_beats = 0
             self.in_reset = reset
             return
         if self._value("awvalid") and self._value("awready"):
@@ -122,6 +128,18 @@ class MasterChecker:
             if self._value("wstrb") != (1 << 64) - 1:
                 self._error(f"wstrb {self._value('wstrb'):#x}")
             self.handshakes += 1
+
+            # Write data follows the order of the addresses, each burst ending on wlast
+            self.w_beats += 1
+            index = len(self.w_bursts)
+            want = self.aw_log[index][2] + 1 if index < len(self.aw_log) else None
+            last = self._value("wlast")
+            if want is not None and (last != (self.w_beats == want) or self.w_beats > want):
+                self._error(f"write burst {index} at {self.aw_log[index][1]:#x}: beat "
+                            f"{self.w_beats} of {want} has wlast {last}")
+            if last:
+                self.w_bursts.append(self.w_beats)
+                self.w_beats = 0
         if self._value("arvalid") and self._value("arready"):
             self._burst("ar", self.ar_log, MAX_READ_LEN)
             self.read_bursts += 1
@@ -169,8 +187,8 @@ class WeightsEnv(IvmEnv):
 
     @staticmethod
     def offset(name_or_offset):
-        if isinstance(name_or_offset, str) and name_or_offset in regmap.WEIGHTS_REGISTERS:
-            return regmap.WEIGHTS_REGISTERS[name_or_offset].offset
+        if isinstance(name_or_offset, str) and name_or_offset in regmap.WEIGHTS_ONLY_REGISTERS:
+            return regmap.WEIGHTS_ONLY_REGISTERS[name_or_offset].offset
         return IvmEnv.offset(name_or_offset)
 
 
