@@ -41,7 +41,7 @@ def preset():
 @cocotb.test()
 async def many_slots(dut):
     """Six slots through a ring of five entries and a status area of four."""
-    bench = WeightsBench(dut, seed=11, latency=(20, 80), stall=0.3)
+    bench = WeightsBench(dut, seed=11, preset=preset(), latency=(20, 80), stall=0.3)
     await bench.start(RING_BASE, ring_size=5, status_base=STATUS_BASE, status_size=4)
     layers = bench.num_layer
     slots = [
@@ -70,7 +70,7 @@ async def many_slots(dut):
 @cocotb.test()
 async def axi_errors(dut):
     """SLVERR on a descriptor read and on a weight write, each followed by good slots."""
-    bench = WeightsBench(dut, seed=12, latency=(10, 60), stall=0.2)
+    bench = WeightsBench(dut, seed=12, preset=preset(), latency=(10, 60), stall=0.2)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=16)
     env = bench.env
     layers = bench.num_layer
@@ -141,7 +141,7 @@ async def axi_errors(dut):
 async def core_reset(dut):
     """rst_n with write bursts outstanding, a register read in the first cycle
     after it, then a fresh ring and slot."""
-    bench = WeightsBench(dut, seed=13, latency=(60, 120), stall=0.3)
+    bench = WeightsBench(dut, seed=13, preset=preset(), latency=(60, 120), stall=0.3)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=8)
     env = bench.env
     dut_clk = dut.clk
@@ -186,7 +186,7 @@ async def core_reset(dut):
 @cocotb.test()
 async def bus_reset(dut):
     """s_axil_aresetn alone while slots are written out and a read is in flight."""
-    bench = WeightsBench(dut, seed=14, latency=(20, 80), stall=0.3, bus_period_ps=BUS_FAST_PS)
+    bench = WeightsBench(dut, seed=14, preset=preset(), latency=(20, 80), stall=0.3, bus_period_ps=BUS_FAST_PS)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=8)
     env = bench.env
     layers = bench.num_layer
@@ -227,7 +227,7 @@ async def bus_reset(dut):
 @cocotb.test()
 async def throughput(dut):
     """68 groups at the preset's full layer count, memory latency 50 to 200 cycles."""
-    bench = WeightsBench(dut, seed=15, latency=(50, 200), stall=0.25, source_gap=0.0)
+    bench = WeightsBench(dut, seed=15, preset=preset(), latency=(50, 200), stall=0.25, source_gap=0.0)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
     env = bench.env
     groups = env.cfg["NUM_GROUP"]
@@ -235,15 +235,23 @@ async def throughput(dut):
     bench.queue(jobs)
     bench.expect_ok(jobs)
     await bench.fill_ring()
-    await bench.wait_status(1, timeout=600000, period=1000)
-    await env.core_cycles(300)
 
-    done = bench.record_done_cycles(jobs)
+    # The rate is taken as soon as record 60 is out, ahead of the end-of-slot checks
+    for _ in range(200):
+        done = bench.record_done_cycles(jobs)
+        if done[60]:
+            break
+        await env.core_cycles(1000)
+    else:
+        raise ScoreboardError(f"record 60 not written; {await bench.snapshot()}")
     steady = (done[60] - done[10]) / 50
     dut._log.info("%s preset, %d antennas, %d layers, empty nulling set: %.0f cycles per "
                   "group between records 10 and 60 (target %d), peak %d write bursts "
                   "outstanding", preset(), bench.num_ant, bench.num_layer, steady, GROUP_TARGET,
                   env.checker.peak_writes)
+
+    await bench.wait_status(1, timeout=200000, period=1000)
+    await env.core_cycles(300)
     await bench.check()
     assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
 

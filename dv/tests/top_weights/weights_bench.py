@@ -358,9 +358,24 @@ class WeightsBench:
                 return seen
             if waited > timeout:
                 raise ScoreboardError(f"STATUS_COUNT {seen} after {timeout} cycles, "
-                                      f"expected {count}")
+                                      f"expected {count}; {await self.snapshot()}")
             await self.env.core_cycles(period)
             waited += period
+
+    async def snapshot(self):
+        """Registers and traffic counts for a time-out message."""
+        env = self.env
+        parts = []
+        for name in ("STATUS", "AXI_STATUS", "RING_CONS", "DESC_LEVEL", "ERR_STATUS",
+                     "ERR_FIRST", "IRQ_STATUS"):
+            parts.append(f"{name} {await env.read(name):#x}")
+        writes = self.memory.writes
+        parts.append(f"{len(env.checker.aw_log)} write bursts, {env.checker.write_bursts} "
+                     f"outstanding, last data at memory cycle "
+                     f"{writes[-1][0] if writes else None} of {self.memory.cycle}")
+        parts.append(f"{env.chan_source.sent} s_chan beats taken, "
+                     f"{len(env.chan_source.queue)} waiting")
+        return ", ".join(parts)
 
     # ---- checks ------------------------------------------------------------
 
