@@ -266,3 +266,108 @@ class PowerBench:
                               f"lane {int(wrong[0])} got {samples[wrong[0]]}, model "
                               f"{expected[wrong[0]]}")
         return errors
+
+
+# ----------------------------------------------------------------------------
+# Weight store selects
+# ----------------------------------------------------------------------------
+
+def _field(value, width, msb_offset, size):
+    """Field of ``size`` bits whose top bit lies ``msb_offset`` bits below the top."""
+    return value >> (width - msb_offset - size) & ((1 << size) - 1)
+
+
+class SelectChecker:
+    """Checks the weight store against the groups and layers that a test scheduled.
+
+    Every weight write and read request at the ports of ivm_weight_store must be
+    for a scheduled group and an active layer (``layer < layers``). A chip
+    select of a weight macro must follow a request of its bank and direction,
+    and one of a side macro a side write or a side read of a scheduled group of
+    its bank, each in the same cycle or up to ``lag`` cycles before.
+    """
+
+    def __init__(self, env, store, scheduled, layers, lag=2):
+        self.env = env
+        self.store = store
+        self.scheduled = set(scheduled)
+        self.layers = layers
+        self.lag = lag
+        self.errors = []
+        self.requests = {}
+        self.selects = {}
+        self.recent = []
+        self.weight_cs = {(bank, direction): store.g_bank[bank].g_dir[direction].u_ram.cs
+                          for bank in range(2) for direction in range(2)}
+        self.side_cs = {bank: store.g_side[bank].u_ram.cs for bank in range(2)}
+
+    def drive(self):
+        pass
+
+    def clear(self):
+        pass
+
+    def _error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"cycle {self.env.cycle}: {text}")
+
+    def sample(self):
+        store = self.store
+        events = set()
+
+        # ws_wr_t: valid, bank, slot, dir, group, layer, quarter, data
+        handle = store.ws_wr_i
+        value, width = int(handle.value), len(handle)
+        if _field(value, width, 0, 1):
+            bank, direction = _field(value, width, 1, 1), _field(value, width, 10, 1)
+            group, layer = _field(value, width, 11, 7), _field(value, width, 18, 4)
+            self._request("write", bank, direction, group, layer)
+            events.add(("weight", bank, direction))
+
+        # ws_rd_req_t: valid, bank, dir, group, layer, quarter
+        handle = store.ws_rd_req_i
+        value, width = int(handle.value), len(handle)
+        if _field(value, width, 0, 1):
+            bank, direction = _field(value, width, 1, 1), _field(value, width, 2, 1)
+            group, layer = _field(value, width, 3, 7), _field(value, width, 10, 4)
+            self._request("read", bank, direction, group, layer)
+            events.add(("weight", bank, direction))
+
+        # ivm_side_wr_t: valid, bank, slot, group, ...
+        handle = store.side_wr_i
+        value, width = int(handle.value), len(handle)
+        if _field(value, width, 0, 1):
+            events.add(("side", _field(value, width, 1, 1)))
+
+        # ivm_side_rd_req_t: valid, bank, group
+        handle = store.side_rd_req_i
+        value, width = int(handle.value), len(handle)
+        if _field(value, width, 0, 1) and _field(value, width, 2, 7) in self.scheduled:
+            events.add(("side", _field(value, width, 1, 1)))
+
+        self.recent.append(events)
+        del self.recent[:-self.lag - 1]
+        allowed = set().union(*self.recent)
+        for (bank, direction), cs in self.weight_cs.items():
+            if int(cs.value):
+                key = ("weight", bank, direction)
+                self.selects[key] = self.selects.get(key, 0) + 1
+                if key not in allowed:
+                    self._error(f"weight macro of bank {bank} direction {direction} selected "
+                                f"with no request for it")
+        for bank, cs in self.side_cs.items():
+            if int(cs.value):
+                key = ("side", bank)
+                self.selects[key] = self.selects.get(key, 0) + 1
+                if key not in allowed:
+                    self._error(f"side macro of bank {bank} selected with no side write or "
+                                f"side read of a scheduled group")
+
+    def _request(self, kind, bank, direction, group, layer):
+        key = (kind, group, layer)
+        self.requests[key] = self.requests.get(key, 0) + 1
+        if group not in self.scheduled:
+            self._error(f"weight {kind} of unscheduled group {group} (bank {bank}, "
+                        f"direction {direction}, layer {layer})")
+        if layer >= self.layers:
+            self._error(f"weight {kind} of unused layer {layer} (bank {bank}, group {group})")

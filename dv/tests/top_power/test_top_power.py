@@ -18,12 +18,15 @@ for path in (DV, HERE):
 import cocotb  # noqa: E402
 
 from common import runner  # noqa: E402
-from power_bench import PowerBench  # noqa: E402
+from power_bench import PowerBench, SelectChecker  # noqa: E402
 
 DUTY_LIMIT = 0.12
 
-# Enables seen inside ivm_top
-COLUMN_ENABLES = "column_enable"
+# Enable nets named from ivm_top
+COLUMN_GATE = "u_power_mgr.g_column[{}].u_column_gate.en"
+UNIT_ENABLE = "u_weight_engine.unit_clk_en_i"
+UNIT_ORTH   = 2
+UNIT_PROJ   = 3
 
 NUM_GROUPS = 8
 SCHEDULED  = (1, 6)
@@ -32,8 +35,19 @@ LAYERS     = 4
 
 def handle(dut, path):
     for name in path.split("."):
-        dut = getattr(dut, name)
+        if name.endswith("]"):
+            name, index = name[:-1].split("[")
+            dut = getattr(dut, name)[int(index)]
+        else:
+            dut = getattr(dut, name)
     return dut
+
+
+def enable_nets(dut):
+    columns = 6 if preset() == "full" else 2
+    nets = {f"column{c}": handle(dut, COLUMN_GATE.format(c)) for c in range(columns)}
+    nets["unit"] = handle(dut, UNIT_ENABLE)
+    return nets, [f"column{c}" for c in range(columns)]
 
 
 def preset():
@@ -51,36 +65,70 @@ def percent(values):
 @cocotb.test()
 async def column_duty(dut):
     """4 layers, 2 of 8 groups scheduled, symbols at 4 cycles per subcarrier."""
-    signals = {"column": handle(dut, COLUMN_ENABLES)}
+    signals, columns = enable_nets(dut)
     bench = PowerBench(dut, seed=71, num_groups=NUM_GROUPS, scheduled=SCHEDULED,
-                       layers=LAYERS, signals=signals, traced=["column"])
+                       layers=LAYERS, signals=signals, traced=columns)
     await bench.start()
     await bench.load_slot(20, dl_symbols=6, ul_symbols=6)
 
     windows = {
         "downlink": await bench.stream(20, downlink=2),
         "uplink": await bench.stream(20, uplink=2),
-        "alternating": await bench.stream(20, downlink=2, uplink=2, alternate=True),
+        "TDD": await bench.stream(20, downlink=2, uplink=2, alternate=True),
         "side by side": await bench.stream(20, downlink=2, uplink=2),
     }
 
-    # The full-band rate is the symbol rate of the air interface, which both
-    # directions share in TDD, so side-by-side streams at that rate each carry
-    # twice the load. That figure is logged and not held to the limit.
+    # Side-by-side streams carry twice the air-time traffic, so that window is
+    # logged and not held to the limit
     failed = []
-    columns = len(signals["column"])
     for name, (first, last) in windows.items():
-        duty, cycles = bench.counter.duty("column", first, last)
+        duty = []
+        for column in columns:
+            value, cycles = bench.counter.duty(column, first, last)
+            duty += value
         text = (f"{preset()} preset, {name}, {LAYERS} layers, {len(SCHEDULED)} of "
-                f"{NUM_GROUPS} groups, 4 cycles per subcarrier: column enable duty "
+                f"{NUM_GROUPS} groups, 4 cycles per subcarrier: column gate enable duty "
                 f"{percent(duty)} over {cycles} cycles")
         dut._log.info(text)
         if max(duty) > DUTY_LIMIT and name != "side by side":
             failed.append(text)
-        if columns > LAYERS:
+        if len(columns) > LAYERS:
             assert not any(duty[LAYERS:]), f"unused columns enabled: {text}"
     assert not bench.counter.unknown, f"unknown enable values: {bench.counter.unknown[:3]}"
+
+    # Empty nulling set, so the orthonormalizer and projection stay gated
+    risen = bench.counter.risen("unit", [UNIT_ORTH, UNIT_PROJ])
+    assert not risen, f"orth or proj enable rose with an empty nulling set: {risen}"
+    assert bench.counter.risen("unit", [0]), "vector engine enable never rose"
     assert not failed, "above the 12% requirement: " + "; ".join(failed)
+
+
+# ----------------------------------------------------------------------------
+# Weight store selects
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def weight_store_selects(dut):
+    """Macros of unscheduled groups and unused layers are never selected."""
+    signals, columns = enable_nets(dut)
+    bench = PowerBench(dut, seed=72, num_groups=NUM_GROUPS, scheduled=SCHEDULED,
+                       layers=LAYERS, signals=signals, traced=())
+    checker = SelectChecker(bench.env, dut.u_weight_store, SCHEDULED, LAYERS)
+    bench.env.components.append(checker)
+    await bench.start()
+    await bench.load_slot(30, dl_symbols=2, ul_symbols=2)
+    await bench.stream(30, downlink=2, uplink=2, alternate=True)
+    await bench.env.core_cycles(50)
+
+    dut._log.info("weight store requests %s, macro selects %s", checker.requests,
+                  checker.selects)
+    assert not checker.errors, "; ".join(checker.errors[:5])
+    reads = sum(count for (kind, _, _), count in checker.requests.items() if kind == "read")
+    writes = sum(count for (kind, _, _), count in checker.requests.items() if kind == "write")
+    assert reads and writes, f"{reads} weight reads and {writes} writes seen"
+    assert {layer for (_, _, layer) in checker.requests} == set(range(LAYERS))
+    risen = bench.counter.risen("unit", [UNIT_ORTH, UNIT_PROJ])
+    assert not risen, f"orth or proj enable rose with an empty nulling set: {risen}"
 
 
 # ----------------------------------------------------------------------------
@@ -94,4 +142,8 @@ def run_preset(name, tests):
 
 
 def test_top_power_full():
-    run_preset("full", ["column_duty"])
+    run_preset("full", ["column_duty", "weight_store_selects"])
+
+
+def test_top_power_layout():
+    run_preset("layout", ["column_duty", "weight_store_selects"])
