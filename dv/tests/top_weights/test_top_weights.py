@@ -43,7 +43,15 @@ async def many_slots(dut):
     """Six slots through a ring of five entries and a status area of four."""
     bench = WeightsBench(dut, seed=11, preset=preset(), latency=(20, 80), stall=0.3)
     await bench.start(RING_BASE, ring_size=5, status_base=STATUS_BASE, status_size=4)
+    env = bench.env
     layers = bench.num_layer
+
+    # Descriptors come only from the ring in this build
+    build = await env.read("BUILD")
+    assert build >> 31 == 1 and build & 0xFF == bench.num_ant and build >> 8 & 0xFF == layers, \
+        f"BUILD {build:#x}"
+    assert await env.write_resp("DESC_DATA[0]", 0x1234) == SLVERR
+    assert await env.write_resp("DESC_PUSH", 0) == SLVERR
     slots = [
         [bench.job(10, 0, 3, layers)],
         [bench.job(11, 0, 1, 2, end_of_slot=False),
