@@ -468,6 +468,10 @@ class WeightsBench:
         return errors
 
     async def check(self):
+        words = sum(len(data) for _, data in self.image.records.values()) // 4
+        self.log.info("checking %d group records (%d words), %d status records, %d data "
+                      "beats written", len(self.image.records), words, len(self.status),
+                      len(self.memory.writes))
         errors = self.image.compare(self.memory)
         errors += self.check_lines()
         errors += self.check_status_records()
