@@ -21,8 +21,9 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 from common import runner  # noqa: E402
 from common.env import BUS_FAST_PS  # noqa: E402
 from model import memory_image as image  # noqa: E402
-from weights_bench import (ERR_AXI, OKAY, SLVERR, ScoreboardError,  # noqa: E402
-                           WeightsBench, wait_cycles_until)
+from common.descriptor import Descriptor  # noqa: E402
+from weights_bench import (ERR_AXI, ERR_QUEUE_FULL, OKAY, SLVERR,  # noqa: E402
+                           ScoreboardError, WeightsBench, wait_cycles_until)
 
 GROUP_TARGET = 2400
 
@@ -46,12 +47,15 @@ async def many_slots(dut):
     env = bench.env
     layers = bench.num_layer
 
-    # Descriptors come only from the ring in this build
+    # Descriptors come only from the ring, so a push is refused as into a full queue
     build = await env.read("BUILD")
     assert build >> 31 == 1 and build & 0xFF == bench.num_ant and build >> 8 & 0xFF == layers, \
         f"BUILD {build:#x}"
-    assert await env.write_resp("DESC_DATA[0]", 0x1234) == SLVERR
-    assert await env.write_resp("DESC_PUSH", 0) == SLVERR
+    staged = Descriptor(slot=0x34, first_group=5, last_group=6, own_mask=1)
+    await env.push_descriptor(staged, expect_resp=SLVERR)
+    assert await env.read("DESC_DATA[0]") == staged.to_words()[0]
+    assert await env.read("STATUS") >> 5 & 1, "STATUS[5] clear in the weights-only build"
+    bench.errors.append((ERR_QUEUE_FULL, 0x34, 5))
     slots = [
         [bench.job(10, 0, 3, layers)],
         [bench.job(11, 0, 1, 2, end_of_slot=False),
@@ -115,7 +119,7 @@ async def axi_errors(dut):
     # Clear the error log so that the write failure is the first error again
     await env.write("ERR_STATUS", 0xFFF)
     await env.write("ERR_COUNT", 0)
-    await env.write("IRQ_STATUS", 0x1F)
+    await env.write("IRQ_STATUS", 0xF)
     bench.errors = []
 
     # Slot 23 fails on a write inside the record of group 2, slot 24 goes on

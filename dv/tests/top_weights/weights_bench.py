@@ -22,14 +22,14 @@ from common.axi_mem import TestMemory  # noqa: E402
 from common.descriptor import DESC_WORDS, Descriptor  # noqa: E402
 from common.env import BUS_SLOW_PS, PRESETS, ChanSender, IvmEnv, StreamSource  # noqa: E402
 from model import memory_image as image  # noqa: E402
-from model.control import ERR_AXI, ERR_GROUP_MALFORMED  # noqa: E402
+from model.control import ERR_AXI, ERR_GROUP_MALFORMED, ERR_QUEUE_FULL  # noqa: E402
 
 PIVOT_FLOOR    = 0x100
 DL_POWER_LIMIT = 0x4000
 
+# Slot ready is raised by the status record in this build
 IRQ_ERROR      = 1 << 0
 IRQ_SLOT_READY = 1 << 1
-IRQ_WRITTEN    = regmap.IRQ_STATUS_WRITTEN
 
 OKAY   = 0
 SLVERR = 2
@@ -254,7 +254,7 @@ class WeightsBench:
         await env.write("STATUS_SIZE", status_size)
         await env.write("PIVOT_FLOOR", PIVOT_FLOOR)
         await env.write("DL_POWER_LIMIT", DL_POWER_LIMIT)
-        await env.write("IRQ_ENABLE", IRQ_ERROR | IRQ_SLOT_READY | IRQ_WRITTEN)
+        await env.write("IRQ_ENABLE", IRQ_ERROR | IRQ_SLOT_READY)
         if enable:
             await env.write("CTRL", 1)
 
@@ -459,11 +459,10 @@ class WeightsBench:
             if seen != want:
                 errors.append(f"{name} {seen:#x}, expected {want:#x}")
         irq_status = await self.env.read("IRQ_STATUS")
-        want_bits = (IRQ_WRITTEN if self.status else 0) | (IRQ_ERROR if self.errors else 0)
-        if irq_status & (IRQ_WRITTEN | IRQ_ERROR) != want_bits or irq_status & 0xC:
-            errors.append(f"IRQ_STATUS {irq_status:#x}, expected bits {want_bits:#x} and no "
-                          f"swap bits")
-        if int(self.dut.irq.value) != int(bool(irq_status & 0x13)):
+        want = (IRQ_SLOT_READY if self.status else 0) | (IRQ_ERROR if self.errors else 0)
+        if irq_status != want:
+            errors.append(f"IRQ_STATUS {irq_status:#x}, expected {want:#x}")
+        if int(self.dut.irq.value) != int(bool(irq_status & (IRQ_ERROR | IRQ_SLOT_READY))):
             errors.append(f"irq {int(self.dut.irq.value)} with IRQ_STATUS {irq_status:#x}")
         return errors
 
@@ -513,4 +512,5 @@ async def wait_cycles_until(env, condition, timeout, what):
     raise ScoreboardError(f"{what} within {timeout} cycles")
 
 
-__all__ = ["WeightsBench", "ScoreboardError", "ERR_AXI", "SLVERR", "OKAY", "wait_cycles_until"]
+__all__ = ["WeightsBench", "ScoreboardError", "ERR_AXI", "ERR_QUEUE_FULL", "SLVERR", "OKAY",
+           "wait_cycles_until"]
