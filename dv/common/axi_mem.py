@@ -109,7 +109,7 @@ class _ReadPort(AxiRamRead):
         return await super()._read(address, length)
 
 
-class TestMemory(Memory):
+class SlaveMemory(Memory):
     """AxiRam of cocotbext-axi on an AXI4 master port, with a random response
     latency of ``latency`` = (low, high) cycles, random stalls on every channel
     at ``stall`` probability, and error windows. ``writes`` and ``reads`` log

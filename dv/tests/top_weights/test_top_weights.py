@@ -17,13 +17,15 @@ for path in (DV, HERE):
 
 import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
+from cocotb.utils import get_sim_time  # noqa: E402
 
 from common import runner  # noqa: E402
-from common.env import BUS_FAST_PS  # noqa: E402
-from model import memory_image as image  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
-from weights_bench import (ERR_AXI, ERR_QUEUE_FULL, OKAY, SLVERR,  # noqa: E402
-                           ScoreboardError, WeightsBench, wait_cycles_until)
+from common.env import BUS_FAST_PS, CLK_PERIOD_PS  # noqa: E402
+from model import memory_image as image  # noqa: E402
+from model.control import ERR_AXI, ERR_QUEUE_FULL  # noqa: E402
+from weights_bench import (OKAY, SLVERR, ScoreboardError, WeightsBench,  # noqa: E402
+                           wait_cycles_until)
 
 GROUP_TARGET = 2400
 
@@ -33,6 +35,21 @@ STATUS_BASE = 0x3_0000_0000
 
 def preset():
     return os.environ.get("VWEIGHTS_PRESET", "layout")
+
+
+async def read_accepted(dut):
+    """Picoseconds until the register port takes a read, counted from the call."""
+    start = get_sim_time("ps")
+    while True:
+        await RisingEdge(dut.s_axil_aclk)
+        if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+            return get_sim_time("ps") - start
+
+
+def ready_bound(env):
+    """Latest read acceptance after a reset release: the ready rises within 12 core
+    cycles plus 4 bus cycles, and the read is taken at the next bus edge."""
+    return 12 * CLK_PERIOD_PS + 5 * env.bus_period_ps
 
 
 # ----------------------------------------------------------------------------
@@ -56,6 +73,8 @@ async def many_slots(dut):
     assert await env.read("DESC_DATA[0]") == staged.to_words()[0]
     assert await env.read("STATUS") >> 5 & 1, "STATUS[5] clear in the weights-only build"
     bench.errors.append((ERR_QUEUE_FULL, 0x34, 5))
+
+    # Slot 12 has no end-of-slot descriptor and is closed by the first one of slot 13
     slots = [
         [bench.job(10, 0, 3, layers)],
         [bench.job(11, 0, 1, 2, end_of_slot=False),
@@ -170,10 +189,15 @@ async def core_reset(dut):
     await env.core_cycles(6)
     await FallingEdge(dut_clk)
     dut.rst_n.value = 1
+    accepted = cocotb.start_soon(read_accepted(dut))
     read = cocotb.start_soon(env.read_resp("RING_CONS"))
     handshakes = env.checker.handshakes
     value, resp = await read
     assert resp == OKAY and value == 0, f"RING_CONS {value} resp {resp} after the core reset"
+    delay = await accepted
+    assert delay <= ready_bound(env), f"read taken {delay} ps after the core reset"
+    dut._log.info("first read taken %d ps after the core reset, bound %d ps", delay,
+                  ready_bound(env))
     for name in ("CTRL", "RING_SIZE", "RING_BASE_HI", "STATUS_COUNT", "AXI_STATUS",
                  "DESC_LEVEL", "ERR_STATUS", "IRQ_STATUS"):
         seen = await env.read(name)
@@ -198,7 +222,8 @@ async def core_reset(dut):
 @cocotb.test()
 async def bus_reset(dut):
     """s_axil_aresetn alone while slots are written out and a read is in flight."""
-    bench = WeightsBench(dut, seed=14, preset=preset(), latency=(20, 80), stall=0.3, bus_period_ps=BUS_FAST_PS)
+    bench = WeightsBench(dut, seed=14, preset=preset(), latency=(20, 80), stall=0.3,
+                         bus_period_ps=BUS_FAST_PS)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=8)
     env = bench.env
     layers = bench.num_layer
@@ -216,11 +241,16 @@ async def bus_reset(dut):
     await env.bus_cycles(4)
     await FallingEdge(dut.s_axil_aclk)
     dut.s_axil_aresetn.value = 1
+    accepted = cocotb.start_soon(read_accepted(dut))
     first = cocotb.start_soon(env.read_resp("CTRL"))
     value, resp = await read
     assert resp in (None, OKAY), f"read in flight at the bus reset answered {resp}"
     value, resp = await first
     assert resp == OKAY and value == 1, f"CTRL {value} resp {resp} after the bus reset"
+    delay = await accepted
+    assert delay <= ready_bound(env), f"read taken {delay} ps after the bus reset"
+    dut._log.info("first read taken %d ps after the bus reset, bound %d ps", delay,
+                  ready_bound(env))
 
     # A doorbell after the bus reset is taken as before
     jobs = [bench.job(43, 0, 1, layers)]
@@ -239,7 +269,8 @@ async def bus_reset(dut):
 @cocotb.test()
 async def throughput(dut):
     """68 groups at the preset's full layer count, memory latency 50 to 200 cycles."""
-    bench = WeightsBench(dut, seed=15, preset=preset(), latency=(50, 200), stall=0.25, source_gap=0.0)
+    bench = WeightsBench(dut, seed=15, preset=preset(), latency=(50, 200), stall=0.25,
+                         source_gap=0.0)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
     env = bench.env
     groups = env.cfg["NUM_GROUP"]

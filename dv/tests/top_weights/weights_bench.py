@@ -18,11 +18,11 @@ if str(ENGINE_TESTS) not in sys.path:
 
 import engine_bench as plans_lib  # noqa: E402
 from common import regmap  # noqa: E402
-from common.axi_mem import TestMemory  # noqa: E402
+from common.axi_mem import SlaveMemory  # noqa: E402
 from common.descriptor import DESC_WORDS, Descriptor  # noqa: E402
 from common.env import BUS_SLOW_PS, PRESETS, ChanSender, IvmEnv, StreamSource  # noqa: E402
 from model import memory_image as image  # noqa: E402
-from model.control import ERR_AXI, ERR_GROUP_MALFORMED, ERR_QUEUE_FULL  # noqa: E402
+from model.control import ERR_GROUP_MALFORMED  # noqa: E402
 
 PIVOT_FLOOR    = 0x100
 DL_POWER_LIMIT = 0x4000
@@ -182,8 +182,8 @@ class WeightsEnv(IvmEnv):
         self.axil = None
         self.checker = MasterChecker(self)
         self.components.append(self.checker)
-        self.memory = TestMemory(dut, "m_axi", dut.clk, dut.rst_n, seed=seed,
-                                 latency=latency, stall=stall)
+        self.memory = SlaveMemory(dut, "m_axi", dut.clk, dut.rst_n, seed=seed,
+                                  latency=latency, stall=stall)
 
     @staticmethod
     def offset(name_or_offset):
@@ -221,7 +221,6 @@ class WeightsBench:
         self.num_layer = self.env.num_layer
         self.image = image.ImageModel(self.num_layer, self.num_ant)
         self.pending = deque()
-        self.ring_index = {}
         self.status = []
         self.errors = []
         self.undefined = set()
@@ -335,8 +334,6 @@ class WeightsBench:
         while self.pending and count < room:
             job = self.pending.popleft()
             self.memory.write(self.ring_address(self.prod), image.ring_entry(job.descriptor))
-            self.ring_index[id(job)] = self.prod
-            job.ring_index = self.prod
             self.prod = (self.prod + 1) % self.ring_size
             count += 1
         if count:
@@ -511,6 +508,3 @@ async def wait_cycles_until(env, condition, timeout, what):
         await RisingEdge(env.dut.clk)
     raise ScoreboardError(f"{what} within {timeout} cycles")
 
-
-__all__ = ["WeightsBench", "ScoreboardError", "ERR_AXI", "ERR_QUEUE_FULL", "SLVERR", "OKAY",
-           "wait_cycles_until"]
