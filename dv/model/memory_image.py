@@ -109,6 +109,7 @@ class StatusRecord:
     code: int = 0
     ring_index: int = 0
     resp: int = 0
+    written: bool = field(default=True, compare=False)
 
     def word0(self):
         return (self.slot & 0xFF) | (self.status & 0x3) << 8 | (self.code & 0xF) << 16

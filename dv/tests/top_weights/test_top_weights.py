@@ -100,7 +100,8 @@ async def many_slots(dut):
 
 @cocotb.test()
 async def axi_errors(dut):
-    """SLVERR on a descriptor read and on a weight write, each followed by good slots."""
+    """SLVERR on a descriptor read, a weight write and a status record write, each
+    followed by good slots."""
     bench = WeightsBench(dut, seed=12, preset=preset(), latency=(10, 60), stall=0.2)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=16)
     env = bench.env
@@ -160,6 +161,26 @@ async def axi_errors(dut):
     await bench.wait_status(5)
     assert write_fault.hits, "the record of slot 23 group 2 was never written"
     assert int(dut.irq.value), "irq low after an AXI error"
+    await env.core_cycles(300)
+    await bench.check()
+
+    # The status record of slot 25 is refused, and it still counts as written
+    await env.write("ERR_STATUS", 0xFFF)
+    await env.write("ERR_COUNT", 0)
+    await env.write("IRQ_STATUS", 0xF)
+    bench.errors = [(ERR_AXI, 25, 0)]
+    jobs = [bench.job(25, 0, 1, layers)]
+    bench.queue(jobs)
+    bench.expect_ok(jobs)
+    bench.status[-1].written = False
+    bench.lost_status.add(len(bench.status) - 1)
+    status_fault = bench.memory.fail_write(STATUS_BASE + 64 * 5, STATUS_BASE + 64 * 5 + 63)
+    later = [bench.job(26, 2, 3, layers)]
+    bench.queue(later)
+    bench.expect_ok(later)
+    await bench.fill_ring()
+    await bench.wait_status(7)
+    assert status_fault.hits, "the status record of slot 25 was never written"
     await env.core_cycles(300)
     await bench.check()
 

@@ -222,6 +222,7 @@ class WeightsBench:
         self.image = image.ImageModel(self.num_layer, self.num_ant)
         self.pending = deque()
         self.status = []
+        self.lost_status = set()
         self.errors = []
         self.undefined = set()
         self.dest = 0x1_0000_0000
@@ -386,11 +387,14 @@ class WeightsBench:
         errors = []
         writes = self.status_writes()
         size = max(self.status_size, 1)
-        if len(writes) != len(self.status):
-            errors.append(f"{len(writes)} status records written, expected {len(self.status)}")
+
+        # A record whose write was answered with an error still takes its number
+        numbers = [n for n in range(len(self.status)) if n not in self.lost_status]
+        if len(writes) != len(numbers):
+            errors.append(f"{len(writes)} status records in memory, expected {len(numbers)}")
         ordered = []
         others = []
-        for sequence, (_, address, data) in enumerate(writes):
+        for sequence, (_, address, data) in zip(numbers, writes):
             want_address = self.status_base + 64 * (sequence % size)
             record, number, words = image.parse_status(data)
             if address != want_address or len(data) != 64:
@@ -402,7 +406,8 @@ class WeightsBench:
                     or words[3] >> 18:
                 errors.append(f"status record {sequence}: reserved bits set {words}")
             (others if record.status == image.STATUS_FETCH_FAILED else ordered).append(record)
-        want_ordered = [r for r in self.status if r.status != image.STATUS_FETCH_FAILED]
+        want_ordered = [r for r in self.status
+                        if r.status != image.STATUS_FETCH_FAILED and r.written]
         want_others = [r for r in self.status if r.status == image.STATUS_FETCH_FAILED]
         if ordered != want_ordered:
             errors.append(f"slot status records {ordered}, model {want_ordered}")
