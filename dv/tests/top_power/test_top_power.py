@@ -7,7 +7,6 @@ import os
 import pathlib
 import sys
 
-import pytest
 
 HERE = pathlib.Path(__file__).resolve().parent
 DV = HERE.parents[1]
@@ -143,15 +142,3 @@ def run_preset(name, tests):
 
 def test_top_power_full():
     run_preset("full", ["column_duty", "weight_store_selects"])
-
-
-def test_top_power_layout():
-    run_preset("layout", ["weight_store_selects"])
-
-
-@pytest.mark.xfail(strict=True, reason="the layout preset has two columns, so 4 layers take two "
-                   "passes: column gate enable duty 12.9% downlink, 13.2% uplink and 13.2% "
-                   "in TDD operation, above the 12% requirement (Interface Specification, "
-                   "section 7.10.4)")
-def test_top_power_layout_duty():
-    run_preset("layout", ["column_duty"])

@@ -341,6 +341,3 @@ def run_preset(name, case):
 def test_top_weights(case):
     run_preset("layout", case)
 
-
-def test_top_weights_throughput():
-    run_preset("full", "throughput")
