@@ -16,6 +16,7 @@ for path in (DV, HERE):
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
 from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 from cocotb.utils import get_sim_time  # noqa: E402
 
@@ -23,6 +24,7 @@ from common import runner  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
 from common.env import BUS_FAST_PS, CLK_PERIOD_PS  # noqa: E402
 from model import memory_image as image  # noqa: E402
+from model import reference as ref  # noqa: E402
 from model.control import ERR_AXI, ERR_QUEUE_FULL  # noqa: E402
 from weights_bench import (OKAY, SLVERR, ScoreboardError, WeightsBench,  # noqa: E402
                            wait_cycles_until)
@@ -317,6 +319,65 @@ async def throughput(dut):
     await bench.wait_status(1, timeout=200000, period=1000)
     await env.core_cycles(300)
     await bench.check()
+    assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
+
+
+@cocotb.test()
+async def throughput_nulls(dut):
+    """68 groups of 16 layers with 8 neighbor rows each: the rate, and every side
+    beat shows the 8 neighbor rows kept."""
+    bench = WeightsBench(dut, seed=16, preset=preset(), latency=(50, 200), stall=0.25,
+                         source_gap=0.0)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    env = bench.env
+    groups = env.cfg["NUM_GROUP"]
+    rng = np.random.default_rng(16)
+    jobs = [bench.job(50, 0, groups - 1, bench.num_layer, row_exp=[-12] * bench.num_layer)]
+    job = jobs[0]
+    job.descriptor.null_mask = 0xFF
+    record_size = bench.image.record_size
+    base = job.descriptor.dest_addr & ~0x3F
+    bench.image.records.clear()
+    bench.pending.append(job)
+    bench.expect_ok(jobs)
+
+    # Random neighbor rows at the scale of the own rows
+    for plan in job.plans:
+        rows, exps = plan.chan_rows()
+        neighbors = ref.rayleigh(rng, 8, bench.num_ant) * 4096.0
+        for k in range(8):
+            rows[("n", k)] = [complex(int(np.clip(round(v.real), -32767, 32767)),
+                                      int(np.clip(round(v.imag), -32767, 32767)))
+                              for v in neighbors[k]]
+            exps[("n", k)] = -12
+        env.chan.send_group(50, plan.group, 0xFF, job.descriptor.own_mask, rows=rows,
+                            row_exp=exps)
+    await bench.fill_ring()
+
+    for _ in range(400):
+        done = [0] * groups
+        for cycle, address, _ in bench.memory.writes:
+            group = (address - base) // record_size
+            if 0 <= group < groups:
+                done[group] = max(done[group], cycle)
+        if done[60]:
+            break
+        await env.core_cycles(1000)
+    else:
+        raise ScoreboardError(f"record 60 not written; {await bench.snapshot()}")
+    steady = (done[60] - done[10]) / 50
+    dut._log.info("%s preset, %d antennas, %d layers, 8 nulls: %.0f cycles per group between "
+                  "records 10 and 60 (target %d)", preset(), bench.num_ant, bench.num_layer,
+                  steady, GROUP_TARGET)
+    await bench.wait_status(1, timeout=200000, period=1000)
+    await env.core_cycles(300)
+
+    # Weights are not compared, because the memory image model forms no nulls
+    ranks = [bench.memory.read(base + group * record_size + 16, 4)[2] & 0xF
+             for group in range(groups)]
+    assert ranks == [8] * groups, f"neighbor rows kept per group: {ranks}"
+    errors = bench.check_status_records() + env.checker.errors
+    assert not errors, "; ".join(errors[:5])
     assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
 
 
