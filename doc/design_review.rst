@@ -242,3 +242,38 @@ simulation or by timing, and each fixed at its cause.
      - high
      - Such a descriptor is rejected until nulling is built (section 4.1).
      - ``test_job_seq_smoke.py`` case ``field_rejections``.
+
+5. Weights-Only Build Review
+============================
+
+The specification of the weights-only build (Interface Specification,
+section 8) was reviewed in the same way. Its findings are listed below. The
+scratch runs named here are not part of the committed test suite.
+
+.. list-table:: Weights-only build findings
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Eight bursts are outstanding and all 16 beats of the next burst have
+       been sent while its address waits. A write error then stops further
+       writes of the slot, the address is never issued, and the slave pairs
+       the orphan beats with the next address it accepts.
+     - high
+     - The address of a burst is queued in the cycle in which its first beat
+       is read from the bank and is always issued. The group record in
+       progress at an error is finished (sections 8.1 and 8.6). The RTL
+       already behaved this way and the text was corrected.
+     - Read of ``ivm_axi_master_write``. No new test.
+   * - 3
+     - ``RING_SIZE`` 64, ``RING_CONS`` 0, ``RING_PROD`` 1. A read burst of
+       four entries pushes the stale entries 1 to 3.
+     - high
+     - A read burst also stops at ``RING_PROD`` (section 8.3). The RTL
+       already bounded the burst and the text was corrected.
+     - Read of ``ivm_axi_master_fetch``. No new test.

@@ -1276,8 +1276,14 @@ boundary. Bytes are little-endian, so bit ``b`` of a beat is bit ``b mod 8``
 of byte ``floor(b / 8)`` at the beat address. ``m_axi_bid`` and ``m_axi_rid``
 are ignored. A response of OKAY or EXOKAY is a success, and SLVERR or DECERR
 is an error (section 8.6). At most 8 write bursts and 1 read burst are
-outstanding. The write data of a burst can be sent before or after its
-address.
+outstanding, and the status record writes count among the 8 write bursts.
+
+The address of a write burst is queued in the cycle in which the first beat
+of the burst is read from the bank, and a queued address is always issued,
+whatever responses, errors or stop requests follow. The write data of a burst
+can reach the port before its address handshake (as AXI4 allows) but never
+before its address is queued, so the slave never holds data without a
+matching address to come.
 
 8.2 Registers
 -------------
@@ -1376,9 +1382,11 @@ it holds at most ``RING_SIZE - 1`` descriptors.
 While ``CTRL.ENABLE`` is set, ``RING_SIZE`` is not zero, ``RING_PROD`` is
 below ``RING_SIZE`` and ``RING_PROD`` differs from ``RING_CONS``, the master
 reads entries in ring order, starting at ``RING_CONS``. A read burst takes
-1 to 4 entries and stops at the end of the ring, at a 4 KB boundary and at
-the room left in the descriptor queue, so a fetched descriptor never waits
-for the queue. Each entry is pushed into the descriptor queue as it arrives,
+1 to 4 entries and stops at ``RING_PROD``, at the end of the ring, at a
+4 KB boundary and at the room left in the descriptor queue, so an entry at or
+after ``RING_PROD`` is never read and a fetched descriptor never waits for the
+queue. For example, with ``RING_SIZE`` 64, ``RING_CONS`` 0 and ``RING_PROD``
+1, the burst reads entry 0 alone. Each entry is pushed into the descriptor queue as it arrives,
 and ``RING_CONS`` then advances by one, wrapping to zero at ``RING_SIZE``.
 An entry before ``RING_CONS`` has been read and can be rewritten. Clearing
 ``CTRL.ENABLE`` stops new read bursts, and a burst already issued completes.
@@ -1543,7 +1551,9 @@ starts, so no slot is declared late and ``STALE_SLOT``, ``SYMBOL_COUNT``,
 
 An error response on a write of slot ``s`` aborts the slot. ``AXI`` is logged
 with slot ``s`` and the group of the failed burst. Bursts already issued
-complete, and no write is issued for a later group of the slot. The engine
+complete. The group record whose bursts are being issued when the error
+response returns is finished, so every burst of it is issued, and no record
+of a later group of the slot is started. The engine
 still computes those groups and the bank still completes. The failed status
 record is then written and the bank released as for an ok slot, and later
 slots go on. A failed slot's records after the first error are undefined in
