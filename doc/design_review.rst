@@ -270,6 +270,18 @@ scratch runs named here are not part of the committed test suite.
        progress at an error is finished (sections 8.1 and 8.6). The RTL
        already behaved this way and the text was corrected.
      - Read of ``ivm_axi_master_write``. No new test.
+   * - 2
+     - A descriptor read fails. ``rready`` is held low until the failure
+       status record has been answered, but that record is a write issued
+       after the read, and a slave that serves in arrival order never
+       answers it.
+     - high
+     - Every beat of a read burst is taken, because queue room was reserved
+       when the burst was issued. Only the next read address waits for the
+       failure records (section 8.6). Each failed entry of a burst gets its
+       own record, and read errors are logged on their own error event.
+     - Scratch run of the weights-only bench, case
+       ``write_and_fetch_errors``.
    * - 3
      - ``RING_SIZE`` 64, ``RING_CONS`` 0, ``RING_PROD`` 1. A read burst of
        four entries pushes the stale entries 1 to 3.

@@ -1562,10 +1562,12 @@ the slot and group 0, and the record still counts as written.
 
 An error response on a descriptor read drops that entry. It is not pushed
 into the queue, ``RING_CONS`` still advances past it, ``AXI`` is logged with
-slot 0 and group 0, and a status record with ``status`` 2 and the ring index
-of the entry is written. Other descriptors, of the same slot or not, go on.
-Read data is not taken while that record waits for its write response, so
-later entries are fetched once it has been answered.
+slot 0 and group 126, and a status record with ``status`` 2 and the ring
+index of the entry is written. Every beat of the burst is taken, including
+those after a failed beat, and each failed entry of the burst gets its own
+status record, in ring order. No new read burst is issued until every such
+record has been answered, so later entries are fetched after that. Other
+descriptors, of the same slot or not, go on.
 
 8.7 Resets
 ----------

@@ -271,30 +271,18 @@ module ivm_axi_master
   // Status and errors
   // --------------------------------------------------------------------------
 
-  // A failed fetch holds further fetches until its record is written, so one
-  // waiting event is enough when a write error takes the same cycle
-  logic         fetch_err_q;
-  logic         fetch_err_set;
-  ivm_err_evt_t err;
-
-  assign fetch_err_set = m_axi_rsp_i.r_valid && r_ready && m_axi_rsp_i.r_resp[1];
-
-  always_comb begin
-    err = write_err;
-    if (!write_err.valid && fetch_err_q) begin
-      err       = '0;
-      err.valid = 1'b1;
-      err.code  = ERR_AXI;
-    end
-  end
+  // Read errors are logged on their own event, so they never wait behind a
+  // write error of the same cycle
+  ivm_err_evt_t fetch_err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_err_q <= 1'b0;
-    end else if (fetch_err_set) begin
-      fetch_err_q <= 1'b1;
-    end else if (!write_err.valid) begin
-      fetch_err_q <= 1'b0;
+      fetch_err_q <= '0;
+    end else begin
+      fetch_err_q       <= '0;
+      fetch_err_q.valid <= m_axi_rsp_i.r_valid && r_ready && m_axi_rsp_i.r_resp[1];
+      fetch_err_q.code  <= ERR_AXI;
+      fetch_err_q.group <= AXIM_GROUP_FETCH;
     end
   end
 
@@ -302,7 +290,8 @@ module ivm_axi_master
 
   always_comb begin
     axim_status_o                   = '0;
-    axim_status_o.err               = err;
+    axim_status_o.err               = write_err;
+    axim_status_o.fetch_err         = fetch_err_q;
     axim_status_o.ring_cons         = ring_cons;
     axim_status_o.status_count      = status_count;
     axim_status_o.write_outstanding = write_outstanding;
@@ -328,9 +317,6 @@ module ivm_axi_master
 
   assert property (@(posedge clk) disable iff (!rst_n) held <= ptr_t'(DESC_TRACK_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> (out_ptr_q != take_ptr_q));
-
-  // A fetch error never meets a waiting one
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_err_set |-> !fetch_err_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -172,9 +172,10 @@ module ivm_axi_master_fetch
   // Read data
   // --------------------------------------------------------------------------
 
-  // Room in the queue was reserved for the whole burst, so only a failed
-  // entry, whose status record is still to be written, holds the data
-  assign r_ready_o  = busy_q && !fail_valid_o;
+  // Room in the queue was reserved for the whole burst, so the data is always
+  // taken. Holding it for a failure record would deadlock a slave that answers
+  // in arrival order, because that record is a write issued after the read.
+  assign r_ready_o  = busy_q;
 
   logic entry_error;
 
@@ -186,27 +187,40 @@ module ivm_axi_master_fetch
     desc_push_o.desc  = r_data_i;
   end
 
-  logic fail_q;
-  index_t fail_index_q;
-  logic [1:0] fail_resp_q;
+  // Failed entries of one burst, each waiting for its status record
+  typedef struct packed {
+    index_t     index;
+    logic [1:0] resp;
+  } fail_t;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fail_q       <= 1'b0;
-      fail_index_q <= '0;
-      fail_resp_q  <= '0;
-    end else if (beat_taken && entry_error) begin
-      fail_q       <= 1'b1;
-      fail_index_q <= cons_q;
-      fail_resp_q  <= r_resp_i;
-    end else if (fail_ack_i) begin
-      fail_q <= 1'b0;
-    end
-  end
+  fail_t fail_in;
+  fail_t fail_head;
+  logic  fail_in_ready;
+  logic  fail_q;
+
+  assign fail_in = '{index: cons_q, resp: r_resp_i};
+
+  ivm_fifo #(
+      .data_t(fail_t),
+      .DEPTH (AXI_READ_BURST)
+  ) u_fail_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_taken && entry_error),
+      .in_ready (fail_in_ready),
+      .in_data  (fail_in),
+      .out_valid(fail_q),
+      .out_ready(fail_ack_i),
+      .out_data (fail_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The burst length bounds the level
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   assign fail_valid_o = fail_q;
-  assign fail_index_o = fail_index_q;
-  assign fail_resp_o  = fail_resp_q;
+  assign fail_index_o = fail_head.index;
+  assign fail_resp_o  = fail_head.resp;
   assign ring_cons_o  = cons_q;
   assign busy_o       = busy_q;
 
@@ -225,6 +239,7 @@ module ivm_axi_master_fetch
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n) fail_ack_i |-> fail_q);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_taken && entry_error |-> fail_in_ready);
 
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> busy_q);
 

@@ -455,6 +455,10 @@ package ivm_pkg;
   localparam int AXI_READ_BURST   = 4;
   localparam int RING_INDEX_W     = 16;
   localparam int DESC_TRACK_DEPTH = 32;
+
+  // Group numbers logged with AXI errors that hit no group record
+  localparam logic [GROUP_W-1:0] AXIM_GROUP_FETCH  = 7'd126;
+  localparam logic [GROUP_W-1:0] AXIM_GROUP_STATUS = 7'd127;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef struct packed {
@@ -540,6 +544,7 @@ package ivm_pkg;
 
   typedef struct packed {
     ivm_err_evt_t            err;
+    ivm_err_evt_t            fetch_err;
     logic [RING_INDEX_W-1:0] ring_cons;
     logic [31:0]             status_count;
     logic [3:0]              write_outstanding;

@@ -101,7 +101,7 @@ module ivm_regs
   localparam int NUM_CNT       = CNT_SAT_LANE + NUM_LANE;
   localparam int INC_W         = 6;
 
-  localparam int NUM_ERR_SOURCE = 5;
+  localparam int NUM_ERR_SOURCE = 6;
   localparam int WORD_BYTES     = AXIL_DATA_W / 8;
 
   typedef logic [INC_W-1:0] inc_t;
@@ -412,6 +412,7 @@ module ivm_regs
     err_event[3].slot  = desc_data_q[0][SLOT_W-1:0];
     err_event[3].group = desc_data_q[0][FIRST_GROUP_LSB+:GROUP_W];
     err_event[4]       = axim_q.err;
+    err_event[5]       = axim_q.fetch_err;
   end
 
   // Bits set this cycle, the event count and the lowest code
@@ -432,7 +433,8 @@ module ivm_regs
       end
     end
     err_number = (3'(err_event[0].valid) + 3'(err_event[1].valid)) +
-                 (3'(err_event[2].valid) + 3'(err_event[3].valid)) + 3'(err_event[4].valid);
+                 (3'(err_event[2].valid) + 3'(err_event[3].valid)) +
+                 (3'(err_event[4].valid) + 3'(err_event[5].valid));
     err_any = err_lowest.valid;
   end
 
