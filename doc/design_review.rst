@@ -289,3 +289,15 @@ scratch runs named here are not part of the committed test suite.
      - A read burst also stops at ``RING_PROD`` (section 8.3). The RTL
        already bounded the burst and the text was corrected.
      - Read of ``ivm_axi_master_fetch``. No new test.
+   * - 4
+     - A status record write fails. Its entry keeps the cleared area, which
+       reads as a valid record of slot 0. The error log records slot 0 and
+       group 0, the same as a failed descriptor read or a group record of
+       slot 0.
+     - medium
+     - Word 0 of a status record carries a phase bit that starts at 1 and
+       inverts at each pass over the status area (section 8.5). A failed
+       status record logs group 127 and a failed descriptor read group 126
+       (section 8.6).
+     - Scratch run of the weights-only bench, cases ``status_write_error``
+       and ``write_and_fetch_errors``.

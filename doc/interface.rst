@@ -1494,13 +1494,22 @@ are zero.
 ------------------
 
 After every write of a slot's group records has been answered, the master
-writes one status record of 64 bytes for the slot. Record ``n`` (counting from
-zero since reset or since ``STATUS_SIZE`` was last written) goes to
-``STATUS_BASE + 64 (n mod STATUS_SIZE)``, with ``STATUS_SIZE`` 0 taken as 1.
-When its write response returns, ``STATUS_COUNT`` becomes ``n + 1``,
-``IRQ_STATUS[1]`` is set and the slot's bank is released. There is no flow
-control on the status area, so software must read records before they are
-overwritten. Its fields are listed below, and bits not listed are zero.
+writes one status record of 64 bytes for the slot. Records are numbered
+``n`` from zero since reset or since ``STATUS_SIZE`` was last written, and are
+placed at consecutive entries of the status area. Entry ``i`` is at
+``STATUS_BASE + 64 i``. The entry index starts at zero, advances by one with
+every record and wraps to zero at ``STATUS_SIZE`` (``STATUS_SIZE`` 0 is taken
+as 1), so it equals ``n mod STATUS_SIZE`` until ``n`` wraps at 2^32. When the
+write response of record ``n`` returns, ``STATUS_COUNT`` becomes ``n + 1``,
+``IRQ_STATUS[1]`` is set and, for a slot record, the slot's bank is released.
+A fetch-failure record releases no bank. There is no flow control on the
+status area, so software must read records before they are overwritten.
+
+Word 0 carries a phase bit. It is 1 for every record of the first pass over
+the status area and is inverted at each later pass, so a status area that
+software has cleared to zero never reads as a written record, and an entry
+left from the previous pass is told apart by its phase. The fields are listed
+below, and bits not listed are zero.
 
 .. list-table:: Status record
    :header-rows: 1
@@ -1517,6 +1526,9 @@ overwritten. Its fields are listed below, and bits not listed are zero.
    * - 0
      - 19:16
      - ``code``: 0 when ok, 11 (``AXI``) otherwise
+   * - 0
+     - 31
+     - phase, 1 in the first pass over the status area
    * - 1
      - 7:0
      - ``groups``: groups written (below)
@@ -1558,7 +1570,9 @@ still computes those groups and the bank still completes. The failed status
 record is then written and the bank released as for an ok slot, and later
 slots go on. A failed slot's records after the first error are undefined in
 memory. An error response on the status record write itself logs ``AXI`` with
-the slot and group 0, and the record still counts as written.
+the slot of the record (0 for a fetch-failure record) and group 127, and the
+record still counts as written. Its entry then holds whatever it held before,
+which software detects by the phase bit and by ``n`` in word 2.
 
 An error response on a descriptor read drops that entry. It is not pushed
 into the queue, ``RING_CONS`` still advances past it, ``AXI`` is logged with
@@ -1688,7 +1702,7 @@ lowest code.
    * - 11
      - ``AXI``
      - an AXI4 error response (weights-only build)
-     - job slot and group
+     - job slot and group, or group 126 and 127 (section 8.6)
 
 Rank drops, collapsed layers, pivot-floor hits and saturations are counted,
 not logged as errors.

@@ -183,6 +183,7 @@ module ivm_axi_master_pack
         beat_words[0][7:0]   = record_i.slot;
         beat_words[0][9:8]   = record_i.status;
         beat_words[0][19:16] = (record_i.status != 2'd0) ? 4'(ERR_AXI) : 4'd0;
+        beat_words[0][31]    = record_i.phase;
         beat_words[1]        = 32'(record_i.groups);
         beat_words[2]        = record_i.number;
         beat_words[3][15:0]  = record_i.ring_index;

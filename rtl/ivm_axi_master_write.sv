@@ -240,6 +240,7 @@ module ivm_axi_master_write
   logic   [RING_INDEX_W-1:0] status_index_field_q;
   logic   [             1:0] status_resp_q;
   logic   [            31:0] status_count_q;
+  logic                      status_phase_q;
   logic   [RING_INDEX_W-1:0] status_slot_index_q;
   logic   [RING_INDEX_W-1:0] status_slot_index_d;
   line_t                     status_line_q;
@@ -514,6 +515,7 @@ module ivm_axi_master_write
 
   always_comb begin
     status_record            = '0;
+    status_record.phase      = status_phase_q;
     status_record.slot       = status_slot_q;
     status_record.status     = status_code_q;
     status_record.groups     = status_groups_q;
@@ -657,7 +659,7 @@ module ivm_axi_master_write
       err_q.valid <= response && response_error;
       err_q.code  <= ERR_AXI;
       err_q.slot  <= tag_head.status ? status_slot_q : bank_ctrl_i[tag_head.bank].slot;
-      err_q.group <= tag_head.status ? '0 : tag_head.group;
+      err_q.group <= tag_head.status ? AXIM_GROUP_STATUS : tag_head.group;
     end
   end
 
@@ -671,13 +673,16 @@ module ivm_axi_master_write
 
   assign status_response = response && tag_head.status;
 
+  logic status_wrap;
+
+  assign status_wrap = (status_slot_index_q + 1'b1 >= axim_ctrl_i.status_size);
+
   always_comb begin
     status_slot_index_d = status_slot_index_q;
     if (axim_ctrl_i.status_reset) begin
       status_slot_index_d = '0;
     end else if (status_response) begin
-      status_slot_index_d = (status_slot_index_q + 1'b1 >= axim_ctrl_i.status_size) ? '0
-                          : status_slot_index_q + 1'b1;
+      status_slot_index_d = status_wrap ? '0 : status_slot_index_q + 1'b1;
     end
   end
 
@@ -692,6 +697,7 @@ module ivm_axi_master_write
       status_index_field_q <= '0;
       status_resp_q        <= '0;
       status_count_q       <= '0;
+      status_phase_q       <= 1'b1;
       status_slot_index_q  <= '0;
       status_line_q        <= '0;
     end else begin
@@ -723,6 +729,13 @@ module ivm_axi_master_write
         status_count_q <= '0;
       end else if (status_response) begin
         status_count_q <= status_count_q + 1'b1;
+      end
+
+      // Phase starts at one so that a cleared status area reads as unwritten
+      if (axim_ctrl_i.status_reset) begin
+        status_phase_q <= 1'b1;
+      end else if (status_response && status_wrap) begin
+        status_phase_q <= !status_phase_q;
       end
     end
   end

@@ -523,6 +523,7 @@ package ivm_pkg;
 
   // Fields of a status record
   typedef struct packed {
+    logic                    phase;
     logic [SLOT_W-1:0]       slot;
     logic [1:0]              status;
     logic [GROUP_W:0]        groups;
