@@ -301,3 +301,11 @@ scratch runs named here are not part of the committed test suite.
        (section 8.6).
      - Scratch run of the weights-only bench, cases ``status_write_error``
        and ``write_and_fetch_errors``.
+   * - 5
+     - Writes were issued with ``AWCACHE`` 3 (bufferable), so an interconnect
+       can answer a write from a buffer before the data is visible, and the
+       status record can be seen before the group records.
+     - medium
+     - Every write is issued with ``AWCACHE`` 2, normal non-cacheable and
+       non-bufferable (sections 8.1 and 8.8).
+     - Lint and elaboration. The value is not checked by a test.

@@ -1243,7 +1243,10 @@ write responses and the read data return in issue order.
    * - ``m_axi_awlock``, ``m_axi_arlock``
      - 1
      - 0
-   * - ``m_axi_awcache``, ``m_axi_arcache``
+   * - ``m_axi_awcache``
+     - 4
+     - 2 (normal, non-cacheable, non-bufferable)
+   * - ``m_axi_arcache``
      - 4
      - 3 (normal, non-cacheable, bufferable)
    * - ``m_axi_awprot``, ``m_axi_arprot``
@@ -1610,9 +1613,10 @@ different slots can reach memory in any order, and records of slot ``s + 1``
 can be written before the status record of slot ``s``.
 
 * Every write of a slot's group records has been answered before its status
-  record is issued. Once a status record is visible (or ``STATUS_COUNT`` or
-  ``IRQ_STATUS[1]`` show it), every record of that slot is in memory, for a
-  memory in which a write response means that the data is visible.
+  record is issued. Every write is non-bufferable, so its response comes from
+  the final destination. Once a status record is visible (or
+  ``STATUS_COUNT`` or ``IRQ_STATUS[1]`` show it), every record of that slot
+  is therefore in memory.
 * Status records are issued one at a time, in ``n`` order.
 * Descriptors are read and pushed in ring order, and ``RING_CONS`` passes an
   entry only after its read data has been taken.

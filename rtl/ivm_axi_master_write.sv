@@ -571,7 +571,8 @@ module ivm_axi_master_write
     aw_in.len   = AXI_LEN_W'(burst_beats - 1'b1);
     aw_in.size  = 3'(AXI_BEAT_SHIFT);
     aw_in.burst = AXI_BURST_INCR;
-    aw_in.cache = AXI_CACHE_BUF;
+    // Non-bufferable, so a write response comes from the final destination
+    aw_in.cache = AXI_CACHE_WRITE;
   end
 
   logic aw_in_ready;

@@ -448,6 +448,7 @@ package ivm_pkg;
 
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_BUF  = 4'b0011;
+  localparam logic [3:0] AXI_CACHE_WRITE = 4'b0010;
   localparam logic [1:0] AXI_RESP_OKAY  = 2'b00;
 
   localparam int AXI_WRITE_BURST  = 16;
