@@ -309,3 +309,15 @@ scratch runs named here are not part of the committed test suite.
      - Every write is issued with ``AWCACHE`` 2, normal non-cacheable and
        non-bufferable (sections 8.1 and 8.8).
      - Lint and elaboration. The value is not checked by a test.
+   * - 6
+     - A descriptor in the middle of a slot is rejected or lost, and the
+       slot still gets an ok record. A slot whose descriptors are all
+       rejected gets no record. A lost ``end_of_slot`` entry leaves the slot
+       open until a later slot is accepted.
+     - medium
+     - Slot records carry the ring indices of the slot's first and last
+       accepted descriptor, the count of its rejected descriptors with
+       ``status`` 3 when it is nonzero, and the count of other rejections
+       since the previous record. A slot with no bank and a lost
+       ``end_of_slot`` entry are specified (section 8.5).
+     - Scratch run of the weights-only bench, case ``rejected_in_slot``.

@@ -1525,10 +1525,11 @@ below, and bits not listed are zero.
      - ``slot``, zero for a fetch failure
    * - 0
      - 9:8
-     - ``status``: 0 ok, 1 write failed, 2 fetch failed
+     - ``status``: 0 ok, 1 write failed, 2 fetch failed, 3 incomplete
    * - 0
      - 19:16
-     - ``code``: 0 when ok, 11 (``AXI``) otherwise
+     - ``code``: 0 when ok, 2 (``DESC_REJECT``) when incomplete, 11
+       (``AXI``) otherwise
    * - 0
      - 31
      - phase, 1 in the first pass over the status area
@@ -1544,14 +1545,48 @@ below, and bits not listed are zero.
    * - 3
      - 17:16
      - the first error response (``bresp`` or ``rresp``), 0 when ok
+   * - 4
+     - 15:0
+     - ``first``, ring index of the slot's first accepted descriptor
+   * - 4
+     - 31:16
+     - ``last``, ring index of the slot's last accepted descriptor
+   * - 5
+     - 15:0
+     - ``rejected``, descriptors of the slot rejected while it held its bank
+   * - 5
+     - 31:16
+     - ``lost``, other rejected descriptors (below)
 
 ``groups`` is the number of groups of the slot that precede the group of the
-first error response, in write order. For an ok slot it is the number of
-groups of the slot's accepted descriptors, and for a fetch failure it is zero.
+first error response, in write order. For an ok or incomplete slot it is the
+number of groups of the slot's accepted descriptors, and for a fetch failure
+it is zero. ``first``, ``last`` and ``rejected`` are zero in a fetch-failure
+record.
+
+A rejected descriptor (section 4.1) counts in ``rejected`` of a slot record
+when its slot is held by a bank whose status record has not yet been issued.
+A descriptor rejected between two accepted descriptors of a slot, or a
+rejected ``end_of_slot`` descriptor that closes the slot, therefore always
+counts against that slot. Every other rejected descriptor counts in ``lost``
+of the next status record issued, of either kind. Both counts wrap at 2^16.
+A slot record with ``rejected`` above zero and no write error has ``status``
+3. A write error takes precedence, and its record still carries the count.
+
+A slot whose descriptors are all rejected never takes a bank and gets no
+status record. Its rejections count in ``lost``. A descriptor lost to a read
+error has its own fetch-failure record (section 8.6) and is not counted
+again, so a dropped entry between ``first`` and ``last`` of a slot is found
+by its ring index. A dropped ``end_of_slot`` entry leaves its slot open
+until a descriptor of a later slot is accepted, and the slot record is
+written only then.
+
 The status record of a slot is written after the slot's bank has become
 complete (section 5.1), so a slot must be closed by an ``end_of_slot``
-descriptor or by a descriptor of a later slot. Status records are written in
-the order of the events that cause them.
+descriptor or by a descriptor of a later slot. When a slot record and a
+fetch-failure record are both ready to be issued, the slot record goes
+first. Status records are otherwise issued in the order of the events that
+cause them.
 
 8.6 Slots, banks and errors
 ---------------------------

@@ -65,11 +65,12 @@ module ivm_axi_master
   typedef logic [PTR_W-1:0] ptr_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0]     slot;
-    logic [GROUP_W-1:0]    first_group;
-    logic [GROUP_W-1:0]    last_group;
-    logic [AXI_LINE_W-1:0] line;
-    logic                  rejected;
+    logic [SLOT_W-1:0]       slot;
+    logic [GROUP_W-1:0]      first_group;
+    logic [GROUP_W-1:0]      last_group;
+    logic [AXI_LINE_W-1:0]   line;
+    logic [RING_INDEX_W-1:0] index;
+    logic                    rejected;
   } entry_t;
 
   // --------------------------------------------------------------------------
@@ -165,6 +166,7 @@ module ivm_axi_master
           first_group: desc_push_o.desc.first_group,
           last_group: desc_push_o.desc.last_group,
           line: desc_push_o.desc.dest_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT],
+          index: ring_cons,
           rejected: 1'b0
       };
     end
@@ -220,6 +222,9 @@ module ivm_axi_master
       .entry_first_i   (out_entry.first_group),
       .entry_last_i    (out_entry.last_group),
       .entry_line_i    (out_entry.line),
+      .entry_index_i   (out_entry.index),
+      .reject_valid_i  (take_seen && seq_status_i.desc_reject),
+      .reject_slot_i   (entry_q[take_ptr_q[PTR_W-2:0]].slot),
       .entry_pop_o     (entry_pop),
       .bank_ctrl_i     (bank_ctrl_i),
       .group_done_i    (group_done_i),

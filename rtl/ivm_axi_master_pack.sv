@@ -180,14 +180,20 @@ module ivm_axi_master_pack
         end
       end
       BEAT_STATUS: begin
-        beat_words[0][7:0]   = record_i.slot;
-        beat_words[0][9:8]   = record_i.status;
-        beat_words[0][19:16] = (record_i.status != 2'd0) ? 4'(ERR_AXI) : 4'd0;
-        beat_words[0][31]    = record_i.phase;
-        beat_words[1]        = 32'(record_i.groups);
-        beat_words[2]        = record_i.number;
-        beat_words[3][15:0]  = record_i.ring_index;
+        beat_words[0][7:0] = record_i.slot;
+        beat_words[0][9:8] = record_i.status;
+        beat_words[0][19:16] = (record_i.status == AXIM_STATUS_OK) ? 4'd0
+                             : (record_i.status == AXIM_STATUS_INCOMPLETE) ? 4'(ERR_DESC_REJECT)
+                             : 4'(ERR_AXI);
+        beat_words[0][31] = record_i.phase;
+        beat_words[1] = 32'(record_i.groups);
+        beat_words[2] = record_i.number;
+        beat_words[3][15:0] = record_i.ring_index;
         beat_words[3][17:16] = record_i.resp;
+        beat_words[4][15:0] = record_i.first_index;
+        beat_words[4][31:16] = record_i.last_index;
+        beat_words[5][15:0] = record_i.rejected;
+        beat_words[5][31:16] = record_i.lost;
       end
       default: ;
     endcase

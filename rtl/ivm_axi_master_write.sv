@@ -28,13 +28,18 @@ module ivm_axi_master_write
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Accepted descriptors in queue order
-    input  logic                  entry_valid_i,
-    input  logic                  entry_rejected_i,
-    input  logic [    SLOT_W-1:0] entry_slot_i,
-    input  logic [   GROUP_W-1:0] entry_first_i,
-    input  logic [   GROUP_W-1:0] entry_last_i,
-    input  logic [AXI_LINE_W-1:0] entry_line_i,
-    output logic                  entry_pop_o,
+    input  logic                    entry_valid_i,
+    input  logic                    entry_rejected_i,
+    input  logic [      SLOT_W-1:0] entry_slot_i,
+    input  logic [     GROUP_W-1:0] entry_first_i,
+    input  logic [     GROUP_W-1:0] entry_last_i,
+    input  logic [  AXI_LINE_W-1:0] entry_line_i,
+    input  logic [RING_INDEX_W-1:0] entry_index_i,
+    output logic                    entry_pop_o,
+
+    // Rejections reported by the sequencer
+    input logic              reject_valid_i,
+    input logic [SLOT_W-1:0] reject_slot_i,
 
     // Weight store
     input  bank_ctrl_t    [1:0] bank_ctrl_i,
@@ -95,6 +100,7 @@ module ivm_axi_master_write
 
   typedef logic [AXI_LINE_W-1:0] line_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [RING_INDEX_W-1:0] index_t;
 
   typedef enum logic [1:0] {
     MODE_IDLE   = 2'd0,
@@ -120,6 +126,12 @@ module ivm_axi_master_write
   logic   [NUM_BANK-1:0][              1:0] failed_resp_q;
   count_t [NUM_BANK-1:0]                    ok_groups_q;
   logic   [NUM_BANK-1:0]                    complete_seen_q;
+  logic   [NUM_BANK-1:0]                    recorded_q;
+  index_t [NUM_BANK-1:0]                    first_index_q;
+  index_t [NUM_BANK-1:0]                    last_index_q;
+  index_t [NUM_BANK-1:0]                    rejected_q;
+  logic   [NUM_BANK-1:0]                    reject_bank;
+  logic   [NUM_BANK-1:0]                    record_start_bank;
 
   logic   [NUM_BANK-1:0]                    use_group;
   logic   [NUM_BANK-1:0]                    burst_start_bank;
@@ -140,6 +152,10 @@ module ivm_axi_master_write
         failed_resp_q[b]      <= '0;
         ok_groups_q[b]        <= '0;
         complete_seen_q[b]    <= 1'b0;
+        recorded_q[b]         <= 1'b0;
+        first_index_q[b]      <= '0;
+        last_index_q[b]       <= '0;
+        rejected_q[b]         <= '0;
       end else if (bank_ctrl_i[b].clear) begin
         done_count_q[b]    <= '0;
         used_count_q[b]    <= '0;
@@ -147,7 +163,23 @@ module ivm_axi_master_write
         failed_resp_q[b]   <= '0;
         ok_groups_q[b]     <= '0;
         complete_seen_q[b] <= 1'b0;
+        recorded_q[b]      <= 1'b0;
+        first_index_q[b]   <= '0;
+        last_index_q[b]    <= '0;
+        rejected_q[b]      <= '0;
       end else begin
+        if (use_group[b]) begin
+          last_index_q[b] <= entry_index_i;
+          if (used_count_q[b] == '0) begin
+            first_index_q[b] <= entry_index_i;
+          end
+        end
+        if (reject_bank[b]) begin
+          rejected_q[b] <= rejected_q[b] + 1'b1;
+        end
+        if (record_start_bank[b]) begin
+          recorded_q[b] <= 1'b1;
+        end
         if (group_done_i.valid && (group_done_i.bank == 1'(b))) begin
           done_count_q[b] <= done_count_q[b] + 1'b1;
         end
@@ -172,6 +204,18 @@ module ivm_axi_master_write
       end
     end
   end
+
+  // A rejection names a slot. It counts against the bank of that slot until
+  // the slot's record is issued, and otherwise goes to the next record.
+  logic   reject_lost;
+  index_t lost_q;
+
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_reject
+    assign reject_bank[b] = reject_valid_i && (bank_ctrl_i[b].state != BANK_FREE)
+                         && (bank_ctrl_i[b].slot == reject_slot_i) && !recorded_q[b];
+  end
+
+  assign reject_lost = reject_valid_i && !(|reject_bank);
 
   // Banks in the order in which they completed, which is slot order
   logic [1:0] order_q;
@@ -240,6 +284,10 @@ module ivm_axi_master_write
   logic   [RING_INDEX_W-1:0] status_index_field_q;
   logic   [             1:0] status_resp_q;
   logic   [            31:0] status_count_q;
+  index_t                    status_first_q;
+  index_t                    status_last_q;
+  index_t                    status_rejected_q;
+  index_t                    status_lost_q;
   logic                      status_phase_q;
   logic   [RING_INDEX_W-1:0] status_slot_index_q;
   logic   [RING_INDEX_W-1:0] status_slot_index_d;
@@ -289,6 +337,11 @@ module ivm_axi_master_write
   assign skip_entry = (mode_q == MODE_IDLE) && entry_valid_i && entry_rejected_i;
 
   assign order_pop = start_status_bank;
+
+  always_comb begin
+    record_start_bank             = '0;
+    record_start_bank[order_head] = start_status_bank;
+  end
   assign entry_pop_o = skip_entry || (start_group && (next_group == entry_last_i));
 
   always_comb begin
@@ -514,14 +567,18 @@ module ivm_axi_master_write
   ivm_axim_record_t status_record;
 
   always_comb begin
-    status_record            = '0;
-    status_record.phase      = status_phase_q;
-    status_record.slot       = status_slot_q;
-    status_record.status     = status_code_q;
-    status_record.groups     = status_groups_q;
-    status_record.number     = status_count_q;
-    status_record.ring_index = status_index_field_q;
-    status_record.resp       = status_resp_q;
+    status_record             = '0;
+    status_record.phase       = status_phase_q;
+    status_record.slot        = status_slot_q;
+    status_record.status      = status_code_q;
+    status_record.groups      = status_groups_q;
+    status_record.number      = status_count_q;
+    status_record.ring_index  = status_index_field_q;
+    status_record.resp        = status_resp_q;
+    status_record.first_index = status_first_q;
+    status_record.last_index  = status_last_q;
+    status_record.rejected    = status_rejected_q;
+    status_record.lost        = status_lost_q;
   end
 
   ivm_axi_master_pack #(
@@ -698,6 +755,11 @@ module ivm_axi_master_write
       status_index_field_q <= '0;
       status_resp_q        <= '0;
       status_count_q       <= '0;
+      status_first_q       <= '0;
+      status_last_q        <= '0;
+      status_rejected_q    <= '0;
+      status_lost_q        <= '0;
+      lost_q               <= '0;
       status_phase_q       <= 1'b1;
       status_slot_index_q  <= '0;
       status_line_q        <= '0;
@@ -706,24 +768,40 @@ module ivm_axi_master_write
       status_line_q       <= axim_ctrl_i.status_base + line_t'(status_slot_index_d);
 
       if (start_status_bank) begin
-        status_pending_q     <= 1'b1;
-        status_fetch_q       <= 1'b0;
-        status_bank_q        <= order_head;
-        status_slot_q        <= bank_ctrl_i[order_head].slot;
-        status_code_q        <= failed_q[order_head] ? 2'd1 : 2'd0;
-        status_groups_q      <= ok_groups_q[order_head];
+        status_pending_q <= 1'b1;
+        status_fetch_q <= 1'b0;
+        status_bank_q <= order_head;
+        status_slot_q <= bank_ctrl_i[order_head].slot;
+        status_code_q        <= failed_q[order_head] ? AXIM_STATUS_WRITE_FAIL
+                              : (rejected_q[order_head] != '0) ? AXIM_STATUS_INCOMPLETE
+                              : AXIM_STATUS_OK;
+        status_groups_q <= ok_groups_q[order_head];
         status_index_field_q <= '0;
-        status_resp_q        <= failed_resp_q[order_head];
+        status_resp_q <= failed_resp_q[order_head];
+        status_first_q <= first_index_q[order_head];
+        status_last_q <= last_index_q[order_head];
+        status_rejected_q <= rejected_q[order_head];
       end else if (start_status_fetch) begin
         status_pending_q     <= 1'b1;
         status_fetch_q       <= 1'b1;
         status_slot_q        <= '0;
-        status_code_q        <= 2'd2;
+        status_code_q        <= AXIM_STATUS_FETCH_FAIL;
         status_groups_q      <= '0;
         status_index_field_q <= fail_index_i;
         status_resp_q        <= fail_resp_i;
+        status_first_q       <= '0;
+        status_last_q        <= '0;
+        status_rejected_q    <= '0;
       end else if (status_response) begin
         status_pending_q <= 1'b0;
+      end
+
+      // Rejections of no bank go to the next record issued
+      if (start_status_bank || start_status_fetch) begin
+        status_lost_q <= lost_q;
+        lost_q        <= index_t'(reject_lost);
+      end else if (reject_lost) begin
+        lost_q <= lost_q + 1'b1;
       end
 
       if (axim_ctrl_i.status_reset) begin

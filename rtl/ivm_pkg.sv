@@ -457,6 +457,12 @@ package ivm_pkg;
   localparam int RING_INDEX_W     = 16;
   localparam int DESC_TRACK_DEPTH = 32;
 
+  // Status record outcomes
+  localparam logic [1:0] AXIM_STATUS_OK         = 2'd0;
+  localparam logic [1:0] AXIM_STATUS_WRITE_FAIL = 2'd1;
+  localparam logic [1:0] AXIM_STATUS_FETCH_FAIL = 2'd2;
+  localparam logic [1:0] AXIM_STATUS_INCOMPLETE = 2'd3;
+
   // Group numbers logged with AXI errors that hit no group record
   localparam logic [GROUP_W-1:0] AXIM_GROUP_FETCH  = 7'd126;
   localparam logic [GROUP_W-1:0] AXIM_GROUP_STATUS = 7'd127;
@@ -531,6 +537,10 @@ package ivm_pkg;
     logic [31:0]             number;
     logic [RING_INDEX_W-1:0] ring_index;
     logic [1:0]              resp;
+    logic [RING_INDEX_W-1:0] first_index;
+    logic [RING_INDEX_W-1:0] last_index;
+    logic [RING_INDEX_W-1:0] rejected;
+    logic [RING_INDEX_W-1:0] lost;
   } ivm_axim_record_t;
 
   // Ring and status area set up by software
