@@ -321,3 +321,13 @@ scratch runs named here are not part of the committed test suite.
        since the previous record. A slot with no bank and a lost
        ``end_of_slot`` entry are specified (section 8.5).
      - Scratch run of the weights-only bench, case ``rejected_in_slot``.
+   * - 7
+     - A record of 132 beats split at 4 KB takes up to 12 bursts, so with 8
+       outstanding the ninth waits for the first response. The stated
+       budget ignored this.
+     - low
+     - The budget is restated per burst. The write-out of consecutive groups
+       overlaps, and 8 outstanding bursts keep the engine rate for write
+       latencies up to 600 cycles (section 8.9). The depth is unchanged.
+     - Not measured at 600 cycles. The scratch throughput case runs at 50
+       to 200 cycles.
