@@ -260,12 +260,14 @@ registers are reset by the core reset.
      - ``RANK_THRESHOLD``
      - RW
      - 0x0100
-     - [15:0] neighbor rank threshold
+     - [15:0] neighbor rank threshold, a power ratio with 16 fraction bits
+       (Ivinghoe-MIMO Numerics Specification, section 13)
    * - 0x018
      - ``COLLAPSE_RATIO``
      - RW
      - 0x0100
-     - [15:0] own-row collapse ratio
+     - [15:0] own-row collapse ratio, a power ratio with 16 fraction bits
+       (Ivinghoe-MIMO Numerics Specification, section 14)
    * - 0x01C
      - ``PIVOT_FLOOR``
      - RW
@@ -331,12 +333,14 @@ registers are reset by the core reset.
      - ``CNT_RANK_DROP``
      - RC
      - 0
-     - neighbor rows dropped by the rank threshold
+     - neighbor directions dropped by the rank threshold, added once per
+       group when its basis is complete
    * - 0x060
      - ``CNT_LAYER_COLLAPSE``
      - RC
      - 0
-     - own layers flagged as collapsed
+     - set bits of ``side.collapsed`` of every written group, that is own
+       layers flagged by the projection or zero on arrival
    * - 0x064
      - ``CNT_PIVOT_FLOOR``
      - RC
@@ -503,7 +507,6 @@ holds.
 * ``first_group > last_group``, or ``last_group >= NUM_GROUP``.
 * ``own_mask`` is zero or has a bit at or above ``NUM_LAYER``.
 * Two active own users map to the same stream lane.
-* ``null_mask`` is not zero (this build forms no nulls).
 * Its slot is older than the slot of the descriptor before it.
 * Its slot is that of the descriptor before it, and that slot has been
   closed.
@@ -1240,7 +1243,10 @@ write responses and the read data return in issue order.
    * - ``m_axi_awlock``, ``m_axi_arlock``
      - 1
      - 0
-   * - ``m_axi_awcache``, ``m_axi_arcache``
+   * - ``m_axi_awcache``
+     - 4
+     - 2 (normal, non-cacheable, non-bufferable)
+   * - ``m_axi_arcache``
      - 4
      - 3 (normal, non-cacheable, bufferable)
    * - ``m_axi_awprot``, ``m_axi_arprot``
@@ -1273,8 +1279,14 @@ boundary. Bytes are little-endian, so bit ``b`` of a beat is bit ``b mod 8``
 of byte ``floor(b / 8)`` at the beat address. ``m_axi_bid`` and ``m_axi_rid``
 are ignored. A response of OKAY or EXOKAY is a success, and SLVERR or DECERR
 is an error (section 8.6). At most 8 write bursts and 1 read burst are
-outstanding. The write data of a burst can be sent before or after its
-address.
+outstanding, and the status record writes count among the 8 write bursts.
+
+The address of a write burst is queued in the cycle in which the first beat
+of the burst is read from the bank, and a queued address is always issued,
+whatever responses, errors or stop requests follow. The write data of a burst
+can reach the port before its address handshake (as AXI4 allows) but never
+before its address is queued, so the slave never holds data without a
+matching address to come.
 
 8.2 Registers
 -------------
@@ -1373,9 +1385,11 @@ it holds at most ``RING_SIZE - 1`` descriptors.
 While ``CTRL.ENABLE`` is set, ``RING_SIZE`` is not zero, ``RING_PROD`` is
 below ``RING_SIZE`` and ``RING_PROD`` differs from ``RING_CONS``, the master
 reads entries in ring order, starting at ``RING_CONS``. A read burst takes
-1 to 4 entries and stops at the end of the ring, at a 4 KB boundary and at
-the room left in the descriptor queue, so a fetched descriptor never waits
-for the queue. Each entry is pushed into the descriptor queue as it arrives,
+1 to 4 entries and stops at ``RING_PROD``, at the end of the ring, at a
+4 KB boundary and at the room left in the descriptor queue, so an entry at or
+after ``RING_PROD`` is never read and a fetched descriptor never waits for the
+queue. For example, with ``RING_SIZE`` 64, ``RING_CONS`` 0 and ``RING_PROD``
+1, the burst reads entry 0 alone. Each entry is pushed into the descriptor queue as it arrives,
 and ``RING_CONS`` then advances by one, wrapping to zero at ``RING_SIZE``.
 An entry before ``RING_CONS`` has been read and can be rewritten. Clearing
 ``CTRL.ENABLE`` stops new read bursts, and a burst already issued completes.
@@ -1483,13 +1497,22 @@ are zero.
 ------------------
 
 After every write of a slot's group records has been answered, the master
-writes one status record of 64 bytes for the slot. Record ``n`` (counting from
-zero since reset or since ``STATUS_SIZE`` was last written) goes to
-``STATUS_BASE + 64 (n mod STATUS_SIZE)``, with ``STATUS_SIZE`` 0 taken as 1.
-When its write response returns, ``STATUS_COUNT`` becomes ``n + 1``,
-``IRQ_STATUS[1]`` is set and the slot's bank is released. There is no flow
-control on the status area, so software must read records before they are
-overwritten. Its fields are listed below, and bits not listed are zero.
+writes one status record of 64 bytes for the slot. Records are numbered
+``n`` from zero since reset or since ``STATUS_SIZE`` was last written, and are
+placed at consecutive entries of the status area. Entry ``i`` is at
+``STATUS_BASE + 64 i``. The entry index starts at zero, advances by one with
+every record and wraps to zero at ``STATUS_SIZE`` (``STATUS_SIZE`` 0 is taken
+as 1), so it equals ``n mod STATUS_SIZE`` until ``n`` wraps at 2^32. When the
+write response of record ``n`` returns, ``STATUS_COUNT`` becomes ``n + 1``,
+``IRQ_STATUS[1]`` is set and, for a slot record, the slot's bank is released.
+A fetch-failure record releases no bank. There is no flow control on the
+status area, so software must read records before they are overwritten.
+
+Word 0 carries a phase bit. It is 1 for every record of the first pass over
+the status area and is inverted at each later pass, so a status area that
+software has cleared to zero never reads as a written record, and an entry
+left from the previous pass is told apart by its phase. The fields are listed
+below, and bits not listed are zero.
 
 .. list-table:: Status record
    :header-rows: 1
@@ -1502,10 +1525,14 @@ overwritten. Its fields are listed below, and bits not listed are zero.
      - ``slot``, zero for a fetch failure
    * - 0
      - 9:8
-     - ``status``: 0 ok, 1 write failed, 2 fetch failed
+     - ``status``: 0 ok, 1 write failed, 2 fetch failed, 3 incomplete
    * - 0
      - 19:16
-     - ``code``: 0 when ok, 11 (``AXI``) otherwise
+     - ``code``: 0 when ok, 2 (``DESC_REJECT``) when incomplete, 11
+       (``AXI``) otherwise
+   * - 0
+     - 31
+     - phase, 1 in the first pass over the status area
    * - 1
      - 7:0
      - ``groups``: groups written (below)
@@ -1518,14 +1545,48 @@ overwritten. Its fields are listed below, and bits not listed are zero.
    * - 3
      - 17:16
      - the first error response (``bresp`` or ``rresp``), 0 when ok
+   * - 4
+     - 15:0
+     - ``first``, ring index of the slot's first accepted descriptor
+   * - 4
+     - 31:16
+     - ``last``, ring index of the slot's last accepted descriptor
+   * - 5
+     - 15:0
+     - ``rejected``, descriptors of the slot rejected while it held its bank
+   * - 5
+     - 31:16
+     - ``lost``, other rejected descriptors (below)
 
 ``groups`` is the number of groups of the slot that precede the group of the
-first error response, in write order. For an ok slot it is the number of
-groups of the slot's accepted descriptors, and for a fetch failure it is zero.
+first error response, in write order. For an ok or incomplete slot it is the
+number of groups of the slot's accepted descriptors, and for a fetch failure
+it is zero. ``first``, ``last`` and ``rejected`` are zero in a fetch-failure
+record.
+
+A rejected descriptor (section 4.1) counts in ``rejected`` of a slot record
+when its slot is held by a bank whose status record has not yet been issued.
+A descriptor rejected between two accepted descriptors of a slot, or a
+rejected ``end_of_slot`` descriptor that closes the slot, therefore always
+counts against that slot. Every other rejected descriptor counts in ``lost``
+of the next status record issued, of either kind. Both counts wrap at 2^16.
+A slot record with ``rejected`` above zero and no write error has ``status``
+3. A write error takes precedence, and its record still carries the count.
+
+A slot whose descriptors are all rejected never takes a bank and gets no
+status record. Its rejections count in ``lost``. A descriptor lost to a read
+error has its own fetch-failure record (section 8.6) and is not counted
+again, so a dropped entry between ``first`` and ``last`` of a slot is found
+by its ring index. A dropped ``end_of_slot`` entry leaves its slot open
+until a descriptor of a later slot is accepted, and the slot record is
+written only then.
+
 The status record of a slot is written after the slot's bank has become
 complete (section 5.1), so a slot must be closed by an ``end_of_slot``
-descriptor or by a descriptor of a later slot. Status records are written in
-the order of the events that cause them.
+descriptor or by a descriptor of a later slot. When a slot record and a
+fetch-failure record are both ready to be issued, the slot record goes
+first. Status records are otherwise issued in the order of the events that
+cause them.
 
 8.6 Slots, banks and errors
 ---------------------------
@@ -1540,19 +1601,25 @@ starts, so no slot is declared late and ``STALE_SLOT``, ``SYMBOL_COUNT``,
 
 An error response on a write of slot ``s`` aborts the slot. ``AXI`` is logged
 with slot ``s`` and the group of the failed burst. Bursts already issued
-complete, and no write is issued for a later group of the slot. The engine
+complete. The group record whose bursts are being issued when the error
+response returns is finished, so every burst of it is issued, and no record
+of a later group of the slot is started. The engine
 still computes those groups and the bank still completes. The failed status
 record is then written and the bank released as for an ok slot, and later
 slots go on. A failed slot's records after the first error are undefined in
 memory. An error response on the status record write itself logs ``AXI`` with
-the slot and group 0, and the record still counts as written.
+the slot of the record (0 for a fetch-failure record) and group 127, and the
+record still counts as written. Its entry then holds whatever it held before,
+which software detects by the phase bit and by ``n`` in word 2.
 
 An error response on a descriptor read drops that entry. It is not pushed
 into the queue, ``RING_CONS`` still advances past it, ``AXI`` is logged with
-slot 0 and group 0, and a status record with ``status`` 2 and the ring index
-of the entry is written. Other descriptors, of the same slot or not, go on.
-Read data is not taken while that record waits for its write response, so
-later entries are fetched once it has been answered.
+slot 0 and group 126, and a status record with ``status`` 2 and the ring
+index of the entry is written. Every beat of the burst is taken, including
+those after a failed beat, and each failed entry of the burst gets its own
+status record, in ring order. No new read burst is issued until every such
+record has been answered, so later entries are fetched after that. Other
+descriptors, of the same slot or not, go on.
 
 8.7 Resets
 ----------
@@ -1581,9 +1648,10 @@ different slots can reach memory in any order, and records of slot ``s + 1``
 can be written before the status record of slot ``s``.
 
 * Every write of a slot's group records has been answered before its status
-  record is issued. Once a status record is visible (or ``STATUS_COUNT`` or
-  ``IRQ_STATUS[1]`` show it), every record of that slot is in memory, for a
-  memory in which a write response means that the data is visible.
+  record is issued. Every write is non-bufferable, so its response comes from
+  the final destination. Once a status record is visible (or
+  ``STATUS_COUNT`` or ``IRQ_STATUS[1]`` show it), every record of that slot
+  is therefore in memory.
 * Status records are issued one at a time, in ``n`` order.
 * Descriptors are read and pushed in ring order, and ``RING_CONS`` passes an
   entry only after its read data has been taken.
@@ -1593,12 +1661,22 @@ can be written before the status record of slot ``s``.
 --------------
 
 A group record is read from the bank at one beat per cycle, except in cycles
-in which the engine writes the same macro, and up to 8 bursts of up to 16
-beats are outstanding. The 128 beats that can be in flight are about one
-record, so a write latency of ``T`` cycles adds about ``T`` cycles to the
-write-out of a group, which must stay below the engine's time per group
-(about 1,100 cycles without nulls, at most 2,400 cycles). The measured figures
-are listed below.
+in which the engine writes the same macro. It is split into bursts of up to
+16 beats at every 16th beat of the record and at every 4 KB boundary. At the
+full preset a record of 132 beats therefore takes 9 bursts, and 10 to 12
+when it is not aligned to 1 KB, because it crosses 2 or 3 boundaries. The
+write-out of consecutive groups overlaps. The first burst of the next group
+is issued as soon as that group has been computed and the last burst of the
+previous group has been issued, without waiting for responses.
+
+With 8 bursts outstanding and a write latency of ``T`` cycles, at most 8
+bursts are answered every ``T`` cycles, so a record of ``B`` bursts takes at
+least ``B T / 8`` cycles in steady state. This stays below the engine's time
+per group (about 1,100 cycles without nulls and about 2,000 with 8 nulls)
+for every ``T`` up to 600 cycles, because 12 x 600 / 8 is 900 cycles. Above
+about 730 cycles of latency the write-out of unaligned records falls behind
+the engine without nulls, and the bank of a slot is then released later
+(section 8.6). The measured figures are listed below.
 
 .. list-table:: Measured weights-only throughput
    :header-rows: 1
@@ -1673,7 +1751,7 @@ lowest code.
    * - 11
      - ``AXI``
      - an AXI4 error response (weights-only build)
-     - job slot and group
+     - job slot and group, or group 126 and 127 (section 8.6)
 
 Rank drops, collapsed layers, pivot-floor hits and saturations are counted,
 not logged as errors.
@@ -1757,3 +1835,28 @@ The master also watches ``group_done`` and the bank states, and it tells an
 accepted descriptor from a rejected one by the fall of the queue level
 together with the ``desc_reject`` status pulse, because the queue does not
 keep the destination address.
+
+The weight engine reports the activity of its units on ``unit_active_o`` and
+clocks each unit through its own clock gate, enabled by ``unit_clk_en_i``
+with the unit indices ``ENG_*`` of ``ivm_pkg``. ``unit_active_o[u]`` is high
+in every cycle at whose end unit ``u`` must be clocked, as listed below. An
+enable may be high in more cycles than its activity without changing any
+output, but never in fewer. Every gate is also open while ``rst_n`` is low.
+
+.. list-table:: Engine unit activity
+   :header-rows: 1
+
+   * - Unit
+     - Active while
+   * - ``ENG_VEC``
+     - a phase owns the vector engine, or an operation is in its pipe
+   * - ``ENG_LOAD``, ``ENG_GRAM``
+     - the unit owns the vector engine
+   * - ``ENG_ORTH``, ``ENG_PROJ``
+     - the unit owns the vector engine or has not yet finished its group,
+       which never happens for a group with an empty nulling set
+   * - ``ENG_SOLVE``, ``ENG_CHOL``
+     - Gram entries are sent, a group waits for or runs its solve, and for
+       three cycles after a solve ends. The Cholesky runs inside the solve on
+       the solve clock, so both bits are equal and ``unit_clk_en_i[ENG_CHOL]``
+       is not used.

@@ -448,6 +448,7 @@ package ivm_pkg;
 
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_BUF  = 4'b0011;
+  localparam logic [3:0] AXI_CACHE_WRITE = 4'b0010;
   localparam logic [1:0] AXI_RESP_OKAY  = 2'b00;
 
   localparam int AXI_WRITE_BURST  = 16;
@@ -455,6 +456,16 @@ package ivm_pkg;
   localparam int AXI_READ_BURST   = 4;
   localparam int RING_INDEX_W     = 16;
   localparam int DESC_TRACK_DEPTH = 32;
+
+  // Status record outcomes
+  localparam logic [1:0] AXIM_STATUS_OK         = 2'd0;
+  localparam logic [1:0] AXIM_STATUS_WRITE_FAIL = 2'd1;
+  localparam logic [1:0] AXIM_STATUS_FETCH_FAIL = 2'd2;
+  localparam logic [1:0] AXIM_STATUS_INCOMPLETE = 2'd3;
+
+  // Group numbers logged with AXI errors that hit no group record
+  localparam logic [GROUP_W-1:0] AXIM_GROUP_FETCH  = 7'd126;
+  localparam logic [GROUP_W-1:0] AXIM_GROUP_STATUS = 7'd127;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef struct packed {
@@ -519,12 +530,17 @@ package ivm_pkg;
 
   // Fields of a status record
   typedef struct packed {
+    logic                    phase;
     logic [SLOT_W-1:0]       slot;
     logic [1:0]              status;
     logic [GROUP_W:0]        groups;
     logic [31:0]             number;
     logic [RING_INDEX_W-1:0] ring_index;
     logic [1:0]              resp;
+    logic [RING_INDEX_W-1:0] first_index;
+    logic [RING_INDEX_W-1:0] last_index;
+    logic [RING_INDEX_W-1:0] rejected;
+    logic [RING_INDEX_W-1:0] lost;
   } ivm_axim_record_t;
 
   // Ring and status area set up by software
@@ -540,6 +556,7 @@ package ivm_pkg;
 
   typedef struct packed {
     ivm_err_evt_t            err;
+    ivm_err_evt_t            fetch_err;
     logic [RING_INDEX_W-1:0] ring_cons;
     logic [31:0]             status_count;
     logic [3:0]              write_outstanding;
