@@ -103,32 +103,45 @@ def record_field(offset, num_layer, num_ant):
 
 @dataclass
 class StatusRecord:
+    """One status record. ``first`` and ``last`` are the ring indices of the slot's
+    first and last accepted descriptors, ``ring_index`` that of a failed fetch."""
+
     slot: int
     status: int
     groups: int
     code: int = 0
     ring_index: int = 0
     resp: int = 0
+    first: int = 0
+    last: int = 0
+    rejected: int = 0
+    lost: int = 0
     written: bool = field(default=True, compare=False)
 
-    def word0(self):
-        return (self.slot & 0xFF) | (self.status & 0x3) << 8 | (self.code & 0xF) << 16
-
-    def to_bytes(self, sequence):
+    def to_bytes(self, sequence, size):
+        """Bytes of record ``sequence`` in a status area of ``size`` entries. The
+        phase bit is 1 in the first pass over the area and flips at every pass."""
+        phase = 1 ^ (sequence // max(size, 1) & 1)
         beat = bytearray(BEAT)
-        _put(beat, 0, self.word0())
+        _put(beat, 0, (self.slot & 0xFF) | (self.status & 0x3) << 8 | (self.code & 0xF) << 16
+             | phase << 31)
         _put(beat, 4, self.groups & 0xFF)
         _put(beat, 8, sequence)
         _put(beat, 12, (self.ring_index & 0xFFFF) | (self.resp & 0x3) << 16)
+        _put(beat, 16, (self.first & 0xFFFF) | (self.last & 0xFFFF) << 16)
+        _put(beat, 20, (self.rejected & 0xFFFF) | (self.lost & 0xFFFF) << 16)
         return bytes(beat)
 
 
 def parse_status(data):
+    """Record, sequence number, phase bit and raw words of a status record."""
     words = [int.from_bytes(data[4 * i:4 * i + 4], "little") for i in range(16)]
     record = StatusRecord(slot=words[0] & 0xFF, status=words[0] >> 8 & 0x3,
                           code=words[0] >> 16 & 0xF, groups=words[1] & 0xFF,
-                          ring_index=words[3] & 0xFFFF, resp=words[3] >> 16 & 0x3)
-    return record, words[2], words
+                          ring_index=words[3] & 0xFFFF, resp=words[3] >> 16 & 0x3,
+                          first=words[4] & 0xFFFF, last=words[4] >> 16,
+                          rejected=words[5] & 0xFFFF, lost=words[5] >> 16)
+    return record, words[2], words[0] >> 31, words
 
 
 # ----------------------------------------------------------------------------

@@ -73,11 +73,18 @@ def test_muted_record():
 
 def test_status_record():
     record = image.StatusRecord(slot=9, status=image.STATUS_WRITE_FAILED, groups=4,
-                                code=image.CODE_AXI, ring_index=0x123, resp=2)
-    data = record.to_bytes(0x87654321)
-    parsed, sequence, _ = image.parse_status(data)
+                                code=image.CODE_AXI, ring_index=0x123, resp=2, first=7,
+                                last=0x1234, rejected=2, lost=0xFFFF)
+    data = record.to_bytes(0x87654321, 16)
+    parsed, sequence, phase, _ = image.parse_status(data)
     assert parsed == record and sequence == 0x87654321
-    assert word(data, 0) == 9 | 1 << 8 | 11 << 16
+    assert phase == 1 ^ (0x87654321 // 16 & 1)
+    assert word(data, 0) == 9 | 1 << 8 | 11 << 16 | phase << 31
+    assert word(data, 16) == 7 | 0x1234 << 16
+    assert word(data, 20) == 2 | 0xFFFF << 16
+    assert image.parse_status(record.to_bytes(3, 4))[2] == 1
+    assert image.parse_status(record.to_bytes(4, 4))[2] == 0
+    assert image.parse_status(record.to_bytes(8, 4))[2] == 1
 
 
 def test_compare_finds_one_word():

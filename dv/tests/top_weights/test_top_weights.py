@@ -31,6 +31,10 @@ from weights_bench import (OKAY, SLVERR, ScoreboardError, WeightsBench,  # noqa:
 
 GROUP_TARGET = 2400
 
+# Group numbers logged with an AXI error outside a group record
+GROUP_FETCH_FAILED  = 126
+GROUP_STATUS_FAILED = 127
+
 RING_BASE   = 0x2_0000_0F00
 STATUS_BASE = 0x3_0000_0000
 
@@ -126,7 +130,7 @@ async def axi_errors(dut):
     bench.status.append(image.StatusRecord(slot=0, status=image.STATUS_FETCH_FAILED,
                                            groups=0, code=ERR_AXI,
                                            ring_index=bench.prod, resp=SLVERR))
-    bench.errors.append((ERR_AXI, 0, 0))
+    bench.errors.append((ERR_AXI, 0, GROUP_FETCH_FAILED))
     jobs = [bench.job(22, 1, 3, layers)]
     bench.queue(jobs)
     bench.expect_ok(jobs)
@@ -135,7 +139,8 @@ async def axi_errors(dut):
     assert fetch_fault.hits, "the ring entry of slot 21 was never read"
     assert int(dut.irq.value), "irq low after an AXI error"
     first = await env.read("ERR_FIRST")
-    assert first == (ERR_AXI | 1 << 31), f"ERR_FIRST {first:#x} after the fetch failure"
+    assert first == (ERR_AXI | GROUP_FETCH_FAILED << 16 | 1 << 31), \
+        f"ERR_FIRST {first:#x} after the fetch failure"
     await bench.check()
 
     # Clear the error log so that the write failure is the first error again
@@ -152,8 +157,9 @@ async def axi_errors(dut):
     for group in (2, 3, 4):
         start, record = bench.image.records.pop((23, group))
         bench.undefined.update(range(start, start + len(record), 64))
-    bench.status.append(image.StatusRecord(slot=23, status=image.STATUS_WRITE_FAILED,
-                                           groups=2, code=ERR_AXI, resp=SLVERR))
+    record = bench.expect_ok(jobs)
+    record.status, record.groups = image.STATUS_WRITE_FAILED, 2
+    record.code, record.resp = ERR_AXI, SLVERR
     bench.errors.append((ERR_AXI, 23, 2))
     bench.queue(jobs)
     later = [bench.job(24, 0, 3, layers)]
@@ -170,7 +176,7 @@ async def axi_errors(dut):
     await env.write("ERR_STATUS", 0xFFF)
     await env.write("ERR_COUNT", 0)
     await env.write("IRQ_STATUS", 0xF)
-    bench.errors = [(ERR_AXI, 25, 0)]
+    bench.errors = [(ERR_AXI, 25, GROUP_STATUS_FAILED)]
     jobs = [bench.job(25, 0, 1, layers)]
     bench.queue(jobs)
     bench.expect_ok(jobs)

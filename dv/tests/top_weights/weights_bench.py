@@ -41,7 +41,9 @@ MAX_WRITE_LEN    = 15
 MAX_READ_LEN     = 3
 BEAT_SIZE        = 6
 BURST_INCR       = 1
-CACHE_VALUE      = 3
+
+# Writes are non-bufferable so that a response means the data is in memory
+CACHE_VALUE      = {"aw": 2, "ar": 3}
 PAGE             = 4096
 
 
@@ -90,7 +92,7 @@ class MasterChecker:
         length = self._value(f"{kind}len")
         log.append((self.env.cycle, address, length))
         fixed = {"id": 0, "size": BEAT_SIZE, "burst": BURST_INCR, "lock": 0,
-                 "cache": CACHE_VALUE, "prot": 0, "qos": 0}
+                 "cache": CACHE_VALUE[kind], "prot": 0, "qos": 0}
         for name, want in fixed.items():
             seen = self._value(f"{kind}{name}")
             if seen != want:
@@ -222,6 +224,7 @@ class WeightsBench:
         self.image = image.ImageModel(self.num_layer, self.num_ant)
         self.pending = deque()
         self.status = []
+        self.slot_jobs = []
         self.lost_status = set()
         self.errors = []
         self.undefined = set()
@@ -314,10 +317,13 @@ class WeightsBench:
                                      rows=rows, row_exp=exps, corrupt=corrupt)
 
     def expect_ok(self, jobs):
-        slot = jobs[0].slot
+        """A slot record for the jobs of one slot. Its ring indices are filled in
+        when the jobs have been placed in the ring."""
         groups = sum(len(job.plans) for job in jobs)
-        self.status.append(image.StatusRecord(slot=slot, status=image.STATUS_OK,
-                                              groups=groups))
+        record = image.StatusRecord(slot=jobs[0].slot, status=image.STATUS_OK, groups=groups)
+        self.slot_jobs.append((record, jobs))
+        self.status.append(record)
+        return record
 
     # ---- ring --------------------------------------------------------------
 
@@ -335,6 +341,7 @@ class WeightsBench:
         while self.pending and count < room:
             job = self.pending.popleft()
             self.memory.write(self.ring_address(self.prod), image.ring_entry(job.descriptor))
+            job.ring_index = self.prod
             self.prod = (self.prod + 1) % self.ring_size
             count += 1
         if count:
@@ -387,6 +394,9 @@ class WeightsBench:
         errors = []
         writes = self.status_writes()
         size = max(self.status_size, 1)
+        for record, jobs in self.slot_jobs:
+            record.first = jobs[0].ring_index
+            record.last = jobs[-1].ring_index
 
         # A record whose write was answered with an error still takes its number
         numbers = [n for n in range(len(self.status)) if n not in self.lost_status]
@@ -396,14 +406,16 @@ class WeightsBench:
         others = []
         for sequence, (_, address, data) in zip(numbers, writes):
             want_address = self.status_base + 64 * (sequence % size)
-            record, number, words = image.parse_status(data)
+            record, number, phase, words = image.parse_status(data)
             if address != want_address or len(data) != 64:
                 errors.append(f"status record {sequence} at {address:#x} ({len(data)} bytes), "
                               f"expected {want_address:#x}")
             if number != sequence:
                 errors.append(f"status record {sequence} carries n = {number}")
-            if any(words[4:]) or words[0] >> 20 or words[0] & 0xFC00 or words[1] >> 8 \
-                    or words[3] >> 18:
+            if phase != 1 ^ (sequence // size & 1):
+                errors.append(f"status record {sequence} has phase {phase}")
+            if any(words[6:]) or words[0] >> 20 & 0x7FF or words[0] & 0xFC00 \
+                    or words[1] >> 8 or words[3] >> 18:
                 errors.append(f"status record {sequence}: reserved bits set {words}")
             (others if record.status == image.STATUS_FETCH_FAILED else ordered).append(record)
         want_ordered = [r for r in self.status
