@@ -331,3 +331,13 @@ scratch runs named here are not part of the committed test suite.
        latencies up to 600 cycles (section 8.9). The depth is unchanged.
      - Not measured at 600 cycles. The scratch throughput case runs at 50
        to 200 cycles.
+   * - 8
+     - The interconnect is not reset with ``rst_n``. A core reset in the
+       middle of a burst leaves the slave waiting for beats or responses
+       that never come.
+     - medium
+     - ``AXI_CTRL.STOP`` finishes every burst already started and the
+       record in progress, then starts nothing new. ``AXI_STATUS[7]`` shows
+       that the port is quiet. The reset sequence is stop, wait for quiet,
+       then reset (section 8.7).
+     - Scratch run of the weights-only bench, case ``stop_then_reset``.

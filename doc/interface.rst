@@ -1363,7 +1363,26 @@ below.
      - RO
      - 0
      - [3:0] write bursts outstanding, [4] read burst outstanding, [5] a
-       slot is being written out, [6] a status record is outstanding
+       slot is being written out, [6] a status record is outstanding, [7]
+       the port is quiet after a stop
+   * - 0x0A8
+     - ``AXI_CTRL``
+     - RW
+     - 0
+     - [0] ``STOP``: start no new burst
+
+Write bursts, including status records, are counted in ``AXI_STATUS[3:0]``
+from the cycle in which their address is queued until their response has
+been taken. ``AXI_STATUS[5]`` is set while a group record is being issued,
+while a group computed into a bank has not yet been issued, and while a
+complete bank waits for its status record to be issued. ``AXI_STATUS[6]`` is
+set from the issue of a status record until its response. ``AXI_STATUS[7]``
+is described in section 8.7.
+
+A write to ``RING_SIZE`` or ``STATUS_SIZE`` clears the indices and count
+named in the table whatever its byte strobes, and updates only the bytes
+whose strobes are set. ``GROUP_ACTIVE`` can be written and read back but has
+no effect in this build.
 
 ``RING_BASE`` and ``RING_SIZE`` must be written only while ``CTRL.ENABLE`` is
 clear and no read burst is outstanding (``AXI_STATUS[4]`` clear).
@@ -1624,10 +1643,24 @@ descriptors, of the same slot or not, go on.
 8.7 Resets
 ----------
 
-AXI4 has one reset per interface, so the memory side of ``m_axi`` must be
-reset together with ``rst_n``. A core reset abandons every outstanding
-transaction. While ``rst_n`` is asserted and until the cycle after its
-release has been seen, the master holds ``m_axi_awvalid``, ``m_axi_wvalid``,
+AXI4 has one reset per interface. A core reset abandons every outstanding
+transaction, so the memory side of ``m_axi`` must either be reset together
+with ``rst_n`` or be brought to rest first by the stop sequence below.
+
+Setting ``AXI_CTRL.STOP`` lets every burst already started complete, and
+then no new read burst, group record or status record is started. A group
+record whose first burst has been issued is finished whole. ``AXI_STATUS[7]``
+reads 1 while ``STOP`` is set, no group or status record is being issued, no
+write burst is outstanding and no read burst is outstanding. Once it reads 1
+it stays 1 until ``STOP`` is cleared or the core is reset. The engine and the
+descriptor queue keep running while the port is stopped, and the port
+resumes where it stopped when ``STOP`` is cleared. To reset the core in an
+SoC whose interconnect is not reset with ``rst_n``, software sets ``STOP``,
+waits for ``AXI_STATUS[7]``, and only then asserts ``rst_n``. Slots without a
+status record at that point must be posted again after the reset.
+
+While ``rst_n`` is asserted and until the cycle after its release has been
+seen, the master holds ``m_axi_awvalid``, ``m_axi_wvalid``,
 ``m_axi_arvalid``, ``m_axi_bready`` and ``m_axi_rready`` low. The registers
 of section 8.2 return to zero, the banks and the queue are emptied, and the
 memory written by an abandoned burst is undefined. After the reset the master

@@ -53,6 +53,7 @@
 #define IVM_REG_STATUS_SIZE         0x09Cu
 #define IVM_REG_STATUS_COUNT        0x0A0u
 #define IVM_REG_AXI_STATUS          0x0A4u
+#define IVM_REG_AXI_CTRL            0x0A8u
 
 #define IVM_NUM_SAT_ANT             8u
 #define IVM_NUM_SAT_LANE            16u
@@ -173,6 +174,9 @@
 #define IVM_AXI_STATUS_READ_BUSY_MASK       0x00000010u
 #define IVM_AXI_STATUS_SLOT_BUSY_MASK       0x00000020u
 #define IVM_AXI_STATUS_STATUS_PENDING_MASK  0x00000040u
+#define IVM_AXI_STATUS_QUIET_MASK           0x00000080u
+
+#define IVM_AXI_CTRL_STOP_MASK              0x00000001u
 
 /* ----------------------------------------------------------------------------
  * Error codes
@@ -267,13 +271,25 @@
 #define IVM_STATUS_W0_STATUS_MASK           0x00000300u
 #define IVM_STATUS_W0_CODE_SHIFT            16u
 #define IVM_STATUS_W0_CODE_MASK             0x000F0000u
+#define IVM_STATUS_W0_PHASE_MASK            0x80000000u
 #define IVM_STATUS_W1_GROUPS_MASK           0x000000FFu
 #define IVM_STATUS_W3_RING_INDEX_MASK       0x0000FFFFu
 #define IVM_STATUS_W3_RESP_SHIFT            16u
 #define IVM_STATUS_W3_RESP_MASK             0x00030000u
+#define IVM_STATUS_W4_FIRST_MASK            0x0000FFFFu
+#define IVM_STATUS_W4_LAST_SHIFT            16u
+#define IVM_STATUS_W4_LAST_MASK             0xFFFF0000u
+#define IVM_STATUS_W5_REJECTED_MASK         0x0000FFFFu
+#define IVM_STATUS_W5_LOST_SHIFT            16u
+#define IVM_STATUS_W5_LOST_MASK             0xFFFF0000u
 
 #define IVM_STATUS_OK                       0u
 #define IVM_STATUS_WRITE_FAILED             1u
 #define IVM_STATUS_FETCH_FAILED             2u
+#define IVM_STATUS_INCOMPLETE               3u
+
+/* Group numbers logged with AXI errors outside group records */
+#define IVM_AXI_GROUP_FETCH                 126u
+#define IVM_AXI_GROUP_STATUS                127u
 
 #endif /* IVM_REGS_H */

@@ -197,6 +197,7 @@ module ivm_axi_master
   logic           [ 3:0] write_outstanding;
   logic                  slot_busy;
   logic                  status_pending;
+  logic                  write_quiet;
 
   ivm_axi_master_write #(
       .CFG           (CFG),
@@ -253,7 +254,8 @@ module ivm_axi_master
       .status_count_o  (status_count),
       .outstanding_o   (write_outstanding),
       .slot_busy_o     (slot_busy),
-      .status_pending_o(status_pending)
+      .status_pending_o(status_pending),
+      .quiet_o         (write_quiet)
   );
 
   // --------------------------------------------------------------------------
@@ -303,6 +305,7 @@ module ivm_axi_master
     axim_status_o.read_outstanding  = fetch_busy;
     axim_status_o.slot_busy         = slot_busy;
     axim_status_o.status_pending    = status_pending;
+    axim_status_o.quiet             = write_quiet && !fetch_busy;
   end
 
   // --------------------------------------------------------------------------

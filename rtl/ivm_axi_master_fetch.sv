@@ -129,7 +129,7 @@ module ivm_axi_master_fetch
   // entry address already count every descriptor taken
   logic      settle_q;
 
-  assign start = enable_i && ring_ok && !busy_q && !settle_q && !fail_valid_o
+  assign start = enable_i && !axim_ctrl_i.stop && ring_ok && !busy_q && !settle_q && !fail_valid_o
               && !axim_ctrl_i.ring_reset && (axim_ctrl_i.ring_prod != cons_q)
               && (burst_beats != '0);
 

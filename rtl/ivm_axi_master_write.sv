@@ -78,7 +78,8 @@ module ivm_axi_master_write
     output logic         [31:0] status_count_o,
     output logic         [ 3:0] outstanding_o,
     output logic                slot_busy_o,
-    output logic                status_pending_o
+    output logic                status_pending_o,
+    output logic                quiet_o
 );
 
   // --------------------------------------------------------------------------
@@ -328,12 +329,15 @@ module ivm_axi_master_write
       && (used_count_q[order_head] == done_count_q[order_head])
       && (bank_outstanding_q[order_head] == '0);
 
-  assign start_status_bank  = (mode_q == MODE_IDLE) && !status_pending_q && !tag_full
-                           && bank_status_ready;
-  assign start_status_fetch = (mode_q == MODE_IDLE) && !status_pending_q && !tag_full
+  // A stop lets the record in progress finish and starts nothing after it
+  logic walk_idle;
+
+  assign walk_idle = (mode_q == MODE_IDLE) && !axim_ctrl_i.stop;
+
+  assign start_status_bank = walk_idle && !status_pending_q && !tag_full && bank_status_ready;
+  assign start_status_fetch = walk_idle && !status_pending_q && !tag_full
                            && !bank_status_ready && fail_valid_i;
-  assign start_group        = (mode_q == MODE_IDLE) && !start_status_bank && !start_status_fetch
-                           && group_ready;
+  assign start_group = walk_idle && !start_status_bank && !start_status_fetch && group_ready;
   assign skip_entry = (mode_q == MODE_IDLE) && entry_valid_i && entry_rejected_i;
 
   assign order_pop = start_status_bank;
@@ -841,6 +845,7 @@ module ivm_axi_master_write
   assign status_count_o = status_count_q;
   assign outstanding_o = 4'(tag_level);
   assign status_pending_o = status_pending_q;
+  assign quiet_o = axim_ctrl_i.stop && (mode_q == MODE_IDLE) && (tag_level == '0);
   assign slot_busy_o      = (mode_q == MODE_GROUP) || (order_count_q != '0)
                          || (done_count_q[0] != used_count_q[0])
                          || (done_count_q[1] != used_count_q[1]);

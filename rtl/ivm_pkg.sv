@@ -552,6 +552,7 @@ package ivm_pkg;
     logic [AXI_LINE_W-1:0]   status_base;
     logic [RING_INDEX_W-1:0] status_size;
     logic                    status_reset;
+    logic                    stop;
   } ivm_axim_ctrl_t;
 
   typedef struct packed {
@@ -563,6 +564,7 @@ package ivm_pkg;
     logic                    read_outstanding;
     logic                    slot_busy;
     logic                    status_pending;
+    logic                    quiet;
   } ivm_axim_status_t;
 
   // --------------------------------------------------------------------------

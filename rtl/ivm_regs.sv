@@ -78,6 +78,7 @@ module ivm_regs
   localparam addr_t ADDR_STATUS_SIZE    = 12'h09C;
   localparam addr_t ADDR_STATUS_COUNT   = 12'h0A0;
   localparam addr_t ADDR_AXI_STATUS     = 12'h0A4;
+  localparam addr_t ADDR_AXI_CTRL       = 12'h0A8;
 
   localparam word_t ID_VALUE = 32'h4956_0100;
 
@@ -306,6 +307,7 @@ module ivm_regs
 
   localparam word_t LINE_BITS  = 32'hFFFF_FFC0;
   localparam word_t INDEX_BITS = 32'h0000_FFFF;
+  localparam word_t AXI_CTRL_BITS = 32'h0000_0001;
 
   logic write_ring_base_lo;
   logic write_ring_base_hi;
@@ -314,6 +316,7 @@ module ivm_regs
   logic write_status_base_lo;
   logic write_status_base_hi;
   logic write_status_size;
+  logic write_axi_ctrl;
 
   assign write_ring_base_lo   = write && WEIGHTS_ONLY && (addr == ADDR_RING_BASE_LO);
   assign write_ring_base_hi   = write && WEIGHTS_ONLY && (addr == ADDR_RING_BASE_HI);
@@ -322,6 +325,7 @@ module ivm_regs
   assign write_status_base_lo = write && WEIGHTS_ONLY && (addr == ADDR_STATUS_BASE_LO);
   assign write_status_base_hi = write && WEIGHTS_ONLY && (addr == ADDR_STATUS_BASE_HI);
   assign write_status_size    = write && WEIGHTS_ONLY && (addr == ADDR_STATUS_SIZE);
+  assign write_axi_ctrl       = write && WEIGHTS_ONLY && (addr == ADDR_AXI_CTRL);
 
   word_t ring_base_lo_q;
   word_t ring_base_hi_q;
@@ -330,6 +334,7 @@ module ivm_regs
   word_t status_base_lo_q;
   word_t status_base_hi_q;
   word_t status_size_q;
+  word_t axi_ctrl_q;
   logic  ring_reset_q;
   logic  status_reset_q;
 
@@ -343,6 +348,7 @@ module ivm_regs
       status_base_lo_q <= '0;
       status_base_hi_q <= '0;
       status_size_q    <= '0;
+      axi_ctrl_q       <= '0;
       ring_reset_q     <= 1'b0;
       status_reset_q   <= 1'b0;
     end else begin
@@ -369,6 +375,9 @@ module ivm_regs
       if (write_status_size) begin
         status_size_q <= merge(status_size_q, request_q.wdata, write_mask & INDEX_BITS);
       end
+      if (write_axi_ctrl) begin
+        axi_ctrl_q <= merge(axi_ctrl_q, request_q.wdata, write_mask & AXI_CTRL_BITS);
+      end
     end
   end
 
@@ -381,6 +390,7 @@ module ivm_regs
     axim_ctrl_o.status_base  = {status_base_hi_q, status_base_lo_q[AXIL_DATA_W-1:AXI_BEAT_SHIFT]};
     axim_ctrl_o.status_size  = status_size_q[RING_INDEX_W-1:0];
     axim_ctrl_o.status_reset = status_reset_q;
+    axim_ctrl_o.stop         = axi_ctrl_q[0];
   end
 
   word_t axi_status_value;
@@ -391,6 +401,7 @@ module ivm_regs
     axi_status_value[4]   = axim_q.read_outstanding;
     axi_status_value[5]   = axim_q.slot_busy;
     axi_status_value[6]   = axim_q.status_pending;
+    axi_status_value[7]   = axim_q.quiet;
   end
 
   // --------------------------------------------------------------------------
@@ -657,6 +668,7 @@ module ivm_regs
       ADDR_STATUS_SIZE:    weights_data = status_size_q;
       ADDR_STATUS_COUNT:   weights_data = axim_q.status_count;
       ADDR_AXI_STATUS:     weights_data = axi_status_value;
+      ADDR_AXI_CTRL:       weights_data = axi_ctrl_q;
       default:             weights_mapped = 1'b0;
     endcase
   end

@@ -94,7 +94,9 @@ WEIGHTS_ONLY_TABLE = [
     Register("STATUS_SIZE",    0x09C, RW, 0, _fields(ENTRIES=(0, 16))),
     Register("STATUS_COUNT",   0x0A0, RO, 0, _fields(COUNT=(0, 32))),
     Register("AXI_STATUS",     0x0A4, RO, 0, _fields(
-        WRITES=(0, 4), READ_BUSY=(4, 1), SLOT_BUSY=(5, 1), STATUS_PENDING=(6, 1))),
+        WRITES=(0, 4), READ_BUSY=(4, 1), SLOT_BUSY=(5, 1), STATUS_PENDING=(6, 1),
+        QUIET=(7, 1))),
+    Register("AXI_CTRL",       0x0A8, RW, 0, _fields(STOP=(0, 1))),
 ]
 
 REGISTERS = {register.name: register for register in _TABLE}
