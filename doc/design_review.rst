@@ -341,3 +341,21 @@ scratch runs named here are not part of the committed test suite.
        that the port is quiet. The reset sequence is stop, wait for quiet,
        then reset (section 8.7).
      - Scratch run of the weights-only bench, case ``stop_then_reset``.
+   * - 9
+     - The last channel estimate of a slot never arrives. With no symbols
+       there is no late rule, so the bank is held indefinitely.
+     - medium
+     - No hardware change. The limitation is stated, with the ways out: a
+       later group, which mutes the missing ones, or the stop and reset
+       sequence (sections 8.6 and 8.7).
+     - Not run.
+   * - 11
+     - The text left open the end of the 32-descriptor hold, the rest of a
+       failed group, bank release by fetch-failure records, the order of
+       two status records ready together, the status entry after ``n``
+       wraps, partial-strobe size writes, the status record in the
+       outstanding count, the meaning of ``AXI_STATUS[5]`` and
+       ``GROUP_ACTIVE``.
+     - low
+     - Each is now stated in sections 8.1 to 8.6, as the RTL behaves.
+     - Read of the RTL. Not run.

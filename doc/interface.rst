@@ -1415,8 +1415,13 @@ An entry before ``RING_CONS`` has been read and can be rewritten. Clearing
 A ``RING_PROD`` value at or above ``RING_SIZE`` stops fetching until it is
 corrected.
 
-The master holds at most 32 descriptors between the ring and the end of their
-write-out, counting those in the queue. Fetching pauses while 32 are held.
+The master holds at most 32 descriptors, counting those in the queue. A
+descriptor is held from the cycle in which its read data is taken until the
+first burst of its last group record has been queued, or until it is found
+rejected. Fetching pauses while 32 are held. The write-out of a group needs
+only the engine to have computed it, never a later descriptor or a status
+record, so a slot of any number of descriptors drains through the 32 without
+a hang.
 The acceptance rules of section 4.1 apply unchanged, and a rejected
 descriptor is logged as ``DESC_REJECT`` as in the inline build. The symbol
 counts in word 6 are ignored.
@@ -1630,6 +1635,14 @@ memory. An error response on the status record write itself logs ``AXI`` with
 the slot of the record (0 for a fetch-failure record) and group 127, and the
 record still counts as written. Its entry then holds whatever it held before,
 which software detects by the phase bit and by ``n`` in word 2.
+
+A slot is written out only after every one of its groups has arrived on
+``s_chan`` and been computed, because this build has no symbols and no slot
+is ever declared late. A slot whose channel estimates stop arriving
+therefore holds its bank, and the next slot but one waits for a bank. It is
+released only when the missing groups arrive, when a later group arrives and
+mutes them (section 5.4), or by a core reset (section 8.7). This is a
+limitation of the build.
 
 An error response on a descriptor read drops that entry. It is not pushed
 into the queue, ``RING_CONS`` still advances past it, ``AXI`` is logged with
