@@ -1405,11 +1405,12 @@ While ``CTRL.ENABLE`` is set, ``RING_SIZE`` is not zero, ``RING_PROD`` is
 below ``RING_SIZE`` and ``RING_PROD`` differs from ``RING_CONS``, the master
 reads entries in ring order, starting at ``RING_CONS``. A read burst takes
 1 to 4 entries and stops at ``RING_PROD``, at the end of the ring, at a
-4 KB boundary and at the room left in the descriptor queue, so an entry at or
-after ``RING_PROD`` is never read and a fetched descriptor never waits for the
-queue. For example, with ``RING_SIZE`` 64, ``RING_CONS`` 0 and ``RING_PROD``
-1, the burst reads entry 0 alone. Each entry is pushed into the descriptor queue as it arrives,
-and ``RING_CONS`` then advances by one, wrapping to zero at ``RING_SIZE``.
+4 KB boundary and at the room left in the descriptor queue. An entry from
+``RING_PROD`` onward is therefore never read, and a fetched descriptor never
+waits for the queue. For example, with ``RING_SIZE`` 64, ``RING_CONS`` 0 and
+``RING_PROD`` 1, the burst reads entry 0 alone. Each entry is pushed into the
+descriptor queue as it arrives, and ``RING_CONS`` then advances by one,
+wrapping to zero at ``RING_SIZE``.
 An entry before ``RING_CONS`` has been read and can be rewritten. Clearing
 ``CTRL.ENABLE`` stops new read bursts, and a burst already issued completes.
 A ``RING_PROD`` value at or above ``RING_SIZE`` stops fetching until it is
@@ -1417,11 +1418,11 @@ corrected.
 
 The master holds at most 32 descriptors, counting those in the queue. A
 descriptor is held from the cycle in which its read data is taken until the
-first burst of its last group record has been queued, or until it is found
-rejected. Fetching pauses while 32 are held. The write-out of a group needs
-only the engine to have computed it, never a later descriptor or a status
-record, so a slot of any number of descriptors drains through the 32 without
-a hang.
+write-out of its last group has started, or until it is found rejected.
+Fetching pauses while 32 are held. The write-out of a group waits only for
+the engine to compute it, never for a later descriptor or a status record,
+so a slot of any number of descriptors passes through the 32 without a hang.
+
 The acceptance rules of section 4.1 apply unchanged, and a rejected
 descriptor is logged as ``DESC_REJECT`` as in the inline build. The symbol
 counts in word 6 are ignored.
@@ -1627,8 +1628,8 @@ An error response on a write of slot ``s`` aborts the slot. ``AXI`` is logged
 with slot ``s`` and the group of the failed burst. Bursts already issued
 complete. The group record whose bursts are being issued when the error
 response returns is finished, so every burst of it is issued, and no record
-of a later group of the slot is started. The engine
-still computes those groups and the bank still completes. The failed status
+of a later group of the slot is started. The engine still computes those
+groups and the bank still completes. The failed status
 record is then written and the bank released as for an ok slot, and later
 slots go on. A failed slot's records after the first error are undefined in
 memory. An error response on the status record write itself logs ``AXI`` with
@@ -1636,10 +1637,10 @@ the slot of the record (0 for a fetch-failure record) and group 127, and the
 record still counts as written. Its entry then holds whatever it held before,
 which software detects by the phase bit and by ``n`` in word 2.
 
-A slot is written out only after every one of its groups has arrived on
-``s_chan`` and been computed, because this build has no symbols and no slot
-is ever declared late. A slot whose channel estimates stop arriving
-therefore holds its bank, and the next slot but one waits for a bank. It is
+The status record of a slot is written only after every one of its groups
+has arrived on ``s_chan`` and been computed, because this build has no
+symbols and no slot is ever declared late. A slot whose channel estimates
+stop arriving therefore holds its bank, and the next slot but one waits for a bank. It is
 released only when the missing groups arrive, when a later group arrives and
 mutes them (section 5.4), or by a core reset (section 8.7). This is a
 limitation of the build.
