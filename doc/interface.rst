@@ -1363,7 +1363,26 @@ below.
      - RO
      - 0
      - [3:0] write bursts outstanding, [4] read burst outstanding, [5] a
-       slot is being written out, [6] a status record is outstanding
+       slot is being written out, [6] a status record is outstanding, [7]
+       the port is quiet after a stop
+   * - 0x0A8
+     - ``AXI_CTRL``
+     - RW
+     - 0
+     - [0] ``STOP``: start no new burst
+
+Write bursts, including status records, are counted in ``AXI_STATUS[3:0]``
+from the cycle in which their address is queued until their response has
+been taken. ``AXI_STATUS[5]`` is set while a group record is being issued,
+while a group computed into a bank has not yet been issued, and while a
+complete bank waits for its status record to be issued. ``AXI_STATUS[6]`` is
+set from the issue of a status record until its response. ``AXI_STATUS[7]``
+is described in section 8.7.
+
+A write to ``RING_SIZE`` or ``STATUS_SIZE`` clears the indices and count
+named in the table whatever its byte strobes, and updates only the bytes
+whose strobes are set. ``GROUP_ACTIVE`` can be written and read back but has
+no effect in this build.
 
 ``RING_BASE`` and ``RING_SIZE`` must be written only while ``CTRL.ENABLE`` is
 clear and no read burst is outstanding (``AXI_STATUS[4]`` clear).
@@ -1386,18 +1405,24 @@ While ``CTRL.ENABLE`` is set, ``RING_SIZE`` is not zero, ``RING_PROD`` is
 below ``RING_SIZE`` and ``RING_PROD`` differs from ``RING_CONS``, the master
 reads entries in ring order, starting at ``RING_CONS``. A read burst takes
 1 to 4 entries and stops at ``RING_PROD``, at the end of the ring, at a
-4 KB boundary and at the room left in the descriptor queue, so an entry at or
-after ``RING_PROD`` is never read and a fetched descriptor never waits for the
-queue. For example, with ``RING_SIZE`` 64, ``RING_CONS`` 0 and ``RING_PROD``
-1, the burst reads entry 0 alone. Each entry is pushed into the descriptor queue as it arrives,
-and ``RING_CONS`` then advances by one, wrapping to zero at ``RING_SIZE``.
+4 KB boundary and at the room left in the descriptor queue. An entry from
+``RING_PROD`` onward is therefore never read, and a fetched descriptor never
+waits for the queue. For example, with ``RING_SIZE`` 64, ``RING_CONS`` 0 and
+``RING_PROD`` 1, the burst reads entry 0 alone. Each entry is pushed into the
+descriptor queue as it arrives, and ``RING_CONS`` then advances by one,
+wrapping to zero at ``RING_SIZE``.
 An entry before ``RING_CONS`` has been read and can be rewritten. Clearing
 ``CTRL.ENABLE`` stops new read bursts, and a burst already issued completes.
 A ``RING_PROD`` value at or above ``RING_SIZE`` stops fetching until it is
 corrected.
 
-The master holds at most 32 descriptors between the ring and the end of their
-write-out, counting those in the queue. Fetching pauses while 32 are held.
+The master holds at most 32 descriptors, counting those in the queue. A
+descriptor is held from the cycle in which its read data is taken until the
+write-out of its last group has started, or until it is found rejected.
+Fetching pauses while 32 are held. The write-out of a group waits only for
+the engine to compute it, never for a later descriptor or a status record,
+so a slot of any number of descriptors passes through the 32 without a hang.
+
 The acceptance rules of section 4.1 apply unchanged, and a rejected
 descriptor is logged as ``DESC_REJECT`` as in the inline build. The symbol
 counts in word 6 are ignored.
@@ -1603,14 +1628,22 @@ An error response on a write of slot ``s`` aborts the slot. ``AXI`` is logged
 with slot ``s`` and the group of the failed burst. Bursts already issued
 complete. The group record whose bursts are being issued when the error
 response returns is finished, so every burst of it is issued, and no record
-of a later group of the slot is started. The engine
-still computes those groups and the bank still completes. The failed status
+of a later group of the slot is started. The engine still computes those
+groups and the bank still completes. The failed status
 record is then written and the bank released as for an ok slot, and later
 slots go on. A failed slot's records after the first error are undefined in
 memory. An error response on the status record write itself logs ``AXI`` with
 the slot of the record (0 for a fetch-failure record) and group 127, and the
 record still counts as written. Its entry then holds whatever it held before,
 which software detects by the phase bit and by ``n`` in word 2.
+
+The status record of a slot is written only after every one of its groups
+has arrived on ``s_chan`` and been computed, because this build has no
+symbols and no slot is ever declared late. A slot whose channel estimates
+stop arriving therefore holds its bank, and the next slot but one waits for a bank. It is
+released only when the missing groups arrive, when a later group arrives and
+mutes them (section 5.4), or by a core reset (section 8.7). This is a
+limitation of the build.
 
 An error response on a descriptor read drops that entry. It is not pushed
 into the queue, ``RING_CONS`` still advances past it, ``AXI`` is logged with
@@ -1624,10 +1657,24 @@ descriptors, of the same slot or not, go on.
 8.7 Resets
 ----------
 
-AXI4 has one reset per interface, so the memory side of ``m_axi`` must be
-reset together with ``rst_n``. A core reset abandons every outstanding
-transaction. While ``rst_n`` is asserted and until the cycle after its
-release has been seen, the master holds ``m_axi_awvalid``, ``m_axi_wvalid``,
+AXI4 has one reset per interface. A core reset abandons every outstanding
+transaction, so the memory side of ``m_axi`` must either be reset together
+with ``rst_n`` or be brought to rest first by the stop sequence below.
+
+Setting ``AXI_CTRL.STOP`` lets every burst already started complete, and
+then no new read burst, group record or status record is started. A group
+record whose first burst has been issued is finished whole. ``AXI_STATUS[7]``
+reads 1 while ``STOP`` is set, no group or status record is being issued, no
+write burst is outstanding and no read burst is outstanding. Once it reads 1
+it stays 1 until ``STOP`` is cleared or the core is reset. The engine and the
+descriptor queue keep running while the port is stopped, and the port
+resumes where it stopped when ``STOP`` is cleared. To reset the core in an
+SoC whose interconnect is not reset with ``rst_n``, software sets ``STOP``,
+waits for ``AXI_STATUS[7]``, and only then asserts ``rst_n``. Slots without a
+status record at that point must be posted again after the reset.
+
+While ``rst_n`` is asserted and until the cycle after its release has been
+seen, the master holds ``m_axi_awvalid``, ``m_axi_wvalid``,
 ``m_axi_arvalid``, ``m_axi_bready`` and ``m_axi_rready`` low. The registers
 of section 8.2 return to zero, the banks and the queue are emptied, and the
 memory written by an abandoned burst is undefined. After the reset the master
