@@ -31,6 +31,9 @@ from weights_bench import (OKAY, SLVERR, ScoreboardError, WeightsBench,  # noqa:
 
 GROUP_TARGET = 2400
 
+AXI_CTRL = 0x0A8
+AXI_STOP = 1 << 0
+
 # Group numbers logged with an AXI error outside a group record
 GROUP_FETCH_FAILED  = 126
 GROUP_STATUS_FAILED = 127
@@ -292,6 +295,49 @@ async def bus_reset(dut):
 
 
 # ----------------------------------------------------------------------------
+# Stop
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def stop_port(dut):
+    """AXI_CTRL.STOP mid-slot: the port goes quiet, starts nothing while stopped,
+    and resumes where it stopped."""
+    bench = WeightsBench(dut, seed=17, preset=preset(), latency=(40, 100), stall=0.3)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=8)
+    env = bench.env
+    checker = env.checker
+    for slot in (60, 61, 62):
+        jobs = [bench.job(slot, 0, 3, bench.num_layer)]
+        bench.queue(jobs)
+        bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await wait_cycles_until(env, lambda: checker.write_bursts >= 2, 200000,
+                            "no two write bursts outstanding")
+
+    await env.write(AXI_CTRL, AXI_STOP)
+    for _ in range(100):
+        if await env.read("AXI_STATUS") >> 7 & 1:
+            break
+        await env.core_cycles(50)
+    else:
+        raise ScoreboardError(f"port not quiet after STOP; {await bench.snapshot()}")
+    assert checker.write_bursts == 0 and checker.read_bursts == 0, \
+        f"{checker.write_bursts} writes and {checker.read_bursts} reads outstanding when quiet"
+    bursts = (len(checker.aw_log), len(checker.ar_log))
+    stopped_at = await env.read("STATUS_COUNT")
+    await env.core_cycles(3000)
+    assert (len(checker.aw_log), len(checker.ar_log)) == bursts, "a burst started while stopped"
+    assert await env.read("AXI_STATUS") >> 7 & 1, "AXI_STATUS[7] fell while stopped"
+    dut._log.info("port quiet with %d status records written, %d write and %d read bursts",
+                  stopped_at, *bursts)
+
+    await env.write(AXI_CTRL, 0)
+    await bench.wait_status(3)
+    await env.core_cycles(300)
+    await bench.check()
+
+
+# ----------------------------------------------------------------------------
 # Throughput
 # ----------------------------------------------------------------------------
 
@@ -391,7 +437,7 @@ async def throughput_nulls(dut):
 # pytest
 # ----------------------------------------------------------------------------
 
-LAYOUT_CASES = ["many_slots", "axi_errors", "core_reset", "bus_reset"]
+LAYOUT_CASES = ["many_slots", "axi_errors", "core_reset", "bus_reset", "stop_port"]
 
 KNOWN_ISSUES = {}
 
