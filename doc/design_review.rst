@@ -242,3 +242,120 @@ simulation or by timing, and each fixed at its cause.
      - high
      - Such a descriptor is rejected until nulling is built (section 4.1).
      - ``test_job_seq_smoke.py`` case ``field_rejections``.
+
+5. Weights-Only Build Review
+============================
+
+The specification of the weights-only build (Interface Specification,
+section 8) was reviewed in the same way. Its findings are listed below. The
+scratch runs named here are not part of the committed test suite.
+
+.. list-table:: Weights-only build findings
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Eight bursts are outstanding and all 16 beats of the next burst have
+       been sent while its address waits. A write error then stops further
+       writes of the slot, the address is never issued, and the slave pairs
+       the orphan beats with the next address it accepts.
+     - high
+     - The address of a burst is queued in the cycle in which its first beat
+       is read from the bank and is always issued. The group record in
+       progress at an error is finished (sections 8.1 and 8.6). The RTL
+       already behaved this way and the text was corrected.
+     - Read of ``ivm_axi_master_write``. No new test.
+   * - 2
+     - A descriptor read fails. ``rready`` is held low until the failure
+       status record has been answered, but that record is a write issued
+       after the read, and a slave that serves in arrival order never
+       answers it.
+     - high
+     - Every beat of a read burst is taken, because queue room was reserved
+       when the burst was issued. Only the next read address waits for the
+       failure records (section 8.6). Each failed entry of a burst gets its
+       own record, and read errors are logged on their own error event.
+     - Scratch run of the weights-only bench, case
+       ``write_and_fetch_errors``.
+   * - 3
+     - ``RING_SIZE`` 64, ``RING_CONS`` 0, ``RING_PROD`` 1. A read burst of
+       four entries pushes the stale entries 1 to 3.
+     - high
+     - A read burst also stops at ``RING_PROD`` (section 8.3). The RTL
+       already bounded the burst and the text was corrected.
+     - Read of ``ivm_axi_master_fetch``. No new test.
+   * - 4
+     - A status record write fails. Its entry keeps the cleared area, which
+       reads as a valid record of slot 0. The error log records slot 0 and
+       group 0, the same as a failed descriptor read or a group record of
+       slot 0.
+     - medium
+     - Word 0 of a status record carries a phase bit that starts at 1 and
+       inverts at each pass over the status area (section 8.5). A failed
+       status record logs group 127 and a failed descriptor read group 126
+       (section 8.6).
+     - Scratch run of the weights-only bench, cases ``status_write_error``
+       and ``write_and_fetch_errors``.
+   * - 5
+     - Writes were issued with ``AWCACHE`` 3 (bufferable), so an interconnect
+       can answer a write from a buffer before the data is visible, and the
+       status record can be seen before the group records.
+     - medium
+     - Every write is issued with ``AWCACHE`` 2, normal non-cacheable and
+       non-bufferable (sections 8.1 and 8.8).
+     - Lint and elaboration. The value is not checked by a test.
+   * - 6
+     - A descriptor in the middle of a slot is rejected or lost, and the
+       slot still gets an ok record. A slot whose descriptors are all
+       rejected gets no record. A lost ``end_of_slot`` entry leaves the slot
+       open until a later slot is accepted.
+     - medium
+     - Slot records carry the ring indices of the slot's first and last
+       accepted descriptor, the count of its rejected descriptors with
+       ``status`` 3 when it is nonzero, and the count of other rejections
+       since the previous record. A slot with no bank and a lost
+       ``end_of_slot`` entry are specified (section 8.5).
+     - Scratch run of the weights-only bench, case ``rejected_in_slot``.
+   * - 7
+     - A record of 132 beats split at 4 KB takes up to 12 bursts, so with 8
+       outstanding the ninth waits for the first response. The stated
+       budget ignored this.
+     - low
+     - The budget is restated per burst. The write-out of consecutive groups
+       overlaps, and 8 outstanding bursts keep the engine rate for write
+       latencies up to 600 cycles (section 8.9). The depth is unchanged.
+     - Not measured at 600 cycles. The scratch throughput case runs at 50
+       to 200 cycles.
+   * - 8
+     - The interconnect is not reset with ``rst_n``. A core reset in the
+       middle of a burst leaves the slave waiting for beats or responses
+       that never come.
+     - medium
+     - ``AXI_CTRL.STOP`` finishes every burst already started and the
+       record in progress, then starts nothing new. ``AXI_STATUS[7]`` shows
+       that the port is quiet. The reset sequence is stop, wait for quiet,
+       then reset (section 8.7).
+     - Scratch run of the weights-only bench, case ``stop_then_reset``.
+   * - 9
+     - The last channel estimate of a slot never arrives. With no symbols
+       there is no late rule, so the bank is held indefinitely.
+     - medium
+     - No hardware change. The limitation is stated, with the ways out: a
+       later group, which mutes the missing ones, or the stop and reset
+       sequence (sections 8.6 and 8.7).
+     - Not run.
+   * - 11
+     - The text left open the end of the 32-descriptor hold, the rest of a
+       failed group, bank release by fetch-failure records, the order of
+       two status records ready together, the status entry after ``n``
+       wraps, partial-strobe size writes, the status record in the
+       outstanding count, the meaning of ``AXI_STATUS[5]`` and
+       ``GROUP_ACTIVE``.
+     - low
+     - Each is now stated in sections 8.1 to 8.6, as the RTL behaves.
+     - Read of the RTL. Not run.
