@@ -861,12 +861,13 @@ Antenna ``8p + j`` leaves on lane ``j`` of port ``p``. Every port carries the
 One beat on every ``s_ant`` port leaves as exactly one ``m_layer`` beat, in
 order. Layer ``k`` of a subcarrier in group ``g`` is
 
-``z[k] = sat16(round(S[k] 2^(e_ul[g] - 11)))`` with
+``z[k] = sat16(round(S[k] 2^(e_ul[g][k] - 11)))`` with
 ``S[k] = sum_a conj(v[g][k][a]) s[a]``
 
 where ``v`` are the uplink weight mantissas as stored (not conjugated),
 ``s[a]`` is antenna ``a`` (lane ``j`` of port ``p`` for ``a = 8p + j``) and
-``e_ul`` is the signed ``ul_exp`` of the side entry. Rounding and saturation
+``e_ul[g][k]`` is the signed ``ul_exp[k]`` of the side entry, one exponent per
+active layer. Rounding and saturation
 follow section 7.1. ``z[k]`` leaves on lane ``lane(k)``, and lanes that no
 active layer uses carry zero. ``m_layer_tuser[15:0]`` and ``m_layer_tlast``
 are those of port 0.

@@ -294,15 +294,15 @@ Both sets run the same two substitutions on their own working rows ``R_k``
    * - Shift
      - Value
    * - forward scale of row ``j``
-     - ``fs_j = max(k_j + sh/2, 0)``
+     - ``fs_j = max(k_j + sh/2 + 2, 0)``
    * - forward update
-     - ``fu = 16 - sh/2``
+     - ``fu = 14 - sh/2``
    * - backward exponent
      - ``Fb = max(14 + kmin, 16) - sh/2``
    * - backward scale of row ``j``
-     - ``bs_j = 32 - sh/2 + k_j - Fb``
+     - ``bs_j = 30 - sh/2 + k_j - Fb``
    * - backward update
-     - ``bu = Fb - 16 + sh/2``
+     - ``bu = Fb - 14 + sh/2``
 
 Forward substitution solves ``Ln Y = h`` with ``Ln Ln^H = An``. For ``j``
 from 0 to ``K - 1``:
@@ -311,7 +311,7 @@ from 0 to ``K - 1``:
 2. For every ``i > j``, ``VOP_UPDATE`` with ``a = R_j``, ``b = R_i``,
    ``c = L[i][j]`` and ``s = fu``.
 
-``R_k`` then holds ``Y_k 2^(16 - sh/2)``, and every lane is below ``2^16`` in
+``R_k`` then holds ``Y_k 2^(14 - sh/2)``, and every lane is below ``2^14`` in
 exact arithmetic.
 
 Backward substitution solves ``Ln^H X = Y``. For ``j`` from ``K - 1`` down to
@@ -323,8 +323,16 @@ Backward substitution solves ``Ln^H X = Y``. For ``j`` from ``K - 1`` down to
 
 ``R_k`` then holds ``T_k = X_k 2^Fb``, with ``X = An^-1 h``. The bound
 ``|X[k][a]| <= 2^(sh/2) / sqrt(lambda_min(An))`` and the smallest pivot put
-typical lanes near ``2^12``. A lane can only saturate when the smallest
-eigenvalue of ``An`` lies at least a factor of 16 below the smallest pivot.
+typical lanes near ``2^12``.
+
+The forward rows are kept two bits below the lane range because of the
+backward pass. Until row ``i`` is scaled, it holds a partial sum in the units
+of ``Y``, which ends at ``L[i][i] X_i``. On an ill-conditioned matrix this
+sum can exceed the bound on ``Y`` by more than a factor of two, because the
+smallest eigenvalue of ``An`` can lie well below the smallest pivot. With
+``Y`` below ``2^14`` the partial sums have a factor of 8 of headroom before
+``VOP_UPDATE`` saturates them.
+
 The updates of one step may be issued in any order, because they write
 different rows. ``ivm_solve`` interleaves the operations of the two sets and
 issues the measurements of sections 8 and 9 as soon as their rows are final.
@@ -376,17 +384,24 @@ weights do not depend on ``E``.
 =================
 
 The uplink set ``T_k`` (rows ``ROW_UL + k``) keeps its own scale. The true
-weights are ``V[k][a] = T_k[a] 2^(-Fb - sh - E)``.
+weights are ``V[k][a] = T_k[a] 2^(-Fb - sh - E)``. Every layer is quantized
+with its own exponent. The rows of ``V`` differ in norm by the spread of the
+layer powers, and one exponent per group would leave the weights of the
+strong layers with few significant bits.
 
 1. ``g_k = dot_re`` of ``VOP_DOT`` with ``a = R_k`` and ``b`` the own row of
    layer ``k``.
-2. ``pmax`` is ``power_max`` of one ``VOP_POWER`` sweep over ``R_0`` to
-   ``R_{K-1}``.
-3. The quantization shift is
-   ``qu = max(0, ceil((bitlen(pmax) - 22) / 2))``, and the exponent is
-   ``ul_exp = sat(qu - Fb - sh - E + 11, 8)``.
-4. The mantissa is ``v.re = sat(rnd(T_k[a].re, qu), 12)`` and
-   ``v.im = sat(rnd(T_k[a].im, qu), 12)``, not conjugated.
+2. ``p_k`` is ``power_max`` of one ``VOP_POWER`` request on ``R_k`` alone,
+   with ``first`` and ``last`` both set. It is the largest lane power of the
+   row.
+3. The quantization shift of the layer is
+   ``qu_k = max(0, ceil((bitlen(p_k) - 22) / 2))``, and its exponent is
+   ``ul_exp[k] = sat(qu_k - Fb - sh - E + 11, 8)``.
+4. The mantissa is ``v.re = sat(rnd(T_k[a].re, qu_k), 12)`` and
+   ``v.im = sat(rnd(T_k[a].im, qu_k), 12)``, not conjugated.
+
+The weights then satisfy ``V[k][a] ~ v 2^(ul_exp[k] - 11)``. A collapsed
+layer has ``p_k = 0`` and ``qu_k = 0``, and its mantissas are zero.
 
 The gain is ``mu_k = g_k 2^(-Fb - sh)``. With ``gs = Fb + sh - 23``, the
 gain field is ``gain = rnd(g_k, gs)`` for ``gs >= 0`` and ``g_k 2^(-gs)``
@@ -436,8 +451,11 @@ weight word. Its fields are listed below.
    * - ``side.own_mask``, ``side.layer_map``
      - from the job
      - from the job
-   * - ``side.dl_exp``, ``side.ul_exp``
-     - sections 8 and 9
+   * - ``side.dl_exp``
+     - section 8
+     - 0
+   * - ``side.ul_exp[k]``
+     - section 9 for ``k < K``, zero above
      - 0
    * - ``side.collapsed``
      - bit ``k`` set for collapsed layer ``k``
@@ -482,6 +500,15 @@ testbench or the sequencer relies on are listed below.
    * - ``pivot_hits_o``
      - the floor hits of both sets, in the cycle of the side entry, zero
        otherwise
+   * - ``chol_active_o``
+     - high in every cycle at whose end a register or factor RAM of
+       ``ivm_chol`` must be clocked: while a matrix is factored, in the cycle
+       a factorization starts, and in every cycle of a factor read or release
+       by the solve
+   * - ``chol_clk_en_i``
+     - enable of the clock gate of ``ivm_chol`` (``ivm_clock_gate`` with
+       ``test_en`` low). It must be high whenever ``chol_active_o`` is high,
+       and it changes no result.
 
 The solve waits for the factorization of its group inside the unit. The
 factorization of the next group runs while the current group is solved, so
@@ -491,9 +518,38 @@ the current solve ends.
 12. Accuracy
 ============
 
-The factor keeps ``L`` at 18 bits relative to the largest diagonal entry of
-``An``, and the solves keep the rows at 18 bits. The weight error therefore
-grows with the condition number of ``G + r I``. A layer whose pivot lies
-close to the floor has few significant bits in its weights. Comparisons
-against a float64 model must use a tolerance that scales with this condition
-number, while the bit-accurate model of this document matches exactly.
+The weights are compared with float64 weights of the same normalized
+channel. The error of the fixed-point path has the sources listed below.
+
+.. list-table:: Error sources
+   :header-rows: 1
+
+   * - Source
+     - Section
+     - Scale
+   * - factor entries ``L`` (18 bits)
+     - 6.2
+     - relative to the largest diagonal entry of ``An``, so the weight error
+       grows with the condition number of ``G + r I``
+   * - forward rows (18-bit lanes)
+     - 7
+     - every lane below ``2^14``
+   * - backward partial sums and rows (18-bit lanes)
+     - 7
+     - partial sums in the units of ``Y`` with a factor of 8 of headroom,
+       finished rows set by the smallest pivot through ``Fb``
+   * - downlink weights (12 bits)
+     - 8
+     - one exponent per group, from the largest antenna power
+   * - uplink weights (12 bits)
+     - 9
+     - one exponent per layer, from the largest lane of the layer
+
+The accuracy targets hold for random Rayleigh channels whose condition
+number lies below 30. Verification covers channels shaped to condition
+numbers near 3 (natural draws), 10, 20 and just under 30, with 0 and 8
+nulls. The downlink term ``alpha`` covers the regularized zero-forcing values
+from 0 to 30 dB SNR. The uplink is checked at 20 dB SNR with layer power
+spreads up to 20 dB, the spread being applied to natural draws. A layer whose
+pivot lies close to the floor has few significant bits in its weights. The
+bit-accurate model of this document matches the RTL exactly.
