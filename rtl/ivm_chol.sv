@@ -31,7 +31,8 @@ module ivm_chol
     input  logic                   fac_release_i,
     input  logic                   fac_read_i,
     input  logic [TRI_AW-1:0]      fac_addr_i,
-    output l_word_t                fac_data_o
+    output l_word_t                fac_data_o,
+    output logic                   active_o
 );
 
   // --------------------------------------------------------------------------
@@ -223,6 +224,9 @@ module ivm_chol
 
   assign fac_valid_o = out_full_q[read_slot_q];
   assign fac_info_o  = out_info_q[read_slot_q];
+
+  // Every register and RAM of the unit is idle outside these cycles
+  assign active_o = (state_q != FAC_IDLE) || start || fac_read_i || fac_release_i;
 
   // --------------------------------------------------------------------------
   // Column issue
@@ -729,6 +733,12 @@ module ivm_chol
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    start |-> (gram_meta_i.num_layer != '0) && (int'(gram_meta_i.num_layer) <= NL));
+
+  // Nothing is in flight while the unit reports itself idle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !active_o |-> !issuing_q && !p1_valid_q && !p2_valid_q && !p3_valid_q
+                                 && !p4_valid_q && !result_valid_q && !sc1_valid_q
+                                 && !sc2_valid_q && !sc3_valid_q && !column_out_valid);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

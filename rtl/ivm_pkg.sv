@@ -311,12 +311,15 @@ package ivm_pkg;
     DIR_UL = 1'b1
   } ivm_dir_e;
 
+  typedef logic signed [EXP_W-1:0] ivm_exp_t;
+
+  // One uplink exponent per active layer, indexed by k
   typedef struct packed {
     logic                                 muted;
     logic [MAX_LAYER-1:0]                 own_mask;
     logic [MAX_LAYER-1:0][LANE_W-1:0]     layer_map;
-    logic signed [EXP_W-1:0]              dl_exp;
-    logic signed [EXP_W-1:0]              ul_exp;
+    ivm_exp_t                             dl_exp;
+    ivm_exp_t [MAX_LAYER-1:0]             ul_exp;
     logic [MAX_LAYER-1:0]                 collapsed;
     logic [NULL_W:0]                      rank;
   } ivm_side_t;

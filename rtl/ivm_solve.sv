@@ -28,7 +28,9 @@ module ivm_solve
     input  vop_rsp_t    vop_rsp_i,
     output ws_wr_t      ws_wr_o,
     output side_wr_t    side_wr_o,
-    output logic [5:0]  pivot_hits_o
+    output logic [5:0]  pivot_hits_o,
+    output logic        chol_active_o,
+    input  logic        chol_clk_en_i
 );
 
   // --------------------------------------------------------------------------
@@ -60,16 +62,20 @@ module ivm_solve
     return base + half;
   endfunction
 
+  // Forward rows sit this many bits below the lane range, so that the
+  // backward partial sums of an ill-conditioned set do not saturate
+  localparam int FWD_HEADROOM = 2;
+
   function automatic set_shift_t set_shifts(logic signed [SHIFT_SH_W-1:0] sh, k_t kmin);
     set_shift_t                    shifts;
     logic signed [SHIFT_SH_W-1:0]  half;
     logic [VEC_SHIFT_W-1:0]        base;
     half = sh >>> 1;
     base = (kmin > k_t'(2)) ? VEC_SHIFT_W'(14) + VEC_SHIFT_W'(kmin) : VEC_SHIFT_W'(16);
-    shifts.fwd_scale_offset = half;
-    shifts.fwd_update       = VEC_SHIFT_W'(7'sd16 - half);
-    shifts.bwd_scale_base   = VEC_SHIFT_W'(32) - base;
-    shifts.bwd_update       = base - VEC_SHIFT_W'(16);
+    shifts.fwd_scale_offset = half + SHIFT_SH_W'(FWD_HEADROOM);
+    shifts.fwd_update       = VEC_SHIFT_W'(7'sd16 - SHIFT_SH_W'(FWD_HEADROOM) - half);
+    shifts.bwd_scale_base   = VEC_SHIFT_W'(32 - FWD_HEADROOM) - base;
+    shifts.bwd_update       = base - VEC_SHIFT_W'(16 - FWD_HEADROOM);
     return shifts;
   endfunction
 
@@ -108,12 +114,21 @@ module ivm_solve
       .read_data_o   (gram_data)
   );
 
+  logic chol_clk;
+
+  ivm_clock_gate u_chol_gate (
+      .clk    (clk),
+      .en     (chol_clk_en_i),
+      .test_en(1'b0),
+      .gclk   (chol_clk)
+  );
+
   ivm_chol #(
       .CFG        (CFG),
       .ctrl_t     (ctrl_t),
       .chol_info_t(chol_info_t)
   ) u_chol (
-      .clk           (clk),
+      .clk           (chol_clk),
       .rst_n         (rst_n),
       .ctrl_i        (ctrl_i),
       .gram_valid_i  (gram_valid),
@@ -127,7 +142,8 @@ module ivm_solve
       .fac_release_i (fac_release_q),
       .fac_read_i    (fac_read),
       .fac_addr_i    (fac_addr),
-      .fac_data_o    (fac_data)
+      .fac_data_o    (fac_data),
+      .active_o      (chol_active_o)
   );
 
   // --------------------------------------------------------------------------

@@ -284,9 +284,9 @@ module ivm_solve_post
   // --------------------------------------------------------------------------
 
   q_t                          dl_shift_q;
-  q_t                          ul_shift_q;
-  logic signed [EXP_W-1:0]     dl_exp_q;
-  logic signed [EXP_W-1:0]     ul_exp_q;
+  q_t [MAX_LAYER-1:0]          ul_shift_q;
+  ivm_exp_t                    dl_exp_q;
+  ivm_exp_t [MAX_LAYER-1:0]    ul_exp_q;
   gain_t [MAX_LAYER-1:0]       gain_q;
   logic                        gain_valid_q;
   logic [LAYER_W-1:0]          gain_layer_q;
@@ -359,14 +359,17 @@ module ivm_solve_post
       if (gain_valid_q) begin
         gain_q[gain_layer_q] <= gain_value;
       end
-      if (ul_peak) begin
-        ul_shift_q <= ul_shift;
+      if (start_i) begin
+        ul_shift_q <= '0;
+        ul_exp_q   <= '0;
+      end else if (ul_peak) begin
+        ul_shift_q[result_tag.layer] <= ul_shift;
         if (ul_exp_wide > (EXP_W + 2)'(127)) begin
-          ul_exp_q <= EXP_W'(127);
+          ul_exp_q[result_tag.layer] <= EXP_W'(127);
         end else if (ul_exp_wide < -(EXP_W + 2)'(128)) begin
-          ul_exp_q <= -EXP_W'(128);
+          ul_exp_q[result_tag.layer] <= -EXP_W'(128);
         end else begin
-          ul_exp_q <= EXP_W'(ul_exp_wide);
+          ul_exp_q[result_tag.layer] <= EXP_W'(ul_exp_wide);
         end
       end
       if (dl_peak) begin
@@ -383,7 +386,7 @@ module ivm_solve_post
   q_t                             word_shift;
   logic [WS_WORD_W-1:0]           word;
 
-  assign word_shift = (read_tag.dir == DIR_DL) ? dl_shift_q : ul_shift_q;
+  assign word_shift = (read_tag.dir == DIR_DL) ? dl_shift_q : ul_shift_q[read_tag.layer];
 
   // Downlink rows hold W^H, so the weight is the conjugate of the lane
   always_comb begin

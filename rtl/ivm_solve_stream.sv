@@ -35,7 +35,7 @@ module ivm_solve_stream
   localparam int NL = CFG.NUM_LAYER;
 
   // The backward pass measures each finished row right after its scale: the
-  // downlink its power, the uplink its gain and its share of the peak sweep
+  // downlink its power, the uplink its gain and its own lane peak
   localparam int LAST_FILL = UPLINK ? 2 : 1;
 
   typedef enum logic [1:0] {
@@ -118,14 +118,11 @@ module ivm_solve_stream
           step_o.row_b = own_row_i[col_q];
           step_o.tag   = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_GAIN, layer: col_q});
         end else begin
-          // The sweep runs from the last layer down, first and last follow it
           step_o.op    = VOP_POWER;
-          step_o.first = (col_q == last_layer_i);
-          step_o.last  = (col_q == '0);
-          if (col_q == '0) begin
-            step_o.tag = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_UL_PEAK,
-                                                  layer: '0});
-          end
+          step_o.first = 1'b1;
+          step_o.last  = 1'b1;
+          step_o.tag   = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_UL_PEAK,
+                                                  layer: col_q});
         end
       end
       default: ;

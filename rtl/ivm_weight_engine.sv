@@ -332,6 +332,7 @@ module ivm_weight_engine
   // --------------------------------------------------------------------------
 
   logic [5:0] pivot_hits;
+  logic       chol_active;
 
   ivm_solve #(
       .CFG         (CFG),
@@ -355,7 +356,9 @@ module ivm_weight_engine
       .vop_rsp_i     (solve_vop_rsp),
       .ws_wr_o       (ws_wr_o),
       .side_wr_o     (side_wr_o),
-      .pivot_hits_o  (pivot_hits)
+      .pivot_hits_o  (pivot_hits),
+      .chol_active_o (chol_active),
+      .chol_clk_en_i (unit_clk_en_i[ENG_CHOL])
   );
 
   // --------------------------------------------------------------------------
@@ -376,7 +379,7 @@ module ivm_weight_engine
     unit_active_o[ENG_VEC]   = unit_active[UNIT_VEC];
     unit_active_o[ENG_LOAD]  = unit_active[UNIT_LOAD];
     unit_active_o[ENG_GRAM]  = unit_active[UNIT_GRAM];
-    unit_active_o[ENG_CHOL]  = unit_active[UNIT_SOLVE];
+    unit_active_o[ENG_CHOL]  = chol_active;
     unit_active_o[ENG_SOLVE] = unit_active[UNIT_SOLVE];
   end
 
