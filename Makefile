@@ -54,6 +54,8 @@ test:
 # Elaboration: Yosys reads the whole design
 # ----------------------------------------------------------------------------
 
+# read_slang flattens the design, so the latches of ivm_clock_gate are told
+# apart by their source file rather than by their instance path
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for preset in $(PRESETS); do \
@@ -62,7 +64,7 @@ elab:
 	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys_$$preset.log \
 	    -p "read_slang -D SYNTHESIS -F $(FILELIST) --top $(TOP) -G CFG=$$cfg; \
 	        hierarchy -check -top $(TOP); proc; opt_clean; check; \
-	        tee -o $(BUILD)/elab/latches_$$preset.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	        tee -o $(BUILD)/elab/latches_$$preset.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr %u %u %u a:src=*ivm_clock_gate.sv:* %d" \
 	    > /dev/null 2>&1; \
 	  $(PYTHON) syn/elab_check.py $(BUILD)/elab/yosys_$$preset.log \
 	    $(BUILD)/elab/latches_$$preset.txt || exit 1; \

@@ -218,8 +218,8 @@ module ivm_apply_array
   logic     [     NPASS_W-1:0]                          next_num_pass;
   logic     [    NUM_PASS-1:0][NUM_COL-1:0]             next_col_active;
   logic     [    NUM_PASS-1:0][NUM_COL-1:0][LANE_W-1:0] next_lane;
-  logic     [   SHIFT_R_W-1:0]                          next_shift_right;
-  logic     [   SHIFT_L_W-1:0]                          next_shift_left;
+  logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right;
+  logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left;
   logic     [    NUM_LANE-1:0]                          next_lane_active;
   logic     [    NUM_LANE-1:0][LAYER_W-1:0]             next_lane_layer;
 
@@ -294,8 +294,8 @@ module ivm_apply_array
   logic                                     pass_last;
   logic     [     NUM_COL-1:0]              pass_col_active;
   logic     [     NUM_COL-1:0][ LANE_W-1:0] pass_lane;
-  logic     [   SHIFT_R_W-1:0]              pass_shift_right;
-  logic     [   SHIFT_L_W-1:0]              pass_shift_left;
+  logic     [     NUM_COL-1:0][SHIFT_R_W-1:0] pass_shift_right;
+  logic     [     NUM_COL-1:0][SHIFT_L_W-1:0] pass_shift_left;
   logic     [LAYER_USER_W-1:0]              pass_user;
   logic                                     pass_symbol_last;
 
@@ -417,8 +417,8 @@ module ivm_apply_array
       .pass_first      (pass_first),
       .pass_last       (pass_last),
       .pass_col_active (pass_col_active),
-      .pass_shift_right(pass_shift_right),
-      .pass_shift_left (pass_shift_left),
+      .pass_shift_right(pass_shift_right[0]),
+      .pass_shift_left (pass_shift_left[0]),
       .pass_user       (pass_user),
       .pass_symbol_last(pass_symbol_last),
       .cp_re           (cp_re),

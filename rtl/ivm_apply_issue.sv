@@ -27,8 +27,8 @@ module ivm_apply_issue
     input  logic     [  NPASS_W-1:0]                          next_num_pass,
     input  logic     [ NUM_PASS-1:0][NUM_COL-1:0]             next_col_active,
     input  logic     [ NUM_PASS-1:0][NUM_COL-1:0][LANE_W-1:0] next_lane,
-    input  logic     [SHIFT_R_W-1:0]                          next_shift_right,
-    input  logic     [SHIFT_L_W-1:0]                          next_shift_left,
+    input  logic     [ NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right,
+    input  logic     [ NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left,
     input  logic     [ NUM_LANE-1:0]                          next_lane_active,
     input  logic     [ NUM_LANE-1:0][LAYER_W-1:0]             next_lane_layer,
 
@@ -71,8 +71,8 @@ module ivm_apply_issue
     output logic                                    pass_last,
     output logic     [     NUM_COL-1:0]             pass_col_active,
     output logic     [     NUM_COL-1:0][LANE_W-1:0] pass_lane,
-    output logic     [   SHIFT_R_W-1:0]             pass_shift_right,
-    output logic     [   SHIFT_L_W-1:0]             pass_shift_left,
+    output logic     [     NUM_COL-1:0][SHIFT_R_W-1:0] pass_shift_right,
+    output logic     [     NUM_COL-1:0][SHIFT_L_W-1:0] pass_shift_left,
     output logic     [LAYER_USER_W-1:0]             pass_user,
     output logic                                    pass_symbol_last,
 
@@ -104,8 +104,8 @@ module ivm_apply_issue
   logic     [     NPASS_W-1:0]                          num_pass_q;
   logic     [    NUM_PASS-1:0][NUM_COL-1:0]             col_active_q;
   logic     [    NUM_PASS-1:0][NUM_COL-1:0][LANE_W-1:0] lane_q;
-  logic     [   SHIFT_R_W-1:0]                          shift_right_q;
-  logic     [   SHIFT_L_W-1:0]                          shift_left_q;
+  logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] shift_right_q;
+  logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] shift_left_q;
   sc_t                                                  sc_q;
   pass_t                                                pass_q;
 
@@ -266,8 +266,8 @@ module ivm_apply_issue
       pass_last        <= last_pass;
       pass_col_active  <= active;
       pass_lane        <= lane_q[pass_q];
-      pass_shift_right <= shift_right_q;
-      pass_shift_left  <= shift_left_q;
+      pass_shift_right <= shift_right_q[pass_q];
+      pass_shift_left  <= shift_left_q[pass_q];
       pass_user        <= head_user;
       pass_symbol_last <= head_last;
     end

@@ -58,8 +58,8 @@ module ivm_apply_loader
     output logic     [  NPASS_W-1:0]                          next_num_pass,
     output logic     [ NUM_PASS-1:0][NUM_COL-1:0]             next_col_active,
     output logic     [ NUM_PASS-1:0][NUM_COL-1:0][LANE_W-1:0] next_lane,
-    output logic     [SHIFT_R_W-1:0]                          next_shift_right,
-    output logic     [SHIFT_L_W-1:0]                          next_shift_left,
+    output logic     [ NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right,
+    output logic     [ NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left,
     output logic     [ NUM_LANE-1:0]                          next_lane_active,
     output logic     [ NUM_LANE-1:0][LAYER_W-1:0]             next_lane_layer,
 
@@ -164,14 +164,13 @@ module ivm_apply_loader
   logic                                    muted_q;
   logic        [MAX_LAYER-1:0]             own_mask_q;
   logic        [MAX_LAYER-1:0][LANE_W-1:0] layer_map_q;
-  logic signed [    EXP_W-1:0]             dl_exp_q;
-  logic signed [    EXP_W-1:0]             ul_exp_q;
-  logic signed [    EXP_W-1:0]             exp_sel;
+  ivm_exp_t                                dl_exp_q;
+  ivm_exp_t    [MAX_LAYER-1:0]             ul_exp_q;
 
   logic        [ NUM_LANE-1:0]             mask;
   count_t                                  count       [NUM_LANE];
   count_t                                  count_total;
-  logic signed [      EXP_W:0]             shift_next;
+  logic signed [      EXP_W:0]             shift_next  [NUM_LANE];
 
   always_comb begin
     mask        = own_mask_q & LAYER_MASK;
@@ -180,21 +179,41 @@ module ivm_apply_loader
       count[u]    = count_total;
       count_total = count_total + count_t'(mask[u]);
     end
-    exp_sel    = (dir_q == DIR_DL) ? dl_exp_q : ul_exp_q;
-    shift_next = (EXP_W + 1)'(EXP_ZERO) - (EXP_W + 1)'(exp_sel);
+    for (int k = 0; k < NUM_LANE; k++) begin
+      shift_next[k] = (EXP_W + 1)'(EXP_ZERO)
+                    - (EXP_W + 1)'((dir_q == DIR_DL) ? dl_exp_q : ul_exp_q[k]);
+    end
   end
 
   // Layer ranks are registered before the tables to split the ripple count
   // from the scatter that follows it
   count_t                prefix    [NUM_LANE];
   count_t                num_layer;
-  logic signed [EXP_W:0] shift;
+  logic signed [EXP_W:0] shift     [NUM_LANE];
 
   always_ff @(posedge clk) begin
     if (state_q == LD_COUNT) begin
       prefix    <= count;
       num_layer <= count_total;
       shift     <= shift_next;
+    end
+  end
+
+  // Uplink layers scale by their own exponents, downlink ones share one
+  logic [SHIFT_R_W-1:0] layer_right[NUM_LANE];
+  logic [SHIFT_L_W-1:0] layer_left [NUM_LANE];
+
+  always_comb begin
+    for (int k = 0; k < NUM_LANE; k++) begin
+      layer_right[k] = '0;
+      layer_left[k]  = '0;
+      if (shift[k] > 0) begin
+        layer_right[k] = (shift[k] > RIGHT_MAX) ? SHIFT_R_W'(RIGHT_MAX) : SHIFT_R_W'(shift[k]);
+      end else if (shift[k] < -LEFT_MAX) begin
+        layer_left[k] = SHIFT_L_W'(LEFT_MAX);
+      end else begin
+        layer_left[k] = SHIFT_L_W'(-shift[k]);
+      end
     end
   end
 
@@ -241,14 +260,11 @@ module ivm_apply_loader
                                  ? lane_of_layer[(p * NUM_COL + c) % NUM_LANE] : '0;
         end
       end
-      next_shift_right <= '0;
-      next_shift_left  <= '0;
-      if (shift > 0) begin
-        next_shift_right <= (shift > RIGHT_MAX) ? SHIFT_R_W'(RIGHT_MAX) : SHIFT_R_W'(shift);
-      end else if (shift < -LEFT_MAX) begin
-        next_shift_left <= SHIFT_L_W'(LEFT_MAX);
-      end else begin
-        next_shift_left <= SHIFT_L_W'(-shift);
+      for (int p = 0; p < NUM_PASS; p++) begin
+        for (int c = 0; c < NUM_COL; c++) begin
+          next_shift_right[p][c] <= layer_right[(p * NUM_COL + c) % NUM_LANE];
+          next_shift_left[p][c]  <= layer_left[(p * NUM_COL + c) % NUM_LANE];
+        end
       end
       next_lane_active <= lane_active;
       for (int i = 0; i < NUM_LANE; i++) begin

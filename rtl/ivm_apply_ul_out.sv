@@ -25,8 +25,8 @@ module ivm_apply_ul_out
     input logic                                pass_last,
     input logic [     NUM_COL-1:0]             pass_col_active,
     input logic [     NUM_COL-1:0][LANE_W-1:0] pass_lane,
-    input logic [   SHIFT_R_W-1:0]             pass_shift_right,
-    input logic [   SHIFT_L_W-1:0]             pass_shift_left,
+    input logic [     NUM_COL-1:0][SHIFT_R_W-1:0] pass_shift_right,
+    input logic [     NUM_COL-1:0][SHIFT_L_W-1:0] pass_shift_left,
     input logic [LAYER_USER_W-1:0]             pass_user,
     input logic                                pass_symbol_last,
 
@@ -75,8 +75,8 @@ module ivm_apply_ul_out
     logic                           last;
     logic [NUM_COL-1:0]             col_active;
     logic [NUM_COL-1:0][LANE_W-1:0] lane;
-    logic [SHIFT_R_W-1:0]           shift_right;
-    logic [SHIFT_L_W-1:0]           shift_left;
+    logic [NUM_COL-1:0][SHIFT_R_W-1:0] shift_right;
+    logic [NUM_COL-1:0][SHIFT_L_W-1:0] shift_left;
     logic [LAYER_USER_W-1:0]        user;
     logic                           symbol_last;
   } ctl_t;
@@ -130,32 +130,29 @@ module ivm_apply_ul_out
   // --------------------------------------------------------------------------
 
   logic                               scale_in_valid;
-  logic                               scale_out_valid;
-  logic [2*NUM_COL-1:0][   SUM_W-1:0] scale_in;
+  logic [      NUM_COL-1:0]           scale_out_valid;
   logic [2*NUM_COL-1:0][SAMPLE_W-1:0] scaled;
   logic [2*NUM_COL-1:0]               saturated;
 
   assign scale_in_valid = valid_q[AT_SUM] && !ctl_q[AT_SUM].zero;
 
+  // One scaler per column, because every layer has its own exponent
   for (genvar c = 0; c < NUM_COL; c++) begin : g_col
-    assign scale_in[2*c]   = sum_re[c];
-    assign scale_in[2*c+1] = sum_im[c];
+    ivm_apply_scale #(
+        .NUM (2),
+        .IN_W(SUM_W)
+    ) u_scale (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (scale_in_valid),
+        .in_data    ({sum_im[c], sum_re[c]}),
+        .shift_right(ctl_q[AT_SUM].shift_right[c]),
+        .shift_left (ctl_q[AT_SUM].shift_left[c]),
+        .out_valid  (scale_out_valid[c]),
+        .out_data   (scaled[2*c+:2]),
+        .out_sat    (saturated[2*c+:2])
+    );
   end
-
-  ivm_apply_scale #(
-      .NUM (2 * NUM_COL),
-      .IN_W(SUM_W)
-  ) u_scale (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (scale_in_valid),
-      .in_data    (scale_in),
-      .shift_right(ctl_q[AT_SUM].shift_right),
-      .shift_left (ctl_q[AT_SUM].shift_left),
-      .out_valid  (scale_out_valid),
-      .out_data   (scaled),
-      .out_sat    (saturated)
-  );
 
   // --------------------------------------------------------------------------
   // Lane placement
@@ -285,7 +282,7 @@ module ivm_apply_ul_out
   assert property (@(posedge clk) disable iff (!rst_n) (slice_valid == '0) || (&slice_valid));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   scale_out_valid == (place && !push_ctl.zero));
+                   scale_out_valid == {NUM_COL{place && !push_ctl.zero}});
 
   for (genvar c = 0; c < NUM_COL; c++) begin : g_sum_check
     assert property (@(posedge clk) disable iff (!rst_n)
