@@ -62,7 +62,7 @@ SIDE = Layout("ivm_side_t", [
     ("own_mask",  16),
     ("layer_map", Array(4, 16)),
     ("dl_exp",    8),
-    ("ul_exp",    8),
+    ("ul_exp",    Array(8, 16)),
     ("collapsed", 16),
     ("rank",      4),
 ])
@@ -628,12 +628,12 @@ class ApplyBench:
         if entry is None:
             # unscheduled: the side fields carry noise that must be ignored
             side = dict(muted=0, own_mask=self.random.getrandbits(self.num_layer) | 1,
-                        layer_map=list(range(16)), dl_exp=3, ul_exp=3)
+                        layer_map=list(range(16)), dl_exp=3, ul_exp=[3] * 16)
             word = SIDE_RD_RSP.pack(valid=1, scheduled=0, side=side)
         else:
             side = dict(muted=int(entry.muted), own_mask=entry.own_mask,
                         layer_map=entry.layer_map, dl_exp=entry.dl_exp & 0xFF,
-                        ul_exp=entry.ul_exp & 0xFF, collapsed=entry.collapsed, rank=entry.rank)
+                        ul_exp=[entry.ul_exp & 0xFF] * 16, collapsed=entry.collapsed, rank=entry.rank)
             word = SIDE_RD_RSP.pack(valid=1, scheduled=1, side=side)
         self.side_due[cycle + WS_READ_LATENCY] = word
 

@@ -41,7 +41,7 @@ WS_REQ_FIELDS = [("valid", 1), ("bank", 1), ("dir", 1), ("group", 7), ("layer", 
                  ("quarter", 2)]
 SIDE_REQ_FIELDS = [("valid", 1), ("bank", 1), ("group", 7)]
 SIDE_RSP_FIELDS = [("valid", 1), ("scheduled", 1), ("muted", 1), ("own_mask", 16),
-                   ("layer_map", 64), ("dl_exp", 8), ("ul_exp", 8), ("collapsed", 16),
+                   ("layer_map", 64), ("dl_exp", 8), ("ul_exp", 128), ("collapsed", 16),
                    ("rank", 4)]
 STATUS_FIELDS = [("err_valid", 1), ("err_code", 4), ("err_slot", 8), ("err_group", 7),
                  ("sat_ant", 8), ("sat_layer", 16), ("sinr_valid", 1), ("sinr", 128)]
@@ -160,7 +160,7 @@ class Group:
             layer_map = (layer_map << 4) | self.layer_map[u]
         return dict(valid=1, scheduled=int(self.scheduled), muted=int(self.muted),
                     own_mask=self.own_mask, layer_map=layer_map, dl_exp=self.dl_exp,
-                    ul_exp=self.ul_exp)
+                    ul_exp=sum((self.ul_exp & 0xFF) << (8 * k) for k in range(16)))
 
     def downlink(self, x_re, x_im):
         """Antenna outputs and saturation flags for one layer subcarrier."""

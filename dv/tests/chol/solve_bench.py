@@ -80,7 +80,7 @@ SIDE = Layout("ivm_side_t", [
     ("own_mask",  16),
     ("layer_map", Array(4, 16)),
     ("dl_exp",    8),
-    ("ul_exp",    8),
+    ("ul_exp",    Array(8, 16)),
     ("collapsed", 16),
     ("rank",      4),
 ])
@@ -187,6 +187,8 @@ class SolveBench:
     def __init__(self, dut, rng, num_ant, ready_rate=0.8, max_latency=6, gram_gap=0.2):
         self.dut = dut
         self.rng = rng
+        # Own draws for the Cholesky clock enable, so the traffic stays the same
+        self.gate_rng = np.random.default_rng(7)
         self.num_ant = num_ant
         self.engine = num.VectorEngine(num_ant)
         self.ready_rate = ready_rate
@@ -214,6 +216,7 @@ class SolveBench:
         dut.gram_i.value = 0
         dut.job_i.value = 0
         dut.vop_rsp_i.value = 0
+        dut.chol_clk_en_i.value = 1
         dut.rst_n.value = 0
 
         # Reset is asserted before the first clock edge, as in the top-level bench
@@ -270,6 +273,11 @@ class SolveBench:
             self.side_writes.append(side)
             self.side_cycles.append(self.cycle)
         self.pivot_hits += int(dut.pivot_hits_o.value)
+
+        # The enable is set while the clock is low, where the gate latch is open.
+        # Outside the unit's active cycles it is dropped at random.
+        active = int(dut.chol_active_o.value)
+        dut.chol_clk_en_i.value = active | int(self.gate_rng.random() < 0.5)
         self.done += int(dut.done_o.value)
         self.factor_ready = int(dut.factor_ready_o.value)
         self.job_ready = int(dut.job_ready_o.value)

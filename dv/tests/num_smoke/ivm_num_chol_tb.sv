@@ -63,7 +63,11 @@ module ivm_num_chol_tb
       .fac_release_i (fac_release_i),
       .fac_read_i    (fac_read_i),
       .fac_addr_i    (fac_addr_i),
-      .fac_data_o    (fac_data_o)
+      .fac_data_o    (fac_data_o),
+      // Activity matters only where the unit is clock gated
+      /* verilator lint_off PINCONNECTEMPTY */
+      .active_o      ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
 endmodule

@@ -29,6 +29,7 @@ module ivm_num_solve_tb
   ivm_vop_req_t engine_req;
   ivm_vop_rsp_t engine_rsp;
   ivm_vop_rsp_t solve_rsp;
+  logic         chol_active;
 
   // The testbench owns the engine while it loads rows, the solve otherwise
   always_comb begin
@@ -65,7 +66,9 @@ module ivm_num_solve_tb
       .vop_rsp_i     (solve_rsp),
       .ws_wr_o       (ws_wr_o),
       .side_wr_o     (side_wr_o),
-      .pivot_hits_o  (pivot_hits_o)
+      .pivot_hits_o  (pivot_hits_o),
+      .chol_active_o (chol_active),
+      .chol_clk_en_i (chol_active)
   );
 
 endmodule

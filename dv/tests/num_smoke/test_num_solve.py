@@ -25,7 +25,7 @@ import runner  # noqa: E402
 
 SOURCES = ["ivm_pkg.sv", "ivm_num_pkg.sv", "ivm_fifo.sv", "ivm_ram_1r1w.sv",
            "ivm_rsqrt_table.sv", "ivm_rsqrt.sv", "ivm_chol.sv", "ivm_solve_gram.sv",
-           "ivm_solve_post.sv", "ivm_solve_stream.sv", "ivm_solve.sv"]
+           "ivm_solve_post.sv", "ivm_solve_stream.sv", "ivm_clock_gate.sv", "ivm_solve.sv"]
 
 LANES = 16
 ROW_OWN = (8, 24)

@@ -41,7 +41,7 @@ GRAM_ENTRY = Layout("ivm_gram_entry_t", [
     ("re", GRAM_W), ("im", GRAM_W), ("hdr", GRAM_HDR),
 ])
 SIDE = Layout("ivm_side_t", [
-    ("muted", 1), ("own_mask", 16), ("layer_map", 64), ("dl_exp", 8), ("ul_exp", 8),
+    ("muted", 1), ("own_mask", 16), ("layer_map", 64), ("dl_exp", 8), ("ul_exp", Array(8, 16)),
     ("collapsed", 16), ("rank", 4),
 ])
 SIDE_WR = Layout("ivm_side_wr_t", [

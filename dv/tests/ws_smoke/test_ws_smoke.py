@@ -32,10 +32,10 @@ WS_READ_LATENCY = 2
 # ----------------------------------------------------------------------------
 
 SIDE_FIELDS = [("muted", 1), ("own_mask", 16), ("layer_map", 64), ("dl_exp", 8),
-               ("ul_exp", 8), ("collapsed", 16), ("rank", 4)]
+               ("ul_exp", 128), ("collapsed", 16), ("rank", 4)]
 WS_WR_FIELDS = [("valid", 1), ("bank", 1), ("slot", 8), ("dir", 1), ("group", 7),
                 ("layer", 4), ("quarter", 2), ("data", 384)]
-SIDE_WR_FIELDS = [("valid", 1), ("bank", 1), ("slot", 8), ("group", 7), ("side", 117),
+SIDE_WR_FIELDS = [("valid", 1), ("bank", 1), ("slot", 8), ("group", 7), ("side", 237),
                   ("gain", 384), ("error", 384)]
 DONE_FIELDS = [("valid", 1), ("bank", 1), ("slot", 8), ("group", 7)]
 WS_RD_FIELDS = [("valid", 1), ("bank", 1), ("dir", 1), ("group", 7), ("layer", 4),
