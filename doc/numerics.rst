@@ -325,13 +325,13 @@ Backward substitution solves ``Ln^H X = Y``. For ``j`` from ``K - 1`` down to
 ``|X[k][a]| <= 2^(sh/2) / sqrt(lambda_min(An))`` and the smallest pivot put
 typical lanes near ``2^12``.
 
-The forward rows are kept two bits below the lane range because of the
-backward pass. Until row ``i`` is scaled, it holds a partial sum in the units
-of ``Y``, which ends at ``L[i][i] X_i``. On an ill-conditioned matrix this
-sum can exceed the bound on ``Y`` by more than a factor of two, because the
-smallest eigenvalue of ``An`` can lie well below the smallest pivot. With
-``Y`` below ``2^14`` the partial sums have a factor of 8 of headroom before
-``VOP_UPDATE`` saturates them.
+The forward rows are scaled to stay a factor of 8 inside the lane range
+because of the backward pass. Until row ``i`` is scaled, it holds a partial
+sum in the units of ``Y``, which ends at ``L[i][i] X_i``. On an
+ill-conditioned matrix this sum can exceed the bound on ``Y`` by more than a
+factor of two, because the smallest eigenvalue of ``An`` can lie well below
+the smallest pivot. With ``Y`` below ``2^14`` the partial sums have a factor
+of 8 of headroom before ``VOP_UPDATE`` saturates them.
 
 The updates of one step may be issued in any order, because they write
 different rows. ``ivm_solve`` interleaves the operations of the two sets and
