@@ -36,7 +36,11 @@ module ivm_solve
     /* verilator lint_on UNUSEDSIGNAL */
     output ws_wr_t      ws_wr_o,
     output side_wr_t    side_wr_o,
-    output logic [5:0]  pivot_hits_o
+    output logic [5:0]  pivot_hits_o,
+    output logic        chol_active_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        chol_clk_en_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int COUNT_W = 16;
@@ -62,6 +66,9 @@ module ivm_solve
   logic               factor_start;
   logic               factor_end;
   logic               solve_end;
+
+  // The stand-in factors without a clock gate of its own
+  assign chol_active_o = factoring_q;
 
   assign gram_last      = gram_i.valid && gram_i.last;
   assign factor_ready_o = (held_q < 2'd2);

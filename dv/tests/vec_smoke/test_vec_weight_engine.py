@@ -43,7 +43,8 @@ RTL_SOURCES = [
 STANDIN_SOURCES = [str(HERE / "solve_standin.sv")]
 
 # The solve unit and its sub-modules
-SOLVE_SOURCES = ["ivm_num_pkg.sv", "ivm_ram_1rw.sv", "ivm_rsqrt_table.sv", "ivm_rsqrt.sv"] + sorted(
+SOLVE_SOURCES = ["ivm_num_pkg.sv", "ivm_ram_1rw.sv", "ivm_rsqrt_table.sv", "ivm_rsqrt.sv",
+                 "ivm_clock_gate.sv"] + sorted(
     path.name for pattern in ("ivm_chol*.sv", "ivm_solve*.sv")
     for path in runner.RTL.glob(pattern))
 
