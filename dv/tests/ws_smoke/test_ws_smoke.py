@@ -35,7 +35,8 @@ SIDE_FIELDS = [("muted", 1), ("own_mask", 16), ("layer_map", 64), ("dl_exp", 8),
                ("ul_exp", 128), ("collapsed", 16), ("rank", 4)]
 WS_WR_FIELDS = [("valid", 1), ("bank", 1), ("slot", 8), ("dir", 1), ("group", 7),
                 ("layer", 4), ("quarter", 2), ("data", 384)]
-SIDE_WR_FIELDS = [("valid", 1), ("bank", 1), ("slot", 8), ("group", 7), ("side", 237),
+SIDE_W = sum(width for _, width in SIDE_FIELDS)
+SIDE_WR_FIELDS = [("valid", 1), ("bank", 1), ("slot", 8), ("group", 7), ("side", SIDE_W),
                   ("gain", 384), ("error", 384)]
 DONE_FIELDS = [("valid", 1), ("bank", 1), ("slot", 8), ("group", 7)]
 WS_RD_FIELDS = [("valid", 1), ("bank", 1), ("dir", 1), ("group", 7), ("layer", 4),
@@ -133,10 +134,10 @@ class Bench:
         seen = [await self.cycle(side_rd={"bank": bank, "group": group})]
         seen += await self.idle(WS_READ_LATENCY)
         for index in range(WS_READ_LATENCY):
-            assert seen[index]["side_rsp"] >> 118 == 0, "side response early"
+            assert seen[index]["side_rsp"] >> (SIDE_W + 1) == 0, "side response early"
         response = seen[WS_READ_LATENCY]["side_rsp"]
-        assert response >> 118 == 1, "side response late"
-        return response >> 117 & 1, response & ((1 << 117) - 1)
+        assert response >> (SIDE_W + 1) == 1, "side response late"
+        return response >> SIDE_W & 1, response & ((1 << SIDE_W) - 1)
 
 
 def sums_of(seen, bank):
