@@ -47,7 +47,7 @@ RSP = [("ready", 1), ("valid", 1), ("op", 3), ("tag", 8), ("dot_re", 48), ("dot_
 WS = [("valid", 1), ("bank", 1), ("slot", 8), ("dir", 1), ("group", 7), ("layer", 4),
       ("quarter", 2), ("data", 384)]
 SIDE = [("valid", 1), ("bank", 1), ("slot", 8), ("group", 7), ("muted", 1), ("own_mask", 16),
-        ("layer_map", 64), ("dl_exp", 8), ("ul_exp", 8), ("collapsed", 16), ("rank", 4),
+        ("layer_map", 64), ("dl_exp", 8), ("ul_exp", 128), ("collapsed", 16), ("rank", 4),
         ("gain", 384), ("error", 384)]
 SIGNED = {"coef_re", "coef_im", "dot_re", "dot_im", "re", "im", "group_exp", "dl_exp", "ul_exp"}
 

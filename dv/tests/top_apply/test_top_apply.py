@@ -50,7 +50,7 @@ SIDE_RD_RSP = Layout("ivm_side_rd_rsp_t", [
     ("own_mask",  16),
     ("layer_map", Array(4, 16)),
     ("dl_exp",    8),
-    ("ul_exp",    8),
+    ("ul_exp",    Array(8, 16)),
     ("collapsed", 16),
     ("rank",      4),
 ])
@@ -200,7 +200,8 @@ class WeightTap:
                 weights[direction] = (re, im)
             images[bank].groups[group] = GroupEntry(
                 own_mask=side["own_mask"], layer_map=list(side["layer_map"]),
-                dl_exp=signed(side["dl_exp"], 8), ul_exp=signed(side["ul_exp"], 8),
+                dl_exp=signed(side["dl_exp"], 8),
+                ul_exp=[signed(value, 8) for value in side["ul_exp"]],
                 weights=weights, muted=bool(side["muted"]))
         for bank, sums in self.gains.items():
             images[bank].gain_sum = list(sums["gain_sum"])
