@@ -204,28 +204,28 @@ module ivm_apply_array
   // Loader
   // --------------------------------------------------------------------------
 
-  logic     [             1:0]                          symbol_done;
-  logic     [     NUM_COL-1:0]                          load_valid;
-  logic     [      PASS_W-1:0]                          load_pass;
-  logic     [WS_QUARTER_W-1:0]                          load_quarter;
-  logic     [   WS_WORD_W-1:0]                          load_data;
-  logic     [     NUM_COL-1:0]                          swap;
+  logic     [             1:0]                             symbol_done;
+  logic     [     NUM_COL-1:0]                             load_valid;
+  logic     [      PASS_W-1:0]                             load_pass;
+  logic     [WS_QUARTER_W-1:0]                             load_quarter;
+  logic     [   WS_WORD_W-1:0]                             load_data;
+  logic     [     NUM_COL-1:0]                             swap;
 
-  logic                                                 next_valid;
-  logic                                                 next_take;
-  ivm_dir_e                                             next_dir;
-  logic                                                 next_zero;
-  logic     [     NPASS_W-1:0]                          next_num_pass;
-  logic     [    NUM_PASS-1:0][NUM_COL-1:0]             next_col_active;
-  logic     [    NUM_PASS-1:0][NUM_COL-1:0][LANE_W-1:0] next_lane;
+  logic                                                    next_valid;
+  logic                                                    next_take;
+  ivm_dir_e                                                next_dir;
+  logic                                                    next_zero;
+  logic     [     NPASS_W-1:0]                             next_num_pass;
+  logic     [    NUM_PASS-1:0][NUM_COL-1:0]                next_col_active;
+  logic     [    NUM_PASS-1:0][NUM_COL-1:0][   LANE_W-1:0] next_lane;
   logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right;
   logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left;
-  logic     [    NUM_LANE-1:0]                          next_lane_active;
-  logic     [    NUM_LANE-1:0][LAYER_W-1:0]             next_lane_layer;
+  logic     [    NUM_LANE-1:0]                             next_lane_active;
+  logic     [    NUM_LANE-1:0][LAYER_W-1:0]                next_lane_layer;
 
-  logic                                                 sinr_start;
-  logic                                                 sinr_no_estimate;
-  logic                                                 sinr_bank;
+  logic                                                    sinr_start;
+  logic                                                    sinr_no_estimate;
+  logic                                                    sinr_bank;
 
   ivm_apply_loader #(
       .CFG          (CFG),
@@ -277,30 +277,30 @@ module ivm_apply_array
   // Issue
   // --------------------------------------------------------------------------
 
-  logic     [             1:0]              credit;
-  logic     [             1:0]              issue_subcarrier;
-  logic                                     sinr_done;
+  logic     [             1:0]                credit;
+  logic     [             1:0]                issue_subcarrier;
+  logic                                       sinr_done;
 
-  logic     [     NUM_COL-1:0]              op_valid;
-  ivm_dir_e                                 op_dir;
-  logic     [      PASS_W-1:0]              op_pass;
-  logic     [     NUM_COL-1:0][   IQ_W-1:0] op_layer_sample;
-  logic     [     NUM_ANT-1:0][   IQ_W-1:0] op_ant_sample;
+  logic     [     NUM_COL-1:0]                op_valid;
+  ivm_dir_e                                   op_dir;
+  logic     [      PASS_W-1:0]                op_pass;
+  logic     [     NUM_COL-1:0][     IQ_W-1:0] op_layer_sample;
+  logic     [     NUM_ANT-1:0][     IQ_W-1:0] op_ant_sample;
 
-  logic                                     pass_valid;
-  ivm_dir_e                                 pass_dir;
-  logic                                     pass_zero;
-  logic                                     pass_first;
-  logic                                     pass_last;
-  logic     [     NUM_COL-1:0]              pass_col_active;
-  logic     [     NUM_COL-1:0][ LANE_W-1:0] pass_lane;
+  logic                                       pass_valid;
+  ivm_dir_e                                   pass_dir;
+  logic                                       pass_zero;
+  logic                                       pass_first;
+  logic                                       pass_last;
+  logic     [     NUM_COL-1:0]                pass_col_active;
+  logic     [     NUM_COL-1:0][   LANE_W-1:0] pass_lane;
   logic     [     NUM_COL-1:0][SHIFT_R_W-1:0] pass_shift_right;
   logic     [     NUM_COL-1:0][SHIFT_L_W-1:0] pass_shift_left;
-  logic     [LAYER_USER_W-1:0]              pass_user;
-  logic                                     pass_symbol_last;
+  logic     [LAYER_USER_W-1:0]                pass_user;
+  logic                                       pass_symbol_last;
 
-  logic     [    NUM_LANE-1:0]              sinr_lane_active;
-  logic     [    NUM_LANE-1:0][LAYER_W-1:0] sinr_lane_layer;
+  logic     [    NUM_LANE-1:0]                sinr_lane_active;
+  logic     [    NUM_LANE-1:0][  LAYER_W-1:0] sinr_lane_layer;
 
   ivm_apply_issue #(
       .CFG(CFG)

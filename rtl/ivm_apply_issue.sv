@@ -20,17 +20,17 @@ module ivm_apply_issue
     input logic rst_n,
 
     // Shadow group context
-    input  logic                                              next_valid,
-    output logic                                              next_take,
-    input  ivm_dir_e                                          next_dir,
-    input  logic                                              next_zero,
-    input  logic     [  NPASS_W-1:0]                          next_num_pass,
-    input  logic     [ NUM_PASS-1:0][NUM_COL-1:0]             next_col_active,
-    input  logic     [ NUM_PASS-1:0][NUM_COL-1:0][LANE_W-1:0] next_lane,
-    input  logic     [ NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right,
-    input  logic     [ NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left,
-    input  logic     [ NUM_LANE-1:0]                          next_lane_active,
-    input  logic     [ NUM_LANE-1:0][LAYER_W-1:0]             next_lane_layer,
+    input  logic                                                next_valid,
+    output logic                                                next_take,
+    input  ivm_dir_e                                            next_dir,
+    input  logic                                                next_zero,
+    input  logic     [ NPASS_W-1:0]                             next_num_pass,
+    input  logic     [NUM_PASS-1:0][NUM_COL-1:0]                next_col_active,
+    input  logic     [NUM_PASS-1:0][NUM_COL-1:0][   LANE_W-1:0] next_lane,
+    input  logic     [NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right,
+    input  logic     [NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left,
+    input  logic     [NUM_LANE-1:0]                             next_lane_active,
+    input  logic     [NUM_LANE-1:0][LAYER_W-1:0]                next_lane_layer,
 
     // Buffered downlink subcarriers
     input  logic                    dl_valid,
@@ -64,17 +64,17 @@ module ivm_apply_issue
     output logic     [NUM_ANT-1:0][IQ_W-1:0] op_ant_sample,
 
     // Control of the pass in flight
-    output logic                                    pass_valid,
-    output ivm_dir_e                                pass_dir,
-    output logic                                    pass_zero,
-    output logic                                    pass_first,
-    output logic                                    pass_last,
-    output logic     [     NUM_COL-1:0]             pass_col_active,
-    output logic     [     NUM_COL-1:0][LANE_W-1:0] pass_lane,
+    output logic                                       pass_valid,
+    output ivm_dir_e                                   pass_dir,
+    output logic                                       pass_zero,
+    output logic                                       pass_first,
+    output logic                                       pass_last,
+    output logic     [     NUM_COL-1:0]                pass_col_active,
+    output logic     [     NUM_COL-1:0][   LANE_W-1:0] pass_lane,
     output logic     [     NUM_COL-1:0][SHIFT_R_W-1:0] pass_shift_right,
     output logic     [     NUM_COL-1:0][SHIFT_L_W-1:0] pass_shift_left,
-    output logic     [LAYER_USER_W-1:0]             pass_user,
-    output logic                                    pass_symbol_last,
+    output logic     [LAYER_USER_W-1:0]                pass_user,
+    output logic                                       pass_symbol_last,
 
     // Lane map for the SINR of the open uplink symbol
     input  logic                             sinr_clear,
@@ -97,32 +97,32 @@ module ivm_apply_issue
   // Current group
   // --------------------------------------------------------------------------
 
-  logic                                                 valid_q;
-  ivm_dir_e                                             dir_q;
-  logic                                                 zero_q;
-  logic                                                 weights_pending_q;
-  logic     [     NPASS_W-1:0]                          num_pass_q;
-  logic     [    NUM_PASS-1:0][NUM_COL-1:0]             col_active_q;
-  logic     [    NUM_PASS-1:0][NUM_COL-1:0][LANE_W-1:0] lane_q;
+  logic                                                    valid_q;
+  ivm_dir_e                                                dir_q;
+  logic                                                    zero_q;
+  logic                                                    weights_pending_q;
+  logic     [     NPASS_W-1:0]                             num_pass_q;
+  logic     [    NUM_PASS-1:0][NUM_COL-1:0]                col_active_q;
+  logic     [    NUM_PASS-1:0][NUM_COL-1:0][   LANE_W-1:0] lane_q;
   logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] shift_right_q;
   logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] shift_left_q;
-  sc_t                                                  sc_q;
-  pass_t                                                pass_q;
+  sc_t                                                     sc_q;
+  pass_t                                                   pass_q;
 
   // --------------------------------------------------------------------------
   // Issue decision
   // --------------------------------------------------------------------------
 
-  logic                                                 head_valid;
-  logic                                                 head_last;
-  logic                                                 head_zero;
-  logic     [LAYER_USER_W-1:0]                          head_user;
-  logic                                                 subcarrier_zero;
-  logic                                                 first_pass;
-  logic                                                 last_pass;
-  logic                                                 issue;
-  logic                                                 pop;
-  logic                                                 group_end;
+  logic                                                    head_valid;
+  logic                                                    head_last;
+  logic                                                    head_zero;
+  logic     [LAYER_USER_W-1:0]                             head_user;
+  logic                                                    subcarrier_zero;
+  logic                                                    first_pass;
+  logic                                                    last_pass;
+  logic                                                    issue;
+  logic                                                    pop;
+  logic                                                    group_end;
 
   always_comb begin
     if (dir_q == DIR_UL) begin

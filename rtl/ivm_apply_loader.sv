@@ -51,17 +51,17 @@ module ivm_apply_loader
     input  logic                    swap,
 
     // Shadow group context
-    output logic                                              next_valid,
-    input  logic                                              next_take,
-    output ivm_dir_e                                          next_dir,
-    output logic                                              next_zero,
-    output logic     [  NPASS_W-1:0]                          next_num_pass,
-    output logic     [ NUM_PASS-1:0][NUM_COL-1:0]             next_col_active,
-    output logic     [ NUM_PASS-1:0][NUM_COL-1:0][LANE_W-1:0] next_lane,
-    output logic     [ NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right,
-    output logic     [ NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left,
-    output logic     [ NUM_LANE-1:0]                          next_lane_active,
-    output logic     [ NUM_LANE-1:0][LAYER_W-1:0]             next_lane_layer,
+    output logic                                                next_valid,
+    input  logic                                                next_take,
+    output ivm_dir_e                                            next_dir,
+    output logic                                                next_zero,
+    output logic     [ NPASS_W-1:0]                             next_num_pass,
+    output logic     [NUM_PASS-1:0][NUM_COL-1:0]                next_col_active,
+    output logic     [NUM_PASS-1:0][NUM_COL-1:0][   LANE_W-1:0] next_lane,
+    output logic     [NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right,
+    output logic     [NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left,
+    output logic     [NUM_LANE-1:0]                             next_lane_active,
+    output logic     [NUM_LANE-1:0][LAYER_W-1:0]                next_lane_layer,
 
     // SINR of a new uplink symbol
     output logic sinr_start,
@@ -262,8 +262,8 @@ module ivm_apply_loader
       end
       for (int p = 0; p < NUM_PASS; p++) begin
         for (int c = 0; c < NUM_COL; c++) begin
-          next_shift_right[p][c] <= layer_right[(p * NUM_COL + c) % NUM_LANE];
-          next_shift_left[p][c]  <= layer_left[(p * NUM_COL + c) % NUM_LANE];
+          next_shift_right[p][c] <= layer_right[(p*NUM_COL+c)%NUM_LANE];
+          next_shift_left[p][c]  <= layer_left[(p*NUM_COL+c)%NUM_LANE];
         end
       end
       next_lane_active <= lane_active;

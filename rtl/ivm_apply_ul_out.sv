@@ -19,16 +19,16 @@ module ivm_apply_ul_out
     input logic rst_n,
 
     // Pass control, one cycle after issue
-    input logic                                pass_valid,
-    input logic                                pass_zero,
-    input logic                                pass_first,
-    input logic                                pass_last,
-    input logic [     NUM_COL-1:0]             pass_col_active,
-    input logic [     NUM_COL-1:0][LANE_W-1:0] pass_lane,
+    input logic                                   pass_valid,
+    input logic                                   pass_zero,
+    input logic                                   pass_first,
+    input logic                                   pass_last,
+    input logic [     NUM_COL-1:0]                pass_col_active,
+    input logic [     NUM_COL-1:0][   LANE_W-1:0] pass_lane,
     input logic [     NUM_COL-1:0][SHIFT_R_W-1:0] pass_shift_right,
     input logic [     NUM_COL-1:0][SHIFT_L_W-1:0] pass_shift_left,
-    input logic [LAYER_USER_W-1:0]             pass_user,
-    input logic                                pass_symbol_last,
+    input logic [LAYER_USER_W-1:0]                pass_user,
+    input logic                                   pass_symbol_last,
 
     // Column sums
     input logic [NUM_COL-1:0]            sum_valid,
@@ -70,15 +70,15 @@ module ivm_apply_ul_out
   localparam int FLIGHT_W = $clog2(DEPTH + 1) + 1;
 
   typedef struct packed {
-    logic                           zero;
-    logic                           first;
-    logic                           last;
-    logic [NUM_COL-1:0]             col_active;
-    logic [NUM_COL-1:0][LANE_W-1:0] lane;
+    logic                              zero;
+    logic                              first;
+    logic                              last;
+    logic [NUM_COL-1:0]                col_active;
+    logic [NUM_COL-1:0][LANE_W-1:0]    lane;
     logic [NUM_COL-1:0][SHIFT_R_W-1:0] shift_right;
     logic [NUM_COL-1:0][SHIFT_L_W-1:0] shift_left;
-    logic [LAYER_USER_W-1:0]        user;
-    logic                           symbol_last;
+    logic [LAYER_USER_W-1:0]           user;
+    logic                              symbol_last;
   } ctl_t;
 
   // The layer buffer is kept as four slices of four lanes, each under the
@@ -130,7 +130,7 @@ module ivm_apply_ul_out
   // --------------------------------------------------------------------------
 
   logic                               scale_in_valid;
-  logic [      NUM_COL-1:0]           scale_out_valid;
+  logic [  NUM_COL-1:0]               scale_out_valid;
   logic [2*NUM_COL-1:0][SAMPLE_W-1:0] scaled;
   logic [2*NUM_COL-1:0]               saturated;
 
