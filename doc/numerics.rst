@@ -285,8 +285,11 @@ both sets for each finished group.
 
 Both sets run the same two substitutions on their own working rows ``R_k``
 (``ROW_DL + k`` or ``ROW_UL + k``), with ``L``, ``y``, ``k``, ``sh`` and
-``kmin`` of that set. First ``R_k`` is copied from the own row of layer
-``k`` (``VOP_COPY``). The shifts are the following.
+``kmin`` of that set. First ``R_k`` is set to ``2 h_k`` by ``VOP_SCALE``
+with ``a`` the own row of layer ``k``, ``c = (2, 0)`` and ``s = 0``. The
+factor of 2 gives the forward partial sums one more bit of the lane, because
+their rounding at the scale of ``h`` limits the weights of weak layers. The
+shifts are the following.
 
 .. list-table:: Solve shifts
    :header-rows: 1
@@ -294,9 +297,9 @@ Both sets run the same two substitutions on their own working rows ``R_k``
    * - Shift
      - Value
    * - forward scale of row ``j``
-     - ``fs_j = max(k_j + sh/2 + 2, 0)``
+     - ``fs_j = max(k_j + sh/2 + 3, 0)``
    * - forward update
-     - ``fu = 14 - sh/2``
+     - ``fu = 13 - sh/2``
    * - backward exponent
      - ``Fb = max(14 + kmin, 16) - sh/2``
    * - backward scale of row ``j``
@@ -531,9 +534,9 @@ channel. The error of the fixed-point path has the sources listed below.
      - 6.2
      - relative to the largest diagonal entry of ``An``, so the weight error
        grows with the condition number of ``G + r I``
-   * - forward rows (18-bit lanes)
+   * - forward partial sums and rows (18-bit lanes)
      - 7
-     - every lane below ``2^14``
+     - partial sums at the scale of ``2 h``, finished rows below ``2^14``
    * - backward partial sums and rows (18-bit lanes)
      - 7
      - partial sums in the units of ``Y`` with a factor of 8 of headroom,
