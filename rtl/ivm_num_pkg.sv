@@ -103,7 +103,8 @@ package ivm_num_pkg;
     COEF_BWD_SCALE  = 3'd3,
     COEF_BWD_UPDATE = 3'd4,
     COEF_NORM       = 3'd5,
-    COEF_BETA       = 3'd6
+    COEF_BETA       = 3'd6,
+    COEF_PRESCALE   = 3'd7
   } coef_kind_e;
 
   typedef struct packed {

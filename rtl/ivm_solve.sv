@@ -66,14 +66,18 @@ module ivm_solve
   // backward partial sums of an ill-conditioned set do not saturate
   localparam int FWD_HEADROOM = 2;
 
+  // The working rows start at twice the own rows, which lie below 2^15
+  localparam int PRESCALE_W   = 1;
+  localparam int PRESCALE     = 1 << PRESCALE_W;
+
   function automatic set_shift_t set_shifts(logic signed [SHIFT_SH_W-1:0] sh, k_t kmin);
     set_shift_t                    shifts;
     logic signed [SHIFT_SH_W-1:0]  half;
     logic [VEC_SHIFT_W-1:0]        base;
     half = sh >>> 1;
     base = (kmin > k_t'(2)) ? VEC_SHIFT_W'(14) + VEC_SHIFT_W'(kmin) : VEC_SHIFT_W'(16);
-    shifts.fwd_scale_offset = half + SHIFT_SH_W'(FWD_HEADROOM);
-    shifts.fwd_update       = VEC_SHIFT_W'(7'sd16 - SHIFT_SH_W'(FWD_HEADROOM) - half);
+    shifts.fwd_scale_offset = half + SHIFT_SH_W'(FWD_HEADROOM + PRESCALE_W);
+    shifts.fwd_update       = VEC_SHIFT_W'(7'sd16 - SHIFT_SH_W'(FWD_HEADROOM + PRESCALE_W) - half);
     shifts.bwd_scale_base   = VEC_SHIFT_W'(32 - FWD_HEADROOM) - base;
     shifts.bwd_update       = base - VEC_SHIFT_W'(16 - FWD_HEADROOM);
     return shifts;
@@ -594,6 +598,9 @@ module ivm_solve
       COEF_BETA: begin
         request.coef_re = VEC_ELEM_W'(beta);
         request.shift   = VEC_SHIFT_W'(16);
+      end
+      COEF_PRESCALE: begin
+        request.coef_re = VEC_ELEM_W'(PRESCALE);
       end
       default: ;
     endcase

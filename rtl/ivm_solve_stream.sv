@@ -39,10 +39,10 @@ module ivm_solve_stream
   localparam int LAST_FILL = UPLINK ? 2 : 1;
 
   typedef enum logic [1:0] {
-    STEP_COPY = 2'd0,
-    STEP_FWD  = 2'd1,
-    STEP_BWD  = 2'd2,
-    STEP_END  = 2'd3
+    STEP_PRESCALE = 2'd0,
+    STEP_FWD      = 2'd1,
+    STEP_BWD      = 2'd2,
+    STEP_END      = 2'd3
   } stream_phase_e;
 
   function automatic tri_addr_t lower_index(layer_t row, layer_t col);
@@ -76,8 +76,9 @@ module ivm_solve_stream
     fac_read_o   = 1'b0;
     fac_addr_o   = '0;
     unique case (phase_q)
-      STEP_COPY: begin
-        step_o.op    = VOP_COPY;
+      STEP_PRESCALE: begin
+        step_o.op    = VOP_SCALE;
+        step_o.coef  = COEF_PRESCALE;
         step_o.row_a = own_row_i[row_q];
         step_o.row_b = work_row(row_q);
       end
@@ -140,13 +141,13 @@ module ivm_solve_stream
       row_q   <= '0;
       fill_q  <= '0;
     end else if (start_i) begin
-      phase_q <= STEP_COPY;
+      phase_q <= STEP_PRESCALE;
       col_q   <= '0;
       row_q   <= '0;
       fill_q  <= '0;
     end else if (advance_i) begin
       unique case (phase_q)
-        STEP_COPY: begin
+        STEP_PRESCALE: begin
           if (last_row) begin
             phase_q <= STEP_FWD;
             row_q   <= '0;
