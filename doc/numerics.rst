@@ -548,11 +548,11 @@ channel. The error of the fixed-point path has the sources listed below.
      - 9
      - one exponent per layer, from the largest lane of the layer
 
-The accuracy targets hold for random Rayleigh channels whose condition
+The accuracy targets apply to random Rayleigh channels whose condition
 number lies below 30. Verification covers channels shaped to condition
 numbers near 3 (natural draws), 10, 20 and just under 30, with 0 and 8
 nulls. The downlink term ``alpha`` covers the regularized zero-forcing values
 from 0 to 30 dB SNR. The uplink is checked at 20 dB SNR with layer power
 spreads up to 20 dB, the spread being applied to natural draws. A layer whose
-pivot lies close to the floor has few significant bits in its weights. The
-bit-accurate model of this document matches the RTL exactly.
+pivot lies close to the floor has few significant bits in its weights. A
+bit-accurate model of this document must match the RTL exactly.
