@@ -54,6 +54,8 @@ test:
 # Elaboration: Yosys reads the whole design
 # ----------------------------------------------------------------------------
 
+# read_slang flattens the design, so the latches of ivm_clock_gate are told
+# apart by their source file rather than by their instance path
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for top in $(TOPS); do for preset in $(PRESETS); do \

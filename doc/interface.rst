@@ -874,12 +874,13 @@ Antenna ``8p + j`` leaves on lane ``j`` of port ``p``. Every port carries the
 One beat on every ``s_ant`` port leaves as exactly one ``m_layer`` beat, in
 order. Layer ``k`` of a subcarrier in group ``g`` is
 
-``z[k] = sat16(round(S[k] 2^(e_ul[g] - 11)))`` with
+``z[k] = sat16(round(S[k] 2^(e_ul[g][k] - 11)))`` with
 ``S[k] = sum_a conj(v[g][k][a]) s[a]``
 
 where ``v`` are the uplink weight mantissas as stored (not conjugated),
 ``s[a]`` is antenna ``a`` (lane ``j`` of port ``p`` for ``a = 8p + j``) and
-``e_ul`` is the signed ``ul_exp`` of the side entry. Rounding and saturation
+``e_ul[g][k]`` is the signed ``ul_exp[k]`` of the side entry, one exponent per
+active layer. Rounding and saturation
 follow section 7.1. ``z[k]`` leaves on lane ``lane(k)``, and lanes that no
 active layer uses carry zero. ``m_layer_tuser[15:0]`` and ``m_layer_tlast``
 are those of port 0.
@@ -1645,7 +1646,7 @@ as zero. ``R`` is 132 beats (8,448 bytes) at the full preset and 12 beats
 A weight occupies 32 bits, with the real mantissa in bits 15:0 and the
 imaginary mantissa in bits 31:16, each sign-extended from 12 bits. The
 downlink weight of layer ``k`` and antenna ``a`` stands for
-``w 2^(dl_exp - 11)`` and the uplink weight for ``v 2^(ul_exp - 11)``
+``w 2^(dl_exp - 11)`` and the uplink weight for ``v 2^(ul_exp[k] - 11)``
 (Ivinghoe-MIMO Numerics Specification, sections 8 and 9). For ``k`` below the
 number ``K`` of set bits of ``own_mask``, the weights are those that the
 engine wrote into the bank, including the zero weights of a collapsed layer.
@@ -1689,11 +1690,11 @@ are zero.
      - 7:0
      - ``dl_exp``, signed
    * - 4
-     - 15:8
-     - ``ul_exp``, signed
-   * - 4
      - 19:16
      - ``rank``, neighbor rows kept
+   * - 5 to 8
+     - 8 (k mod 4) + 7 : 8 (k mod 4) of word 5 + k / 4
+     - ``ul_exp[k]`` of layer ``k`` (0 to 15), signed
 
 8.5 Status records
 ------------------
@@ -2079,8 +2080,9 @@ output, but never in fewer. Every gate is also open while ``rst_n`` is low.
    * - ``ENG_ORTH``, ``ENG_PROJ``
      - the unit owns the vector engine or has not yet finished its group,
        which never happens for a group with an empty nulling set
-   * - ``ENG_SOLVE``, ``ENG_CHOL``
-     - Gram entries are sent, a group waits for or runs its solve, and for
-       three cycles after a solve ends. The Cholesky runs inside the solve on
-       the solve clock, so both bits are equal and ``unit_clk_en_i[ENG_CHOL]``
-       is not used.
+   * - ``ENG_SOLVE``
+     - Gram entries are sent, a group waits for or runs its solve, for three
+       cycles after a solve ends, and while ``ENG_CHOL`` is active
+   * - ``ENG_CHOL``
+     - the Cholesky factorization has work or operations in flight. Its gate
+       sits inside the solve, behind the solve gate

@@ -139,6 +139,9 @@ module ivm_axi_master_pack
     };
   endfunction
 
+  // Uplink exponents, four layers per word
+  localparam int SIDE_UL_EXP_WORD = 5;
+
   logic [    WORDS-1:0][      31:0] beat_words;
   logic [MAX_LAYER-1:0][GAIN_W-1:0] gain_now;
 
@@ -156,8 +159,10 @@ module ivm_axi_master_pack
         beat_words[1][31:16] = side_rd_rsp_i.side.collapsed;
         {beat_words[3], beat_words[2]} = side_rd_rsp_i.side.layer_map;
         beat_words[4][7:0]   = side_rd_rsp_i.side.dl_exp;
-        beat_words[4][15:8]  = side_rd_rsp_i.side.ul_exp;
         beat_words[4][19:16] = 4'(side_rd_rsp_i.side.rank);
+        for (int layer = 0; layer < MAX_LAYER; layer++) begin
+          beat_words[SIDE_UL_EXP_WORD+layer/4][8*(layer%4)+:8] = side_rd_rsp_i.side.ul_exp[layer];
+        end
       end
       BEAT_GAIN: begin
         for (int layer = 0; layer < MAX_LAYER; layer++) begin

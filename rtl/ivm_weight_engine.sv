@@ -510,6 +510,7 @@ module ivm_weight_engine
 
   logic [5:0] pivot_hits;
   side_wr_t   solve_side_wr;
+  logic       chol_active;
 
   ivm_solve #(
       .CFG         (CFG),
@@ -533,7 +534,9 @@ module ivm_weight_engine
       .vop_rsp_i     (solve_vop_rsp),
       .ws_wr_o       (ws_wr_o),
       .side_wr_o     (solve_side_wr),
-      .pivot_hits_o  (pivot_hits)
+      .pivot_hits_o  (pivot_hits),
+      .chol_active_o (chol_active),
+      .chol_clk_en_i (unit_clk_en_i[ENG_CHOL])
   );
 
   // The solve keeps only the group of its job, so the rank of the group
@@ -597,8 +600,10 @@ module ivm_weight_engine
     unit_active_o[ENG_ORTH]  = unit_active[UNIT_ORTH];
     unit_active_o[ENG_PROJ]  = unit_active[UNIT_PROJ];
     unit_active_o[ENG_GRAM]  = unit_active[UNIT_GRAM];
-    unit_active_o[ENG_CHOL]  = unit_active[UNIT_SOLVE];
-    unit_active_o[ENG_SOLVE] = unit_active[UNIT_SOLVE];
+    unit_active_o[ENG_CHOL]  = chol_active;
+    // The Cholesky gate sits behind the solve gate, so the solve clock runs
+    // whenever the Cholesky does
+    unit_active_o[ENG_SOLVE] = unit_active[UNIT_SOLVE] || chol_active;
   end
 
   // Collapsed layers of each written group
