@@ -70,8 +70,8 @@ The findings of the first review are listed below.
      - The engine drains whenever the next group cannot start, so solve(g)
        runs alone once its factorization is done.
      - Top level: ``test_top_slots.py`` case ``slot_end_without_next``.
-       ``test_vec_weight_engine.py`` drains at the end of a slot, under the
-       drain assertion of ``ivm_weight_engine``.
+       ``test_weight_engine.py`` drains after the last group of every case
+       list, under the drain assertion of ``ivm_weight_engine``.
    * - 5
      - With 1.5 symbols each of downlink lead and uplink lag, about 144,800
        cycles remain for a slot's weights, less than 68 x 2,400.

@@ -100,6 +100,21 @@ SYMBOL_CNT_W  = 8
 DESC_LEVEL_W  = 5
 AXIL_ADDR_W   = 12
 AXIL_DATA_W   = 32
+LAYER_W       = 4
+NULL_W        = 3
+EXP_W         = 8
+CHAN_ROW_W    = 5
+CHAN_DATA_W   = 512
+WS_WORD_W     = 384
+GAIN_W        = 24
+GRAM_W        = 48
+VEC_ELEM_W    = 18
+VEC_DOT_W     = 48
+VEC_POWER_W   = 40
+VEC_ROW_W     = 7
+VEC_SHIFT_W   = 6
+VEC_TAG_W     = 8
+VEC_DATA_W    = 16 * 2 * VEC_ELEM_W
 
 # ----------------------------------------------------------------------------
 # Layouts
@@ -236,3 +251,135 @@ def unpack_pair(layout, word):
     """Split a two-element packed array of ``layout`` into [element 0, element 1]."""
     mask = (1 << layout.width) - 1
     return [layout.unpack(int(word) & mask), layout.unpack((int(word) >> layout.width) & mask)]
+
+
+# ----------------------------------------------------------------------------
+# Weight engine
+# ----------------------------------------------------------------------------
+
+GROUP = Layout("ivm_group_t", [
+    ("task_info", TASK),
+    ("muted",     1),
+    ("buf_index", 2),
+    ("group_exp", EXP_W),
+])
+
+GROUP_REQ = Layout("ivm_group_req_t", [
+    ("valid",      1),
+    ("group_info", GROUP),
+])
+
+BUF_RD_REQ = Layout("ivm_buf_rd_req_t", [
+    ("valid",     1),
+    ("buf_index", 2),
+    ("row",       CHAN_ROW_W),
+    ("beat",      2),
+])
+
+BUF_RD_RSP = Layout("ivm_buf_rd_rsp_t", [
+    ("valid", 1),
+    ("data",  CHAN_DATA_W),
+])
+
+BUF_RELEASE = Layout("ivm_buf_release_t", [
+    ("valid",     1),
+    ("buf_index", 2),
+])
+
+ENGINE_JOB = Layout("ivm_engine_job_t", [
+    ("valid",      1),
+    ("group_info", GROUP),
+    ("copy",       1),
+])
+
+GRAM_HDR = Layout("ivm_gram_hdr_t", [
+    ("num_layer", LAYER_W + 1),
+    ("dl_reg",    GRAM_W),
+    ("ul_noise",  GRAM_W),
+])
+
+GRAM_ENTRY = Layout("ivm_gram_entry_t", [
+    ("valid", 1),
+    ("first", 1),
+    ("last",  1),
+    ("row",   LAYER_W),
+    ("col",   LAYER_W),
+    ("re",    GRAM_W),
+    ("im",    GRAM_W),
+    ("hdr",   GRAM_HDR),
+])
+
+VOP_REQ = Layout("ivm_vop_req_t", [
+    ("valid",   1),
+    ("op",      3),
+    ("row_a",   VEC_ROW_W),
+    ("row_b",   VEC_ROW_W),
+    ("coef_re", VEC_ELEM_W),
+    ("coef_im", VEC_ELEM_W),
+    ("shift",   VEC_SHIFT_W),
+    ("first",   1),
+    ("last",    1),
+    ("quarter", 2),
+    ("data",    VEC_DATA_W),
+    ("tag",     VEC_TAG_W),
+])
+
+VOP_RSP = Layout("ivm_vop_rsp_t", [
+    ("ready",     1),
+    ("valid",     1),
+    ("op",        3),
+    ("tag",       VEC_TAG_W),
+    ("dot_re",    VEC_DOT_W),
+    ("dot_im",    VEC_DOT_W),
+    ("power_max", VEC_POWER_W),
+    ("data",      VEC_DATA_W),
+])
+
+VOP_NAMES = ["VOP_DOT", "VOP_UPDATE", "VOP_SCALE", "VOP_POWER", "VOP_WRITE", "VOP_READ",
+             "VOP_COPY"]
+
+SIDE = Layout("ivm_side_t", [
+    ("muted",     1),
+    ("own_mask",  MAX_LAYER),
+    ("layer_map", Array(LANE_W, MAX_LAYER)),
+    ("dl_exp",    EXP_W),
+    ("ul_exp",    EXP_W),
+    ("collapsed", MAX_LAYER),
+    ("rank",      NULL_W + 1),
+])
+
+WS_WR = Layout("ivm_ws_wr_t", [
+    ("valid",   1),
+    ("bank",    1),
+    ("slot",    SLOT_W),
+    ("dir",     1),
+    ("group",   GROUP_W),
+    ("layer",   LAYER_W),
+    ("quarter", 2),
+    ("data",    WS_WORD_W),
+])
+
+SIDE_WR = Layout("ivm_side_wr_t", [
+    ("valid", 1),
+    ("bank",  1),
+    ("slot",  SLOT_W),
+    ("group", GROUP_W),
+    ("side",  SIDE),
+    ("gain",  Array(GAIN_W, MAX_LAYER)),
+    ("error", Array(GAIN_W, MAX_LAYER)),
+])
+
+ENGINE_STATUS = Layout("ivm_engine_status_t", [
+    ("busy",             1),
+    ("rank_drops",       NULL_W + 1),
+    ("collapsed_layers", LAYER_W + 1),
+    ("pivot_hits",       LAYER_W + 2),
+])
+
+DIR_DL = 0
+DIR_UL = 1
+
+
+def signed(value, width):
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value

@@ -10,109 +10,11 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-from common.packed import TASK, CTRL, Array, Layout
+from common.packed import (CTRL, DIR_DL, DIR_UL, ENGINE_JOB, GRAM_ENTRY, SIDE_WR,
+                           VOP_NAMES, VOP_REQ, VOP_RSP, WS_WR, signed)
 from model import numerics as num
 
 CLK_PERIOD_PS = 2713
-
-# ----------------------------------------------------------------------------
-# Struct layouts
-# ----------------------------------------------------------------------------
-
-GROUP = Layout("ivm_group_t", [
-    ("task_info", TASK),
-    ("muted",     1),
-    ("buf_index", 2),
-    ("group_exp", 8),
-])
-
-ENGINE_JOB = Layout("ivm_engine_job_t", [
-    ("valid",      1),
-    ("group_info", GROUP),
-    ("copy",       1),
-])
-
-GRAM_HDR = Layout("ivm_gram_hdr_t", [
-    ("num_layer", 5),
-    ("dl_reg",    48),
-    ("ul_noise",  48),
-])
-
-GRAM_ENTRY = Layout("ivm_gram_entry_t", [
-    ("valid", 1),
-    ("first", 1),
-    ("last",  1),
-    ("row",   4),
-    ("col",   4),
-    ("re",    48),
-    ("im",    48),
-    ("hdr",   GRAM_HDR),
-])
-
-VOP_REQ = Layout("ivm_vop_req_t", [
-    ("valid",   1),
-    ("op",      3),
-    ("row_a",   7),
-    ("row_b",   7),
-    ("coef_re", 18),
-    ("coef_im", 18),
-    ("shift",   6),
-    ("first",   1),
-    ("last",    1),
-    ("quarter", 2),
-    ("data",    16 * 36),
-    ("tag",     8),
-])
-
-VOP_RSP = Layout("ivm_vop_rsp_t", [
-    ("ready",     1),
-    ("valid",     1),
-    ("op",        3),
-    ("tag",       8),
-    ("dot_re",    48),
-    ("dot_im",    48),
-    ("power_max", 40),
-    ("data",      16 * 36),
-])
-
-SIDE = Layout("ivm_side_t", [
-    ("muted",     1),
-    ("own_mask",  16),
-    ("layer_map", Array(4, 16)),
-    ("dl_exp",    8),
-    ("ul_exp",    8),
-    ("collapsed", 16),
-    ("rank",      4),
-])
-
-WS_WR = Layout("ivm_ws_wr_t", [
-    ("valid",   1),
-    ("bank",    1),
-    ("slot",    8),
-    ("dir",     1),
-    ("group",   7),
-    ("layer",   4),
-    ("quarter", 2),
-    ("data",    384),
-])
-
-SIDE_WR = Layout("ivm_side_wr_t", [
-    ("valid", 1),
-    ("bank",  1),
-    ("slot",  8),
-    ("group", 7),
-    ("side",  SIDE),
-    ("gain",  Array(24, 16)),
-    ("error", Array(24, 16)),
-])
-
-VOP_NAMES = ["VOP_DOT", "VOP_UPDATE", "VOP_SCALE", "VOP_POWER", "VOP_WRITE", "VOP_READ",
-             "VOP_COPY"]
-DIR_DL, DIR_UL = 0, 1
-
-
-def signed(value, width):
-    return num.to_signed(value, width)
 
 
 # ----------------------------------------------------------------------------
@@ -199,7 +101,10 @@ class SolveBench:
         self.ws_writes = []
         self.side_writes = []
         self.pivot_hits = 0
+        self.hits_by_side = []
+        self.stray_hits = []
         self.done = 0
+        self.done_cycles = []
         self.requests = 0
         self.factor_ready = 0
         self.job_ready = 0
@@ -229,6 +134,32 @@ class SolveBench:
     def stop(self):
         for task in self.tasks:
             task.cancel()
+
+    async def interrupt(self, case, after_requests, limit=20000):
+        """Start one group, then reset the unit once the solve has issued some requests."""
+        dut = self.dut
+        traffic = cocotb.start_soon(self.run_groups([case]))
+        await self.wait_until(lambda: self.requests >= after_requests, limit,
+                              f"{after_requests} engine requests")
+        traffic.cancel()
+        side_before = len(self.side_writes)
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.gram_words = []
+        self.job_word = None
+        self.pending = []
+        self.last_due = 0
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+        assert side_before == 0, "the group finished before the reset"
+        self.ws_writes = []
+        self.side_writes = []
+        self.side_cycles = []
+        self.hits_by_side = []
+        self.stray_hits = []
+        self.done = 0
+        self.done_cycles = []
+        self.pivot_hits = 0
 
     # ---- clock loop --------------------------------------------------------
 
@@ -269,8 +200,13 @@ class SolveBench:
             del side["valid"]
             self.side_writes.append(side)
             self.side_cycles.append(self.cycle)
+            self.hits_by_side.append(int(dut.pivot_hits_o.value))
+        elif int(dut.pivot_hits_o.value):
+            self.stray_hits.append(self.cycle)
         self.pivot_hits += int(dut.pivot_hits_o.value)
-        self.done += int(dut.done_o.value)
+        if int(dut.done_o.value):
+            self.done += 1
+            self.done_cycles.append(self.cycle)
         self.factor_ready = int(dut.factor_ready_o.value)
         self.job_ready = int(dut.job_ready_o.value)
         if self.job_word is not None and self.job_ready:
@@ -344,26 +280,38 @@ class SolveBench:
 
     def check(self, cases, pivot_floor, dl_power_limit):
         log = self.dut._log
-        want_words, want_sides, want_hits = [], [], 0
+        want_words, want_sides, want_hits = [], [], []
         for case in cases:
             weights = case.expected(pivot_floor, dl_power_limit)
             words, side = expected_writes(case, weights)
             want_words += words
             want_sides.append(side)
-            want_hits += weights.pivot_hits
+            want_hits.append(weights.pivot_hits)
         errors = compare_writes(self.ws_writes, want_words, self.side_writes, want_sides,
                                 [case.label for case in cases])
-        if self.pivot_hits != want_hits:
-            errors.append(f"pivot_hits_o summed to {self.pivot_hits}, expected {want_hits}")
+        if self.hits_by_side != want_hits:
+            errors.append(f"pivot_hits_o in the side entry cycles {self.hits_by_side}, "
+                          f"expected {want_hits}")
+        if self.stray_hits:
+            errors.append(f"pivot_hits_o nonzero outside a side entry, cycles "
+                          f"{self.stray_hits[:4]}")
         if self.done != len(cases):
             errors.append(f"{self.done} done pulses for {len(cases)} jobs")
+
+        # Side entry one cycle after done, or with it for a muted group
+        for index, (case, done, side) in enumerate(zip(cases, self.done_cycles,
+                                                       self.side_cycles)):
+            delay = 0 if case.muted else 1
+            if side - done != delay:
+                errors.append(f"group {index} ({case.label}): side entry {side - done} cycles "
+                              f"after done_o, expected {delay}")
         if self.pending:
             errors.append(f"{len(self.pending)} engine responses never delivered")
         for line in errors[:12]:
             log.error(line)
         assert not errors, f"{len(errors)} mismatches against the model, first: {errors[0]}"
         log.info("%d groups, %d weight words, %d engine requests, %d pivot hits",
-                 len(cases), len(self.ws_writes), self.requests, self.pivot_hits)
+                 len(cases), len(self.ws_writes), self.requests, sum(self.hits_by_side))
 
 
 def compare_writes(got_words, want_words, got_sides, want_sides, labels):

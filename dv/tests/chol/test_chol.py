@@ -119,6 +119,19 @@ class CaseMaker:
         return self.make(f"tiny K={layers}", rows,
                          random_mask(self.rng, layers, self.max_layer), 0, 1, group_exp)
 
+    def repeated(self, layers, peak, dl_reg, ul_noise, group_exp=0):
+        """Row 1 a copy of row 0, so the second pivot is zero before the term."""
+        rows = quantize(gaussian_rows(self.rng, layers, self.num_ant), peak)
+        rows[1] = rows[0]
+        return self.make(f"repeated row K={layers} peak={peak:.0f}", rows,
+                         random_mask(self.rng, layers, self.max_layer), dl_reg, ul_noise,
+                         group_exp)
+
+    def small(self, layers, peak=9):
+        rows = quantize(gaussian_rows(self.rng, layers, self.num_ant), peak)
+        return self.make(f"small rows K={layers}", rows,
+                         random_mask(self.rng, layers, self.max_layer), 3, 1, 0)
+
     def muted(self, layers):
         return self.make("muted", [], random_mask(self.rng, layers, self.max_layer), 5, 7,
                          muted=True)
@@ -128,14 +141,17 @@ class CaseMaker:
 # Runs
 # ----------------------------------------------------------------------------
 
-async def run_cases(dut, cases, seed, floor_hits=False, **ctrl_changes):
+async def run_cases(dut, cases, seed, floor_hits=False, ready_rate=0.8, interrupted=None,
+                    **ctrl_changes):
     ctrl = dict(RESET_CTRL, **ctrl_changes)
     if floor_hits:
         hits = sum(case.expected(ctrl["pivot_floor"], ctrl["dl_power_limit"]).pivot_hits
                    for case in cases)
         assert hits > 0, "the cases no longer reach the pivot floor"
-    bench = SolveBench(dut, random.Random(seed), num_ant=sizes()[0])
+    bench = SolveBench(dut, random.Random(seed), num_ant=sizes()[0], ready_rate=ready_rate)
     await bench.start(ctrl)
+    if interrupted is not None:
+        await bench.interrupt(interrupted, after_requests=4 * len(interrupted.rows) + 8)
     trace_file = os.environ.get("VNUM_TRACE")
     if trace_file:
         bench.engine.trace = []
@@ -231,6 +247,39 @@ async def solve_small_rows(dut):
 
 
 @cocotb.test()
+async def solve_factor_edges(dut):
+    """Repeated rows at full scale, a clamped term, small rows and one layer."""
+    num_ant, max_layer = sizes()
+    maker = CaseMaker(29, num_ant, max_layer)
+    cases = [maker.repeated(max_layer, 32767, 0, 1 << 36, group_exp=-16),
+             maker.repeated(2, 30000, 0, 0),
+             maker.repeated(max_layer, 2 ** 14.5, 0xFFFFFFFF, 0xFFFFFFFF, group_exp=-24),
+             maker.small(max_layer), maker.small(1, peak=20000), maker.random(layers=1)]
+    await run_cases(dut, cases, seed=29)
+
+
+@cocotb.test()
+async def solve_slow_engine(dut):
+    """Half the engine cycles refused, and a power limit below one layer."""
+    num_ant, max_layer = sizes()
+    maker = CaseMaker(34, num_ant, max_layer)
+    cases = [maker.random(layers=max_layer), maker.muted(max_layer),
+             maker.random(group_exp=3), maker.zero_row(max_layer, [max_layer - 1]),
+             maker.repeated(max_layer, 30000, 0, 0), maker.random()]
+    await run_cases(dut, cases, seed=34, ready_rate=0.5, dl_power_limit=0x0900)
+
+
+@cocotb.test()
+async def solve_reset_mid_group(dut):
+    """A reset in the middle of a solve leaves no write behind, and the next groups match."""
+    num_ant, max_layer = sizes()
+    maker = CaseMaker(35, num_ant, max_layer)
+    interrupted = maker.random(layers=max_layer)
+    cases = [maker.random(layers=max_layer), maker.muted(2), maker.random()]
+    await run_cases(dut, cases, seed=35, interrupted=interrupted)
+
+
+@cocotb.test()
 async def solve_power_limit(dut):
     num_ant, max_layer = sizes()
     for seed, limit in ((30, 0x0400), (31, 0), (32, 0xFFFF), (33, 0x0001)):
@@ -255,6 +304,40 @@ def test_chol(preset):
     os.environ["VNUM_PRESET"] = preset
     runner.run("ivm_solve", "test_chol", solve_sources(), preset=preset,
                build_name=f"vnum_solve_{preset}")
+
+
+@pytest.mark.parametrize("num_ant,layers", [(64, 16), (16, 4)])
+def test_model_factor_against_float(num_ant, layers):
+    """The model factor of well-conditioned matrices stays close to NumPy's Cholesky."""
+    maker = CaseMaker(40 + layers, num_ant, layers)
+    checked = 0
+    for case in [maker.random(layers=layers) for _ in range(4)] + [maker.random(layers=1)]:
+        users = num.active_users(case.own_mask)
+        rows = [case.rows[user] for user in users]
+        engine = num.VectorEngine(num_ant)
+        for k, (re, im) in enumerate(rows):
+            engine.load_row(k, re, im)
+        gram = num.gram_matrix(num.gram_upper(engine, list(range(len(rows)))), len(rows))
+        for term in (num.scale_term(case.dl_reg, case.group_exp),
+                     num.scale_term(case.ul_noise, case.group_exp)):
+            factor = num.cholesky(gram, term, 0x100)
+            size = len(rows)
+            matrix = np.zeros((size, size), complex)
+            for k in range(size):
+                for j in range(k, size):
+                    matrix[k, j] = complex(*gram[k][j])
+                    matrix[j, k] = np.conj(matrix[k, j])
+            matrix = (matrix + term * np.eye(size)) * 2.0 ** -factor.sh
+            assert factor.hits == 0 and np.linalg.cond(matrix) < 1e3
+            reference = np.linalg.cholesky(matrix)
+            for i in range(size):
+                ratio = factor.y[i] * 2.0 ** (-16 - factor.k[i]) * reference[i, i].real
+                assert abs(ratio - 1) < 1e-3, f"pivot {i}: ratio {ratio}"
+                for m in range(i):
+                    error = abs(complex(*factor.lower[i][m]) - reference[i, m])
+                    assert error < 16, f"L[{i}][{m}] off NumPy by {error}"
+            checked += 1
+    assert checked == 10
 
 
 @pytest.mark.parametrize("num_ant,layers", [(64, 16), (64, 1), (16, 4)])

@@ -3,12 +3,14 @@
 # Weight engine bit-exact and group rate
 # ============================================================================
 
+import collections
 import os
 import pathlib
 import random
 import sys
 
 import numpy as np
+import pytest
 
 DV = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).resolve().parent
@@ -18,14 +20,16 @@ for path in (DV, HERE, DV / "tests" / "chol"):
 
 import cocotb  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer  # noqa: E402
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer  # noqa: E402
 
 import engine_bench as bench  # noqa: E402
+import vec_bench as vec  # noqa: E402
 from common import runner  # noqa: E402
-from common.packed import CTRL, Layout  # noqa: E402
+from common.packed import (BUF_RD_REQ, BUF_RD_RSP, BUF_RELEASE, CTRL,  # noqa: E402
+                           ENGINE_JOB, ENGINE_STATUS, GRAM_ENTRY, GROUP_REQ, SIDE_WR,
+                           VOP_REQ, WS_WR, signed)
 from model import numerics as num  # noqa: E402
-from solve_bench import GROUP, SIDE_WR, WS_WR, GroupCase, compare_writes, \
-    expected_writes  # noqa: E402
+from solve_bench import GroupCase, compare_writes, expected_writes  # noqa: E402
 
 CLK_PERIOD_PS     = 2713
 BUF_READ_LATENCY  = 3
@@ -34,14 +38,6 @@ GROUP_TARGET      = 2400
 RESET_CTRL = {"enable": 1, "num_group_active": 68, "rank_threshold": 0x100,
               "collapse_ratio": 0x100, "pivot_floor": 0x100, "dl_power_limit": 0x4000,
               "watchdog_limit": 0x4000}
-
-GROUP_REQ = Layout("ivm_group_req_t", [("valid", 1), ("group_info", GROUP)])
-BUF_RD_REQ = Layout("ivm_buf_rd_req_t", [("valid", 1), ("buf_index", 2), ("row", 5),
-                                         ("beat", 2)])
-BUF_RD_RSP = Layout("ivm_buf_rd_rsp_t", [("valid", 1), ("data", 512)])
-BUF_RELEASE = Layout("ivm_buf_release_t", [("valid", 1), ("buf_index", 2)])
-ENGINE_STATUS = Layout("ivm_engine_status_t", [("busy", 1), ("rank_drops", 4),
-                                               ("collapsed_layers", 5), ("pivot_hits", 6)])
 
 
 # ----------------------------------------------------------------------------
@@ -74,6 +70,9 @@ class EngineBench:
         dut.ctrl_i.value = CTRL.pack(**ctrl)
         dut.group_req_i.value = 0
         dut.buf_rd_rsp_i.value = 0
+
+        # The top level ties the unit clock enables to the activity outputs
+        dut.unit_clk_en_i.value = (1 << len(dut.unit_clk_en_i)) - 1
         dut.rst_n.value = 0
         await Timer(1, unit="ns")
         self.tasks = [cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, unit="ps",
@@ -113,8 +112,11 @@ class EngineBench:
             if entry is None:
                 self.errors.append(f"cycle {self.cycle}: read of empty entry {read}")
                 data = 0
+            elif (read["row"], read["beat"]) not in entry:
+                self.errors.append(f"cycle {self.cycle}: read of absent row {read}")
+                data = 0
             else:
-                data = entry.get((read["row"], read["beat"]), 0)
+                data = entry[(read["row"], read["beat"])]
             self.pending_reads.append((self.cycle + BUF_READ_LATENCY, data))
         release = BUF_RELEASE.unpack(dut.buf_release_o.value)
         if release["valid"]:
@@ -152,8 +154,28 @@ class EngineBench:
                 rows[(8 + user, beat)] = num_pack16(re[lanes], im[lanes])
         return rows
 
-    async def run(self, cases, limit=40000):
+    async def reset(self, cycles=3):
+        """Core reset in mid-traffic; the buffer and the store side start empty."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.request = None
+        self.pending_reads = []
+        self.entries = [None] * BUF_ENTRIES
+        self.free = list(range(BUF_ENTRIES))
+        self.handed = []
+        await ClockCycles(dut.clk, cycles)
+        dut.rst_n.value = 1
+        self.ws_writes = []
+        self.side_writes = []
+        self.side_cycles = []
+        self.pivot_hits = 0
+        self.errors = []
+
+    async def run(self, cases, limit=40000, gap_chance=0.0):
         for index, case in enumerate(cases):
+            if self.rng.random() < gap_chance:
+                await ClockCycles(self.dut.clk, self.rng.randint(1, 400))
             for _ in range(limit):
                 if self.request is None and (case.muted or self.free):
                     break
@@ -236,12 +258,19 @@ def random_mask(rng, layers, max_layer):
     return sum(1 << int(u) for u in rng.choice(max_layer, size=layers, replace=False))
 
 
-async def run_cases(dut, cases, seed, **changes):
+async def run_cases(dut, cases, seed, gap_chance=0.0, interrupted=(), reset_after=0,
+                    **changes):
     ctrl = dict(RESET_CTRL, **changes)
     engine = EngineBench(dut, random.Random(seed), sizes()[0])
     await engine.start(ctrl)
     try:
-        await engine.run(cases)
+        if interrupted:
+            traffic = cocotb.start_soon(engine.run(interrupted))
+            await ClockCycles(dut.clk, reset_after)
+            traffic.cancel()
+            assert len(engine.side_writes) < len(interrupted), "traffic ended before the reset"
+            await engine.reset()
+        await engine.run(cases, gap_chance=gap_chance)
     finally:
         engine.stop()
     engine.check(cases, ctrl)
@@ -272,6 +301,49 @@ async def weight_engine_mixed(dut):
 
 
 @cocotb.test()
+async def weight_engine_extremes(dut):
+    """Extreme group exponents and terms, so the Gram header saturates or rounds to zero."""
+    num_ant, max_layer = sizes()
+    rng = np.random.default_rng(53)
+    full = (1 << max_layer) - 1
+    cases = []
+    for index, (group_exp, dl_reg, ul_noise) in enumerate(
+            [(-128, 0xFFFFFFFF, 0x1234), (127, 0xFFFFFFFF, 0xFFFFFFFF), (-40, 0, 1),
+             (-24, 1, 0xFFFFFFFF), (8, 0x1234, 0)]):
+        case = make_case(rng, index, full if index % 2 else random_mask(rng, 3, max_layer),
+                         num_ant, label=f"group_exp {group_exp}")
+        case.group_exp, case.dl_reg, case.ul_noise = group_exp, dl_reg, ul_noise
+        cases.append(case)
+    await run_cases(dut, cases, seed=53)
+
+
+@cocotb.test()
+async def weight_engine_gaps(dut):
+    """Random layer counts and muted groups, with long gaps in the ingest offers."""
+    num_ant, max_layer = sizes()
+    rng = np.random.default_rng(54)
+    cases = []
+    for index in range(10):
+        layers = int(rng.integers(1, max_layer + 1))
+        cases.append(make_case(rng, index, random_mask(rng, layers, max_layer), num_ant,
+                               muted=bool(rng.random() < 0.25), label=f"K={layers}"))
+    await run_cases(dut, cases, seed=54, gap_chance=0.5)
+
+
+@cocotb.test()
+async def weight_engine_reset(dut):
+    """A core reset in the middle of a group, then groups from the first cycle after it."""
+    num_ant, max_layer = sizes()
+    rng = np.random.default_rng(55)
+    full = (1 << max_layer) - 1
+    interrupted = [make_case(rng, index, full, num_ant) for index in range(3)]
+    cases = [make_case(rng, index, full, num_ant) for index in range(3, 6)]
+    cases.insert(1, make_case(rng, 6, full, num_ant, muted=True, label="muted"))
+    await run_cases(dut, cases, seed=55, interrupted=interrupted,
+                    reset_after=int(rng.integers(300, 1500)))
+
+
+@cocotb.test()
 async def weight_engine_rate(dut):
     """Back-to-back groups at the preset maximum of layers."""
     num_ant, max_layer = sizes()
@@ -290,10 +362,263 @@ async def weight_engine_rate(dut):
 
 
 # ----------------------------------------------------------------------------
+# Vector engine, load and Gram phases on their own
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def vec_random_ops(dut):
+    """Random op mix over a few rows, so that most requests meet a hazard."""
+    num_ant, _ = sizes()
+    rng = random.Random(7 + num_ant)
+    await vec.start_clock(dut, ["vop_req_i"])
+    driver = vec.VecDriver(dut, num_ant)
+    rows = [0, 7, num.ROW_OWN0, num.ROW_OWN0 + 1, num.ROW_OWN1 + 15, num.ROW_DL,
+            num.NUM_ROW - 1]
+    setup = []
+    for row in rows:
+        setup += vec.write_row(rng, row, num_ant)
+    await driver.run(setup)
+    count = 1500 if num_ant == 16 else 600
+    await driver.run(vec.random_requests(rng, num_ant, count, rows), idle_chance=0.2, rng=rng)
+    await driver.run(vec.random_requests(rng, num_ant, count // 2, rows))
+    assert not driver.errors, "\n".join(driver.errors[:20])
+    dut._log.info("%d requests in %d cycles", len(driver.accept_cycles), driver.cycle)
+
+
+@cocotb.test()
+async def vec_dot_rate(dut):
+    """136 independent dot products issue back to back, then a dependent read waits."""
+    num_ant, _ = sizes()
+    rng = random.Random(11)
+    await vec.start_clock(dut, ["vop_req_i"])
+    driver = vec.VecDriver(dut, num_ant)
+    setup = []
+    for user in range(16):
+        setup += vec.write_row(rng, num.ROW_OWN0 + user, num_ant)
+    await driver.run(setup)
+
+    dots = [dict(op="VOP_DOT", row_a=num.ROW_OWN0 + k, row_b=num.ROW_OWN0 + j,
+                 tag=(k << 4) | j) for k in range(16) for j in range(k, 16)]
+    driver.accept_cycles.clear()
+    driver.response_cycles.clear()
+    await driver.run(dots)
+    assert not driver.errors, "\n".join(driver.errors[:20])
+    issue_span = driver.accept_cycles[-1] - driver.accept_cycles[0] + 1
+    dut._log.info("136 dots: issue span %d cycles, latency %d", issue_span,
+                  driver.response_cycles[0] - driver.accept_cycles[0])
+    assert issue_span == 136
+
+    chain = [dict(op="VOP_SCALE", row_a=num.ROW_OWN0, row_b=num.ROW_DL, coef_re=1 << 15,
+                  coef_im=0, shift=15, tag=1),
+             dict(op="VOP_DOT", row_a=num.ROW_DL, row_b=num.ROW_DL, tag=2)]
+    await driver.run(chain)
+    assert not driver.errors, "\n".join(driver.errors[:20])
+
+    # Idle lanes hold their multiplier operands at zero, probed by instance name
+    await ClockCycles(dut.clk, 4)
+    await ReadOnly()
+    for lane in range(num_ant):
+        unit = dut.g_lane[lane].u_lane
+        operands = [int(reg.value) for reg in (unit.x_re_q, unit.x_im_q, unit.y_re_q,
+                                               unit.y_im_q)]
+        assert operands == [0, 0, 0, 0], f"lane {lane} operands {operands} while idle"
+
+
+def load_writes(group, copy, num_ant):
+    if group["muted"]:
+        return []
+    rows = [(row, num.ROW_BASIS + row) for row in range(8) if group["null_mask"] >> row & 1]
+    rows += [(8 + user, vec.own_row(copy, user)) for user in range(16)
+             if group["own_mask"] >> user & 1]
+    writes = []
+    for buffer_row, target in rows:
+        for beat in range(num_ant // 16):
+            values = group["rows"][buffer_row][16 * beat:16 * beat + 16]
+            writes.append((target, beat, num.pack_lanes([int(v.real) for v in values],
+                                                        [int(v.imag) for v in values])))
+    return writes
+
+
+def buffer_beat(group, row, beat):
+    word = 0
+    for lane in range(16):
+        value = group["rows"][row][16 * beat + lane]
+        word |= ((int(value.real) & 0xFFFF) | (int(value.imag) & 0xFFFF) << 16) << (32 * lane)
+    return word
+
+
+@cocotb.test()
+async def load_backpressure(dut):
+    """Rows land in their rows and quarters under a stalling engine, then one release."""
+    num_ant, num_layer = sizes()
+    rng = random.Random(31 + num_ant)
+    await vec.start_clock(dut, ["job_i", "vop_rsp_i", "buf_rd_rsp_i"])
+    engine = vec.StallingEngine(rng, 0.6)
+    errors = []
+    read_pipe = collections.deque([None] * BUF_READ_LATENCY)
+    for index, group in enumerate(vec.phase_groups(rng, 10, num_ant, num_layer, 0.2)):
+        copy = rng.randrange(2)
+        want = collections.deque(load_writes(group, copy, num_ant))
+        dut.job_i.value = ENGINE_JOB.pack(**vec.job_fields(group, copy))
+        await ReadOnly()
+        while not dut.job_ready_o.value:
+            await RisingEdge(dut.clk)
+            engine.cycle += 1
+            await ReadOnly()
+        await RisingEdge(dut.clk)
+        engine.cycle += 1
+        dut.job_i.value = 0
+        releases = 0
+        done = False
+        for _ in range(2000):
+            response = read_pipe.popleft()
+            if response is None:
+                dut.buf_rd_rsp_i.value = 0
+            else:
+                buf_index, row, beat = response
+                if buf_index != group["buf_index"]:
+                    errors.append(f"group {index}: read of entry {buf_index}")
+                dut.buf_rd_rsp_i.value = BUF_RD_RSP.pack(valid=1,
+                                                         data=buffer_beat(group, row, beat))
+            engine.next_ready()
+            dut.vop_rsp_i.value = engine.response_word()
+            await ReadOnly()
+            read = BUF_RD_REQ.unpack(dut.buf_rd_req_o.value)
+            read_pipe.append((read["buf_index"], read["row"], read["beat"])
+                             if read["valid"] else None)
+            request = VOP_REQ.unpack(dut.vop_req_o.value)
+            if request["valid"] and engine.ready:
+                got = (request["row_b"], request["quarter"], request["data"])
+                if request["op"] != vec.OP_CODE["VOP_WRITE"]:
+                    errors.append(f"group {index}: op {request['op']}")
+                if not want:
+                    errors.append(f"group {index}: extra write {got[:2]}")
+                elif got != want[0]:
+                    errors.append(f"group {index}: write {got[:2]} expected {want[0][:2]}")
+                if want:
+                    want.popleft()
+                engine.accept(request)
+            release = BUF_RELEASE.unpack(dut.buf_release_o.value)
+            if release["valid"]:
+                releases += 1
+                if release["buf_index"] != group["buf_index"] or want and read["valid"]:
+                    errors.append(f"group {index}: early or wrong release {release}")
+            if dut.done_o.value:
+                done = True
+                if want or engine.answers:
+                    errors.append(f"group {index}: done with {len(want)} writes and "
+                                  f"{len(engine.answers)} answers left")
+            await RisingEdge(dut.clk)
+            engine.cycle += 1
+            if done:
+                break
+        if not done:
+            errors.append(f"group {index}: no done")
+        if releases != (0 if group["muted"] else 1):
+            errors.append(f"group {index}: {releases} releases")
+        assert not errors, "\n".join(errors[:20])
+
+
+@cocotb.test()
+async def gram_backpressure(dut):
+    """Dot order, entries and header under a stalling engine."""
+    num_ant, num_layer = sizes()
+    rng = random.Random(41 + num_ant)
+    await vec.start_clock(dut, ["job_i", "vop_rsp_i", "factor_ready_i", "ctrl_i"])
+    engine = vec.StallingEngine(rng, 0.5)
+    errors = []
+    for index, group in enumerate(vec.phase_groups(rng, 8, num_ant, num_layer)):
+        copy = rng.randrange(2)
+        users = num.active_users(group["own_mask"])
+        model = num.VectorEngine(num_ant)
+        for user in users:
+            values = group["rows"][8 + user]
+            model.load_row(vec.own_row(copy, user), [int(v.real) for v in values],
+                           [int(v.imag) for v in values])
+        dots = collections.deque((k, j) for k in range(len(users))
+                                 for j in range(k, len(users)))
+        entries = collections.deque(num.gram_upper(model, [vec.own_row(copy, u)
+                                                           for u in users]))
+        header = dict(num_layer=len(users), dl_reg=num.scale_term(group["dl_reg"], group["exp"]),
+                      ul_noise=num.scale_term(group["ul_noise"], group["exp"]))
+
+        dut.job_i.value = ENGINE_JOB.pack(**vec.job_fields(group, copy))
+        for _ in range(rng.randint(0, 5)):
+            await ReadOnly()
+            if dut.job_ready_o.value:
+                errors.append("job ready without factor_ready")
+            await RisingEdge(dut.clk)
+        dut.factor_ready_i.value = 1
+        await ReadOnly()
+        while not dut.job_ready_o.value:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+        await RisingEdge(dut.clk)
+        dut.job_i.value = 0
+        dut.factor_ready_i.value = 0
+        done = False
+        for _ in range(3000):
+            engine.next_ready()
+            dut.vop_rsp_i.value = engine.response_word()
+            await ReadOnly()
+            request = VOP_REQ.unpack(dut.vop_req_o.value)
+            if request["valid"] and engine.ready:
+                k, j = dots.popleft() if dots else (None, None)
+                want = (vec.OP_CODE["VOP_DOT"],
+                        vec.own_row(copy, users[k]) if k is not None else None,
+                        vec.own_row(copy, users[j]) if j is not None else None)
+                got = (request["op"], request["row_a"], request["row_b"])
+                if got != want:
+                    errors.append(f"group {index}: request {got} expected {want}")
+                engine.accept(request, model.execute("VOP_DOT", row_a=request["row_a"],
+                                                     row_b=request["row_b"]))
+            entry = GRAM_ENTRY.unpack(dut.gram_o.value)
+            if entry["valid"]:
+                k, j, re, im = entries.popleft() if entries else (None, None, None, None)
+                want = dict(row=k, col=j, re=re, im=im, first=int(k == 0 and j == 0),
+                            last=int(k == j == len(users) - 1), hdr=header)
+                got = dict(row=entry["row"], col=entry["col"], re=signed(entry["re"], 48),
+                           im=signed(entry["im"], 48), first=entry["first"],
+                           last=entry["last"], hdr=entry["hdr"])
+                if got != want:
+                    errors.append(f"group {index}: entry {got} expected {want}")
+            if dut.done_o.value:
+                done = True
+                if entries or dots:
+                    errors.append(f"group {index}: done with entries left")
+            await RisingEdge(dut.clk)
+            engine.cycle += 1
+            if done:
+                break
+        if not done:
+            errors.append(f"group {index}: no done")
+        assert not errors, "\n".join(errors[:20])
+
+
+# ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
 
-def test_weight_engine_full():
-    os.environ["VNUM_PRESET"] = "full"
-    runner.run("ivm_weight_engine", "test_weight_engine", ["ivm_top.f"], preset="full",
-               build_name="vnum_weight_engine_full")
+ENGINE_TESTS = ["weight_engine_mixed", "weight_engine_extremes", "weight_engine_gaps",
+                "weight_engine_reset", "weight_engine_rate"]
+UNIT_RUNS = {
+    "ivm_vec_engine": (["ivm_pkg.sv", "ivm_ram_1r1w.sv", "ivm_vec_row_file.sv",
+                        "ivm_vec_adder_tree.sv", "ivm_vec_max_tree.sv", "ivm_vec_lane.sv",
+                        "ivm_vec_engine.sv"], ["vec_random_ops", "vec_dot_rate"]),
+    "ivm_load": (["ivm_pkg.sv", "ivm_fifo.sv", "ivm_load.sv"], ["load_backpressure"]),
+    "ivm_gram": (["ivm_pkg.sv", "ivm_gram.sv"], ["gram_backpressure"]),
+}
+
+
+@pytest.mark.parametrize("preset", ["full", "layout"])
+def test_weight_engine(preset):
+    os.environ["VNUM_PRESET"] = preset
+    runner.run("ivm_weight_engine", "test_weight_engine", ["ivm_top.f"], preset=preset,
+               build_name=f"vnum_weight_engine_{preset}", testcase=ENGINE_TESTS)
+
+
+def run_unit(unit, preset):
+    os.environ["VNUM_PRESET"] = preset
+    sources, tests = UNIT_RUNS[unit]
+    runner.run(unit, "test_weight_engine", sources, preset=preset,
+               build_name=f"vnum_{unit}_{preset}", testcase=tests)

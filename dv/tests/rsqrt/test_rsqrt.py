@@ -33,6 +33,7 @@ def directed_inputs():
     for bit in range(IN_W):
         values += [1 << bit, (1 << bit) + 1, (1 << (bit + 1)) - 1]
     values.append((1 << IN_W) - 1)
+    values += [(1 << 34) - 1, 1 << 47, 3 << 46]
 
     # First and last mantissa of every table index, at an odd and an even exponent
     for index in range(128, 512):
@@ -80,8 +81,11 @@ async def run_inputs(dut, values, rng, gap_probability):
     tags = []
     for value in values:
         await RisingEdge(dut.clk)
+
+        # Idle cycles carry a random input that must not come out
         while rng.random() < gap_probability:
             dut.in_valid_i.value = 0
+            dut.in_x_i.value = rng.getrandbits(IN_W)
             await RisingEdge(dut.clk)
         tag = rng.getrandbits(1)
         tags.append(tag)
@@ -174,7 +178,7 @@ def test_rsqrt_model_accuracy():
         y, k = num.rsqrt(value)
         assert (1 << 16) <= y <= (1 << 17) - 1
         worst = max(worst, abs(y * 2.0 ** (-16 - k) * math.sqrt(value) - 1))
-    assert worst < 2 ** -14
+    assert worst < 2 ** -14.5
 
 
 def test_rsqrt():
