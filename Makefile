@@ -17,7 +17,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all ci lint test elab mutants formal tables clean
+.PHONY: all ci lint test elab mutants formal accuracy tables clean
 
 all: ci
 
@@ -49,6 +49,13 @@ lint:
 
 test:
 	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile dv/tests
+
+# ----------------------------------------------------------------------------
+# Accuracy: the whole sweep against float64, outside CI
+# ----------------------------------------------------------------------------
+
+accuracy:
+	IVM_SWEEP=full $(PYTHON) -m pytest -q -ra dv/tests/engine/test_accuracy.py
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design

@@ -21,6 +21,26 @@ def condition_number(channel):
     return singular[0] / singular[-1]
 
 
+def shaped_channel(rng, num_layer, num_ant, cond=None, one_weak=False):
+    """Rayleigh rows with their singular values respaced to the given condition number.
+
+    The singular values are spaced geometrically, or all but the smallest are
+    made equal with one_weak. The singular vectors and the total power of the
+    draw are kept. Without a condition number the draw is returned as it is.
+    """
+    channel = rayleigh(rng, num_layer, num_ant)
+    if cond is None or num_layer == 1:
+        return channel
+    left, singular, right = np.linalg.svd(channel, full_matrices=False)
+    if one_weak:
+        shaped = np.ones(num_layer)
+        shaped[-1] = 1.0 / cond
+    else:
+        shaped = np.geomspace(1.0, 1.0 / cond, num_layer)
+    shaped *= np.sqrt(np.sum(singular ** 2) / np.sum(shaped ** 2))
+    return (left * shaped) @ right
+
+
 def rayleigh_channel(rng, num_layer, num_ant, max_cond=30.0):
     while True:
         channel = rayleigh(rng, num_layer, num_ant)
