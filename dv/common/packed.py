@@ -343,7 +343,7 @@ SIDE = Layout("ivm_side_t", [
     ("own_mask",  MAX_LAYER),
     ("layer_map", Array(LANE_W, MAX_LAYER)),
     ("dl_exp",    EXP_W),
-    ("ul_exp",    EXP_W),
+    ("ul_exp",    Array(EXP_W, MAX_LAYER)),
     ("collapsed", MAX_LAYER),
     ("rank",      NULL_W + 1),
 ])

@@ -54,12 +54,22 @@ def precode(w_re, w_im, exponent, x_re, x_im):
 
 
 def combine(v_re, v_im, exponent, s_re, s_im):
-    """Layer samples z[k] from the antenna samples s[a], with conj(v)."""
+    """Layer samples z[k] from the antenna samples s[a], with conj(v).
+
+    exponent is one value for every layer or a list with one per layer.
+    """
     t_re = v_re @ s_re + v_im @ s_im
     t_im = v_re @ s_im - v_im @ s_re
-    z_re, sat_re = scale(t_re, exponent)
-    z_im, sat_im = scale(t_im, exponent)
-    return z_re, z_im, sat_re | sat_im
+    if np.ndim(exponent) == 0:
+        z_re, sat_re = scale(t_re, exponent)
+        z_im, sat_im = scale(t_im, exponent)
+        return z_re, z_im, sat_re | sat_im
+    parts = [scale(t_re[k], exponent[k]) + scale(t_im[k], exponent[k])
+             for k in range(len(t_re))]
+    z_re = np.array([part[0] for part in parts], dtype=np.int64)
+    z_im = np.array([part[2] for part in parts], dtype=np.int64)
+    saturated = np.array([part[1] | part[3] for part in parts], dtype=bool)
+    return z_re, z_im, saturated
 
 
 SINR_TABLE = [int(np.floor(256 * np.log2(1 + (2 * m + 1) / 64) + 0.5)) for m in range(32)]
@@ -97,7 +107,7 @@ class GroupEntry:
     own_mask: int
     layer_map: list
     dl_exp: int
-    ul_exp: int
+    ul_exp: object
     weights: dict
     muted: bool = False
     collapsed: int = 0
@@ -117,7 +127,12 @@ class GroupEntry:
         return not self.muted and self.own_mask != 0
 
     def exponent(self, direction):
-        return self.dl_exp if direction == DL else self.ul_exp
+        """The downlink exponent, or the uplink exponents of the active layers."""
+        if direction == DL:
+            return self.dl_exp
+        if np.ndim(self.ul_exp) == 0:
+            return self.ul_exp
+        return [int(value) for value in self.ul_exp[:len(self.users)]]
 
     def word(self, direction, layer, quarter):
         key = (direction, layer, quarter)

@@ -368,11 +368,11 @@ def solve_shifts(factor):
     half = factor.sh // 2
     fb = max(14 + factor.kmin, 16) - half
     return {
-        "fs": [max(k_j + half, 0) for k_j in factor.k],
-        "fu": 16 - half,
+        "fs": [max(k_j + half + 2, 0) for k_j in factor.k],
+        "fu": 14 - half,
         "fb": fb,
-        "bs": [32 - half + k_j - fb for k_j in factor.k],
-        "bu": fb - 16 + half,
+        "bs": [30 - half + k_j - fb for k_j in factor.k],
+        "bu": fb - 14 + half,
     }
 
 
@@ -447,11 +447,15 @@ def downlink_finish(engine, rows, dl_power_limit):
 
 def uplink_finish(engine, rows, own_rows, shifts, sh, group_exp, collapsed):
     gains = [engine.dot(row, own)[0] for row, own in zip(rows, own_rows)]
-    pmax = power_sweep(engine, rows)
-    qu = quant_shift(pmax)
-    ul_exp = sat(qu - shifts["fb"] - sh - group_exp + 11, EXP_W)
-    mant_re = np.array([sat(rnd(engine.re[row], qu), WEIGHT_W) for row in rows])
-    mant_im = np.array([sat(rnd(engine.im[row], qu), WEIGHT_W) for row in rows])
+
+    # One exponent per layer, from the largest lane of its own row
+    peaks = [engine.power(row, first=True) for row in rows]
+    shifts_q = [quant_shift(peak) for peak in peaks]
+    ul_exp = [sat(qu - shifts["fb"] - sh - group_exp + 11, EXP_W) for qu in shifts_q]
+    mant_re = np.array([sat(rnd(engine.re[row], qu), WEIGHT_W)
+                        for row, qu in zip(rows, shifts_q)])
+    mant_im = np.array([sat(rnd(engine.im[row], qu), WEIGHT_W)
+                        for row, qu in zip(rows, shifts_q)])
 
     gain_shift = shifts["fb"] + sh - 23
     gain, error = [], []
@@ -464,7 +468,7 @@ def uplink_finish(engine, rows, own_rows, shifts, sh, group_exp, collapsed):
         value = min(max(value, 0), GAIN_ONE)
         gain.append(value)
         error.append(GAIN_ONE - value)
-    return mant_re, mant_im, ul_exp, gain, error, gains, pmax
+    return mant_re, mant_im, ul_exp, gain, error, gains, peaks
 
 
 # ----------------------------------------------------------------------------
@@ -479,7 +483,7 @@ class GroupResult:
     ul_re: np.ndarray
     ul_im: np.ndarray
     dl_exp: int
-    ul_exp: int
+    ul_exp: list
     gain: list
     error: list
     collapsed: list
@@ -499,8 +503,9 @@ class GroupResult:
         return ((self.dl_re + 1j * self.dl_im) * 2.0 ** (self.dl_exp - 11)).T
 
     def ul_float(self):
-        """V as layers by antennas."""
-        return (self.ul_re + 1j * self.ul_im) * 2.0 ** (self.ul_exp - 11)
+        """V as layers by antennas, each layer with its own exponent."""
+        scale = 2.0 ** (np.asarray(self.ul_exp, dtype=float) - 11)
+        return (self.ul_re + 1j * self.ul_im) * scale[:, np.newaxis]
 
 
 def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_power_limit):
@@ -536,7 +541,7 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
     # Weights
     layer_power = downlink_weights(engine, dl_rows)
     dl_re, dl_im, dl_exp, dl_pmax, cb = downlink_finish(engine, dl_rows, dl_power_limit)
-    ul_re, ul_im, ul_exp, gain, error, raw_gain, ul_pmax = uplink_finish(
+    ul_re, ul_im, ul_exp, gain, error, raw_gain, ul_peaks = uplink_finish(
         engine, ul_rows, own_rows, ul_shifts, ul_factor.sh, group_exp, collapsed)
 
     return GroupResult(
@@ -548,7 +553,7 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
         dl_factor=dl_factor, ul_factor=ul_factor,
         detail={"dl_shifts": dl_shifts, "ul_shifts": ul_shifts,
                 "layer_power": layer_power, "dl_pmax": dl_pmax, "cb": cb,
-                "ul_pmax": ul_pmax, "raw_gain": raw_gain})
+                "ul_peaks": ul_peaks, "raw_gain": raw_gain})
 
 
 # ----------------------------------------------------------------------------
@@ -594,7 +599,7 @@ class GroupWeights:
     dl_words: list
     ul_words: list
     dl_exp: int = 0
-    ul_exp: int = 0
+    ul_exp: list = field(default_factory=lambda: [0] * 16)
     collapsed: int = 0
     rank: int = 0
     gain: list = field(default_factory=lambda: [0] * 16)
@@ -610,7 +615,8 @@ class GroupWeights:
     def side(self):
         return {"muted": int(self.muted), "own_mask": self.own_mask,
                 "layer_map": list(self.layer_map), "dl_exp": self.dl_exp & 0xFF,
-                "ul_exp": self.ul_exp & 0xFF, "collapsed": self.collapsed, "rank": self.rank}
+                "ul_exp": [exponent & 0xFF for exponent in self.ul_exp],
+                "collapsed": self.collapsed, "rank": self.rank}
 
 
 def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
@@ -632,7 +638,7 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
         muted=False, own_mask=own_mask, layer_map=list(layer_map),
         dl_words=weight_words(result.dl_re, result.dl_im),
         ul_words=weight_words(result.ul_re, result.ul_im),
-        dl_exp=result.dl_exp, ul_exp=result.ul_exp,
+        dl_exp=result.dl_exp, ul_exp=list(result.ul_exp) + [0] * (16 - len(users)),
         collapsed=result.collapsed_mask(), gain=gain, error=error,
         pivot_hits=result.pivot_hits, group_exp=group_exp, result=result)
 
@@ -665,12 +671,15 @@ def apply_downlink(w_re, w_im, dl_exp, x_re, x_im):
 
 
 def apply_uplink(v_re, v_im, ul_exp, s_re, s_im):
-    """Layer samples from antenna samples (antennas by subcarriers)."""
+    """Layer samples from antenna samples (antennas by subcarriers), one exponent per layer."""
     v_re = np.asarray(v_re, dtype=np.int64)
     v_im = np.asarray(v_im, dtype=np.int64)
     acc_re = v_re @ s_re + v_im @ s_im
     acc_im = v_re @ s_im - v_im @ s_re
-    return apply_scale(acc_re, ul_exp), apply_scale(acc_im, ul_exp)
+    exponents = np.broadcast_to(np.asarray(ul_exp), (v_re.shape[0],))
+    out_re = np.array([apply_scale(acc_re[k], int(e)) for k, e in enumerate(exponents)])
+    out_im = np.array([apply_scale(acc_im[k], int(e)) for k, e in enumerate(exponents)])
+    return out_re, out_im
 
 
 # ----------------------------------------------------------------------------

@@ -124,7 +124,8 @@ def written_weights(bench_writes, sides, case):
         sets[word["dir"]][1][word["layer"], lanes] = im
     side = next(entry["side"] for entry in sides
                 if (entry["slot"], entry["group"]) == (case.slot, case.group))
-    return sets, signed(side["dl_exp"], 8), signed(side["ul_exp"], 8)
+    ul_exp = [signed(value, 8) for value in side["ul_exp"][:NUM_LAYER]]
+    return sets, signed(side["dl_exp"], 8), ul_exp
 
 
 def figures(plan, sets, dl_exp, ul_exp, dl_power_limit, rng):
@@ -137,7 +138,7 @@ def figures(plan, sets, dl_exp, ul_exp, dl_power_limit, rng):
     evm = ref.evm_db(out_re + 1j * out_im, want)
 
     ul_re, ul_im = sets[1 - DIR_DL]
-    block = (ul_re + 1j * ul_im) * 2.0 ** (ul_exp - 11)
+    block = (ul_re + 1j * ul_im) * 2.0 ** (np.asarray(ul_exp, dtype=float)[:, np.newaxis] - 11)
     exact = ref.mmse_weights(plan.channel, plan.sigma2)
     got = ref.post_combining_sinr_db(block, plan.channel, plan.noise_var)
     expected = ref.post_combining_sinr_db(exact, plan.channel, plan.noise_var)

@@ -297,7 +297,7 @@ async def engine_exponents(dut):
     dut._log.info("%d downlink components at the 16-bit limit", clipped)
     assert clipped > 0, "the loud downlink symbol no longer reaches saturation"
     for plan in plans:
-        dut._log.info("%s: group_exp %d, dl_exp %d, ul_exp %d, collapsed %#x", plan.label,
+        dut._log.info("%s: group_exp %d, dl_exp %d, ul_exp %s, collapsed %#x", plan.label,
                       plan.weights.group_exp, plan.weights.dl_exp, plan.weights.ul_exp,
                       plan.weights.collapsed)
 
