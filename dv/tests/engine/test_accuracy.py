@@ -195,19 +195,12 @@ async def accuracy_sweep(dut):
 # Buckets that miss their target, with the worst case that this module measured
 KNOWN_MISSES = {
     "ci": {
-        ("dl", "cond29weak-snr30"): "downlink EVM -34.1 dB with one weak direction",
-        ("ul", "cond29weak-spread0"): "uplink SINR 10.822 dB off float64 with one weak "
+        ("ul", "cond29weak-spread0"): "uplink SINR 0.396 dB off float64 with one weak "
                                       "direction",
-        ("ul", "condnatural-spread20"): "uplink SINR 1.027 dB off float64, one uplink "
-                                        "exponent per group",
     },
     "full": {
-        ("dl", "cond29weak-snr30"): "downlink EVM -23.4 dB with one weak direction",
-        ("ul", "cond29-spread0"): "uplink SINR 3.579 dB off float64",
-        ("ul", "cond29weak-spread0"): "uplink SINR 16.451 dB off float64 with one weak "
+        ("ul", "cond29weak-spread0"): "uplink SINR 0.427 dB off float64 with one weak "
                                       "direction",
-        ("ul", "condnatural-spread20"): "uplink SINR 1.168 dB off float64, one uplink "
-                                        "exponent per group",
     },
 }
 
