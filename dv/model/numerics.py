@@ -368,8 +368,8 @@ def solve_shifts(factor):
     half = factor.sh // 2
     fb = max(14 + factor.kmin, 16) - half
     return {
-        "fs": [max(k_j + half + 2, 0) for k_j in factor.k],
-        "fu": 14 - half,
+        "fs": [max(k_j + half + 3, 0) for k_j in factor.k],
+        "fu": 13 - half,
         "fb": fb,
         "bs": [30 - half + k_j - fb for k_j in factor.k],
         "bu": fb - 14 + half,
@@ -531,10 +531,10 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
     dl_factor = cholesky(gram, alpha, pivot_floor, collapsed)
     ul_factor = cholesky(gram, sigma2, pivot_floor, collapsed)
 
-    # Solves
+    # Solves on working rows at twice the own rows
     for k in range(num_layer):
-        engine.copy(own_rows[k], dl_rows[k])
-        engine.copy(own_rows[k], ul_rows[k])
+        engine.scale(own_rows[k], dl_rows[k], 2, 0, 0)
+        engine.scale(own_rows[k], ul_rows[k], 2, 0, 0)
     dl_shifts = substitute(engine, dl_rows, dl_factor)
     ul_shifts = substitute(engine, ul_rows, ul_factor)
 

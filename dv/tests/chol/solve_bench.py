@@ -34,11 +34,21 @@ class GroupCase:
     layer_map: list = field(default_factory=lambda: list(range(16)))
     muted: bool = False
     label: str = ""
+    neighbors: dict = field(default_factory=dict)
 
-    def expected(self, pivot_floor, dl_power_limit):
+    @property
+    def null_mask(self):
+        return sum(1 << index for index in self.neighbors)
+
+    def expected(self, pivot_floor, dl_power_limit, **nulling):
+        """Model weights; nulling takes rank_threshold and collapse_ratio."""
+        if self.neighbors:
+            nulling["neighbor_rows"] = self.neighbors
+        else:
+            nulling = {}
         return num.engine_group(self.own_mask, self.layer_map, self.dl_reg, self.ul_noise,
                                 self.rows, self.group_exp, pivot_floor, dl_power_limit,
-                                muted=self.muted)
+                                muted=self.muted, **nulling)
 
     def gram_entries(self):
         users = num.active_users(self.own_mask)

@@ -31,6 +31,7 @@ from solve_bench import GroupCase  # noqa: E402
 
 EVM_TARGET_DB   = -40.0
 SINR_TARGET_DB  = 0.3
+NULL_DEPTH_DB   = 30.0
 UL_SNR_DB       = 20.0
 NUM_LAYER       = 16
 NUM_ANT         = 64
@@ -40,14 +41,15 @@ DL_AMPLITUDE    = 4096.0
 SUBCARRIERS     = 48
 
 # Shapes of cond(H): the natural draw (near 3 at 64 x 16), geometric singular
-# values, or one weak direction beside equal ones
+# values, or one weak direction beside equal ones. With nulls the shape is
+# that of the own and neighbor rows stacked.
 SHAPES = {"natural": (None, False), "10": (10.0, False), "20": (20.0, False),
           "29": (29.0, False), "29weak": (29.0, True)}
 SWEEPS = {
     "ci": {"conds": ["natural", "29", "29weak"], "dl_snrs": [0.0, 30.0],
-           "spreads": [10.0, 20.0], "seeds": [0]},
+           "spreads": [10.0, 20.0], "nulls": [0], "seeds": [0]},
     "full": {"conds": list(SHAPES), "dl_snrs": [0.0, 10.0, 20.0, 30.0],
-             "spreads": [10.0, 20.0], "seeds": list(range(6))},
+             "spreads": [10.0, 20.0], "nulls": [0], "seeds": list(range(6))},
 }
 LEVEL = os.environ.get("IVM_SWEEP", "ci")
 
@@ -60,50 +62,81 @@ def sweep_points(level):
     """Equal-power groups over condition and downlink SNR, then spreads on natural draws."""
     sweep = SWEEPS[level]
     points = []
-    for seed, cond, snr in itertools.product(sweep["seeds"], sweep["conds"], sweep["dl_snrs"]):
-        points.append({"cond": cond, "dl_snr": snr, "spread": 0.0, "seed": seed})
-    for seed, spread in itertools.product(sweep["seeds"], sweep["spreads"]):
-        points.append({"cond": "natural", "dl_snr": sweep["dl_snrs"][-1], "spread": spread,
-                       "seed": seed})
+    for nulls in sweep["nulls"]:
+        for seed, cond, snr in itertools.product(sweep["seeds"], sweep["conds"],
+                                                 sweep["dl_snrs"]):
+            points.append({"cond": cond, "dl_snr": snr, "spread": 0.0, "nulls": nulls,
+                           "seed": seed})
+        for seed, spread in itertools.product(sweep["seeds"], sweep["spreads"]):
+            points.append({"cond": "natural", "dl_snr": sweep["dl_snrs"][-1],
+                           "spread": spread, "nulls": nulls, "seed": seed})
     return points
 
 
-def dl_buckets(level):
-    sweep = SWEEPS[level]
-    return [f"cond{c}-snr{s:g}" for c in sweep["conds"] for s in sweep["dl_snrs"]]
+def dl_name(point):
+    return f"cond{point['cond']}-snr{point['dl_snr']:g}-null{point['nulls']}"
 
 
-def ul_buckets(level):
-    sweep = SWEEPS[level]
-    return [f"cond{c}-spread0" for c in sweep["conds"]] + \
-        [f"condnatural-spread{s:g}" for s in sweep["spreads"]]
+def ul_name(point):
+    return f"cond{point['cond']}-spread{point['spread']:g}-null{point['nulls']}"
+
+
+def null_name(point):
+    return f"cond{point['cond']}-null{point['nulls']}"
+
+
+def buckets(level, name, spread_zero=False, nulled=False):
+    names = []
+    for point in sweep_points(level):
+        if spread_zero and point["spread"] != 0.0 or nulled and not point["nulls"]:
+            continue
+        if name(point) not in names:
+            names.append(name(point))
+    return names
+
+
+def quantize(channel):
+    scaled = channel * CHANNEL_RMS
+    return [(np.clip(np.round(row.real), -32767, 32767).astype(np.int64),
+             np.clip(np.round(row.imag), -32767, 32767).astype(np.int64)) for row in scaled]
 
 
 def plan_point(point, group):
     """Quantized s_chan rows of one sweep point, with the terms of its SNRs."""
     rng = np.random.default_rng([point["seed"], group])
-    channel = ref.shaped_channel(rng, NUM_LAYER, NUM_ANT, *SHAPES[point["cond"]])
+    nulls = point["nulls"]
+    cond, one_weak = SHAPES[point["cond"]]
+    channel = ref.shaped_channel(rng, NUM_LAYER + nulls, NUM_ANT, cond, one_weak)
+    if nulls:
+        channel = channel[rng.permutation(NUM_LAYER + nulls)]
+    neighbor, channel = channel[NUM_LAYER:], channel[:NUM_LAYER]
     channel *= 10.0 ** (-np.linspace(0.0, point["spread"], NUM_LAYER) / 20.0)[:, np.newaxis]
-    scaled = channel * CHANNEL_RMS
-    mantissa = [(np.clip(np.round(row.real), -32767, 32767).astype(np.int64),
-                 np.clip(np.round(row.imag), -32767, 32767).astype(np.int64)) for row in scaled]
+    mantissa = quantize(channel)
     row_exp = [ROW_EXP] * NUM_LAYER
     true = bench.true_channel(mantissa, row_exp)
     entry_power = float(np.mean(np.abs(true) ** 2))
     noise_var = entry_power * 10.0 ** (-UL_SNR_DB / 10.0)
     dl_noise = entry_power * 10.0 ** (-point["dl_snr"] / 10.0)
-    return bench.GroupPlan(group=group, own_mask=(1 << NUM_LAYER) - 1,
+    plan = bench.GroupPlan(group=group, own_mask=(1 << NUM_LAYER) - 1,
                            layer_map=list(range(16)),
                            dl_reg=bench.descriptor_term(dl_noise * NUM_LAYER),
                            ul_noise=bench.descriptor_term(noise_var), mantissa=mantissa,
                            row_exp=row_exp, channel=true, noise_var=noise_var)
+    plan.neighbor_mantissa = quantize(neighbor)
+    plan.neighbor = bench.true_channel(plan.neighbor_mantissa, [ROW_EXP] * nulls) if nulls \
+        else np.zeros((0, NUM_ANT), dtype=complex)
+    return plan
 
 
 def group_case(plan, index):
-    rows, group_exp = num.normalize_group(plan.mantissa, plan.row_exp)
+    """The ingest normalizes the own and neighbor rows of a group together."""
+    nulls = len(plan.neighbor_mantissa)
+    rows, group_exp = num.normalize_group(plan.mantissa + plan.neighbor_mantissa,
+                                          plan.row_exp + [ROW_EXP] * nulls)
     return GroupCase(slot=9 + index // 68, group=index % 68, bank=0, own_mask=plan.own_mask,
                      dl_reg=plan.dl_reg, ul_noise=plan.ul_noise, group_exp=group_exp,
-                     rows=dict(zip(plan.users, rows)), layer_map=plan.layer_map)
+                     rows=dict(zip(plan.users, rows[:NUM_LAYER])), layer_map=plan.layer_map,
+                     neighbors=dict(enumerate(rows[NUM_LAYER:])))
 
 
 # ----------------------------------------------------------------------------
@@ -111,7 +144,7 @@ def group_case(plan, index):
 # ----------------------------------------------------------------------------
 
 def written_weights(bench_writes, sides, case):
-    """Mantissas and exponents of one group as the engine wrote them."""
+    """Mantissas, exponents and collapsed mask of one group as the engine wrote them."""
     shape = (NUM_LAYER, NUM_ANT)
     sets = {direction: (np.zeros(shape, np.int64), np.zeros(shape, np.int64))
             for direction in (0, 1)}
@@ -125,27 +158,53 @@ def written_weights(bench_writes, sides, case):
     side = next(entry["side"] for entry in sides
                 if (entry["slot"], entry["group"]) == (case.slot, case.group))
     ul_exp = [signed(value, 8) for value in side["ul_exp"][:NUM_LAYER]]
-    return sets, signed(side["dl_exp"], 8), ul_exp
+    return sets, signed(side["dl_exp"], 8), ul_exp, side["collapsed"]
 
 
-def figures(plan, sets, dl_exp, ul_exp, dl_power_limit, rng):
-    """Downlink output EVM and worst uplink SINR difference of one group, in dB."""
+def reference_weights(plan, active, dl_power_limit):
+    """Float64 downlink and uplink weights of the projected rows of the kept layers."""
+    own = plan.channel[active]
+    if len(plan.neighbor):
+        own = ref.project(own, ref.nulling_basis(plan.neighbor))
+    downlink = ref.normalize_layers(ref.rzf_weights(own, plan.alpha))
+    limit = dl_power_limit / 2.0 ** 14
+    if ref.antenna_power(downlink).max() > limit:
+        downlink = ref.scale_to_power_limit(downlink, limit)
+    return downlink, ref.mmse_weights(own, plan.sigma2)
+
+
+def figures(plan, sets, dl_exp, ul_exp, collapsed, dl_power_limit, rng):
+    """Downlink output EVM, worst uplink SINR difference and null depths of one group."""
+    active = np.array([not (collapsed >> k & 1) for k in range(NUM_LAYER)])
+    downlink, uplink = reference_weights(plan, active, dl_power_limit)
+
     layers = ref.qpsk(rng, (NUM_LAYER, SUBCARRIERS), DL_AMPLITUDE)
-    x_re = np.round(layers.real).astype(np.int64)
-    x_im = np.round(layers.imag).astype(np.int64)
-    out_re, out_im = num.apply_downlink(*sets[DIR_DL], dl_exp, x_re, x_im)
-    want = bench.reference_downlink(plan, dl_power_limit) @ (x_re + 1j * x_im)
-    evm = ref.evm_db(out_re + 1j * out_im, want)
+    x_re = np.round(layers.real).astype(np.int64)[active]
+    x_im = np.round(layers.imag).astype(np.int64)[active]
+    dl_re, dl_im = (part[active] for part in sets[DIR_DL])
+    out_re, out_im = num.apply_downlink(dl_re, dl_im, dl_exp, x_re, x_im)
+    evm = ref.evm_db(out_re + 1j * out_im, downlink @ (x_re + 1j * x_im))
 
     ul_re, ul_im = sets[1 - DIR_DL]
-    block = (ul_re + 1j * ul_im) * 2.0 ** (np.asarray(ul_exp, dtype=float)[:, np.newaxis] - 11)
-    exact = ref.mmse_weights(plan.channel, plan.sigma2)
-    got = ref.post_combining_sinr_db(block, plan.channel, plan.noise_var)
-    expected = ref.post_combining_sinr_db(exact, plan.channel, plan.noise_var)
-    delta = got - expected
-    return {"evm_db": float(evm), "sinr_delta_db": float(np.max(np.abs(delta))),
-            "sinr_mean_db": float(np.mean(expected)), "sinr_min_db": float(np.min(expected)),
-            "measured_cond": float(ref.condition_number(plan.channel))}
+    scale = 2.0 ** (np.asarray(ul_exp, dtype=float)[:, np.newaxis] - 11)
+    block = ((ul_re + 1j * ul_im) * scale)[active]
+    own = plan.channel[active]
+    got = ref.post_combining_sinr_db(block, own, plan.noise_var)
+    expected = ref.post_combining_sinr_db(uplink, own, plan.noise_var)
+    result = {"evm_db": float(evm), "sinr_delta_db": float(np.max(np.abs(got - expected))),
+              "sinr_mean_db": float(np.mean(expected)), "sinr_min_db": float(np.min(expected)),
+              "measured_cond": float(ref.condition_number(np.vstack([plan.channel,
+                                                                      plan.neighbor]))),
+              "collapsed": int(collapsed)}
+    if len(plan.neighbor):
+        dl_block = ((dl_re + 1j * dl_im) * 2.0 ** (dl_exp - 11)).T
+        result["dl_depth_db"] = float(ref.null_depth_db(
+            ref.downlink_leakage(dl_block, plan.neighbor),
+            ref.downlink_leakage(ref.rzf_weights(own, plan.alpha), plan.neighbor)))
+        result["ul_depth_db"] = float(ref.null_depth_db(
+            ref.uplink_leakage(block, plan.neighbor),
+            ref.uplink_leakage(ref.mmse_weights(own, plan.sigma2), plan.neighbor)))
+    return result
 
 
 # ----------------------------------------------------------------------------
@@ -168,14 +227,18 @@ async def accuracy_sweep(dut):
     rng = np.random.default_rng(62)
     results = []
     for point, plan, case in zip(points, plans, cases):
-        sets, dl_exp, ul_exp = written_weights(run.ws_writes, run.side_writes, case)
-        result = dict(point, **figures(plan, sets, dl_exp, ul_exp, ctrl["dl_power_limit"], rng))
+        sets, dl_exp, ul_exp, collapsed = written_weights(run.ws_writes, run.side_writes, case)
+        result = dict(point, **figures(plan, sets, dl_exp, ul_exp, collapsed,
+                                       ctrl["dl_power_limit"], rng))
         results.append(result)
-        dut._log.info("cond %s (measured %.1f), downlink %g dB SNR, spread %g dB, seed %d: "
-                      "EVM %.1f dB, uplink SINR off float64 by %.3f dB (float64 mean %.1f dB)",
-                      point["cond"], result["measured_cond"], point["dl_snr"],
-                      point["spread"], point["seed"], result["evm_db"],
-                      result["sinr_delta_db"], result["sinr_mean_db"])
+        depth = ""
+        if point["nulls"]:
+            depth = (f", null depth {result['dl_depth_db']:.1f} dB downlink, "
+                     f"{result['ul_depth_db']:.1f} dB uplink")
+        dut._log.info("%s, spread %g dB, seed %d (cond %.1f): EVM %.1f dB, uplink SINR off "
+                      "float64 by %.3f dB (float64 mean %.1f dB)%s", dl_name(point),
+                      point["spread"], point["seed"], result["measured_cond"],
+                      result["evm_db"], result["sinr_delta_db"], result["sinr_mean_db"], depth)
 
     # Figures are written before the bit-exact check so that a mismatch still reports them
     mismatches = []
@@ -194,13 +257,10 @@ async def accuracy_sweep(dut):
 
 # Buckets that miss their target, with the worst case that this module measured
 KNOWN_MISSES = {
-    "ci": {
-        ("ul", "cond29weak-spread0"): "uplink SINR 0.396 dB off float64 with one weak "
-                                      "direction",
-    },
+    "ci": {},
     "full": {
-        ("ul", "cond29weak-spread0"): "uplink SINR 0.427 dB off float64 with one weak "
-                                      "direction",
+        ("ul", "cond29weak-spread0-null0"): "uplink SINR 0.330 dB off float64 with one "
+                                            "weak direction",
     },
 }
 
@@ -224,32 +284,35 @@ def bucket_marks(kind, name):
     return [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
 
 
-def dl_params():
-    return [pytest.param(name, marks=bucket_marks("dl", name)) for name in dl_buckets(LEVEL)]
-
-
-def ul_params():
-    return [pytest.param(name, marks=bucket_marks("ul", name)) for name in ul_buckets(LEVEL)]
+def params(kind, names):
+    return [pytest.param(name, marks=bucket_marks(kind, name)) for name in names]
 
 
 def test_bit_exact(sweep):
     assert not sweep["mismatches"], sweep["mismatches"][0]
 
 
-@pytest.mark.parametrize("bucket", dl_params())
+@pytest.mark.parametrize("bucket", params("dl", buckets(LEVEL, dl_name, spread_zero=True)))
 def test_downlink_evm(sweep, bucket):
-    rows = [r for r in sweep["results"] if r["spread"] == 0.0
-            and f"cond{r['cond']}-snr{r['dl_snr']:g}" == bucket]
+    rows = [r for r in sweep["results"] if r["spread"] == 0.0 and dl_name(r) == bucket]
     assert rows, f"no sweep point in {bucket}"
     worst = max(r["evm_db"] for r in rows)
     assert worst <= EVM_TARGET_DB, f"{bucket}: downlink EVM {worst:.1f} dB over {len(rows)} groups"
 
 
-@pytest.mark.parametrize("bucket", ul_params())
+@pytest.mark.parametrize("bucket", params("ul", buckets(LEVEL, ul_name)))
 def test_uplink_sinr(sweep, bucket):
-    rows = [r for r in sweep["results"]
-            if f"cond{r['cond']}-spread{r['spread']:g}" == bucket]
+    rows = [r for r in sweep["results"] if ul_name(r) == bucket]
     assert rows, f"no sweep point in {bucket}"
     worst = max(r["sinr_delta_db"] for r in rows)
     assert worst <= SINR_TARGET_DB, \
         f"{bucket}: uplink SINR off float64 by {worst:.3f} dB over {len(rows)} groups"
+
+
+@pytest.mark.parametrize("bucket", params("null", buckets(LEVEL, null_name, nulled=True)))
+def test_null_depth(sweep, bucket):
+    rows = [r for r in sweep["results"] if r["nulls"] and null_name(r) == bucket]
+    assert rows, f"no sweep point in {bucket}"
+    worst = max(max(r["dl_depth_db"], r["ul_depth_db"]) for r in rows)
+    assert worst <= -NULL_DEPTH_DB, \
+        f"{bucket}: null depth only {-worst:.1f} dB over {len(rows)} groups"

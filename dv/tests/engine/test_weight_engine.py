@@ -146,12 +146,14 @@ class EngineBench:
             self.taken += 1
 
     def fill(self, case):
-        """Buffer rows of one group: own user u in row 8 + u, 16 antennas per beat."""
+        """Buffer rows of one group: neighbor n in row n, own user u in row 8 + u."""
         rows = {}
-        for user, (re, im) in case.rows.items():
+        placed = [(index, row) for index, row in case.neighbors.items()]
+        placed += [(8 + user, row) for user, row in case.rows.items()]
+        for buffer_row, (re, im) in placed:
             for beat in range(self.num_ant // 16):
                 lanes = slice(16 * beat, 16 * beat + 16)
-                rows[(8 + user, beat)] = num_pack16(re[lanes], im[lanes])
+                rows[(buffer_row, beat)] = num_pack16(re[lanes], im[lanes])
         return rows
 
     async def reset(self, cycles=3):
@@ -203,7 +205,9 @@ class EngineBench:
     def check(self, cases, ctrl):
         want_words, want_sides, want_hits = [], [], 0
         for case in cases:
-            weights = case.expected(ctrl["pivot_floor"], ctrl["dl_power_limit"])
+            weights = case.expected(ctrl["pivot_floor"], ctrl["dl_power_limit"],
+                                    rank_threshold=ctrl["rank_threshold"],
+                                    collapse_ratio=ctrl["collapse_ratio"])
             words, side = expected_writes(case, weights)
             want_words += words
             want_sides.append(side)
@@ -227,7 +231,7 @@ def num_pack16(re, im):
 
 def task_fields(case):
     return {"slot": case.slot, "group": case.group, "bank": case.bank,
-            "own_mask": case.own_mask, "null_mask": 0, "dl_reg": case.dl_reg,
+            "own_mask": case.own_mask, "null_mask": case.null_mask, "dl_reg": case.dl_reg,
             "ul_noise": case.ul_noise, "layer_map": case.layer_map}
 
 
