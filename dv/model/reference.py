@@ -21,7 +21,7 @@ def condition_number(channel):
     return singular[0] / singular[-1]
 
 
-def shaped_channel(rng, num_layer, num_ant, cond=None, one_weak=False):
+def conditioned_channel(rng, num_layer, num_ant, cond=None, one_weak=False):
     """Rayleigh rows with their singular values respaced to the given condition number.
 
     The singular values are spaced geometrically, or all but the smallest are

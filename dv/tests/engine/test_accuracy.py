@@ -106,7 +106,7 @@ def plan_point(point, group):
     rng = np.random.default_rng([point["seed"], group])
     nulls = point["nulls"]
     cond, one_weak = SHAPES[point["cond"]]
-    channel = ref.shaped_channel(rng, NUM_LAYER + nulls, NUM_ANT, cond, one_weak)
+    channel = ref.conditioned_channel(rng, NUM_LAYER + nulls, NUM_ANT, cond, one_weak)
     if nulls:
         channel = channel[rng.permutation(NUM_LAYER + nulls)]
     neighbor, channel = channel[NUM_LAYER:], channel[:NUM_LAYER]
@@ -309,10 +309,15 @@ def test_uplink_sinr(sweep, bucket):
         f"{bucket}: uplink SINR off float64 by {worst:.3f} dB over {len(rows)} groups"
 
 
-@pytest.mark.parametrize("bucket", params("null", buckets(LEVEL, null_name, nulled=True)))
-def test_null_depth(sweep, bucket):
+def check_null_depth(sweep, bucket):
     rows = [r for r in sweep["results"] if r["nulls"] and null_name(r) == bucket]
     assert rows, f"no sweep point in {bucket}"
     worst = max(max(r["dl_depth_db"], r["ul_depth_db"]) for r in rows)
     assert worst <= -NULL_DEPTH_DB, \
         f"{bucket}: null depth only {-worst:.1f} dB over {len(rows)} groups"
+
+
+# The null depth exists only in a sweep with nulls
+if buckets(LEVEL, null_name, nulled=True):
+    test_null_depth = pytest.mark.parametrize(
+        "bucket", params("null", buckets(LEVEL, null_name, nulled=True)))(check_null_depth)
