@@ -46,8 +46,8 @@ SUBCARRIERS     = 48
 SHAPES = {"natural": (None, False), "10": (10.0, False), "20": (20.0, False),
           "29": (29.0, False), "29weak": (29.0, True)}
 SWEEPS = {
-    "ci": {"conds": ["natural", "29", "29weak"], "dl_snrs": [0.0, 30.0],
-           "spreads": [10.0, 20.0], "nulls": [0], "seeds": [0]},
+    "ci": {"conds": ["natural", "29", "29weak"], "dl_snrs": [0.0, 20.0, 30.0],
+           "spreads": [10.0, 20.0], "nulls": [0], "seeds": [0, 1]},
     "full": {"conds": list(SHAPES), "dl_snrs": [0.0, 10.0, 20.0, 30.0],
              "spreads": [10.0, 20.0], "nulls": [0], "seeds": list(range(6))},
 }
@@ -95,6 +95,11 @@ def buckets(level, name, spread_zero=False, nulled=False):
     return names
 
 
+def point_key(point):
+    return [point["seed"], list(SHAPES).index(point["cond"]), int(point["dl_snr"]),
+            int(point["spread"]), point["nulls"]]
+
+
 def quantize(channel):
     scaled = channel * CHANNEL_RMS
     return [(np.clip(np.round(row.real), -32767, 32767).astype(np.int64),
@@ -102,8 +107,12 @@ def quantize(channel):
 
 
 def plan_point(point, group):
-    """Quantized s_chan rows of one sweep point, with the terms of its SNRs."""
-    rng = np.random.default_rng([point["seed"], group])
+    """Quantized s_chan rows of one sweep point, with the terms of its SNRs.
+
+    The draw depends on the point alone, so a point of the short set sees the
+    same channel in the whole sweep.
+    """
+    rng = np.random.default_rng(point_key(point))
     nulls = point["nulls"]
     cond, one_weak = SHAPES[point["cond"]]
     channel = ref.conditioned_channel(rng, NUM_LAYER + nulls, NUM_ANT, cond, one_weak)
@@ -224,12 +233,12 @@ async def accuracy_sweep(dut):
     finally:
         run.stop()
 
-    rng = np.random.default_rng(62)
     results = []
     for point, plan, case in zip(points, plans, cases):
         sets, dl_exp, ul_exp, collapsed = written_weights(run.ws_writes, run.side_writes, case)
+        symbols = np.random.default_rng(point_key(point) + [1])
         result = dict(point, **figures(plan, sets, dl_exp, ul_exp, collapsed,
-                                       ctrl["dl_power_limit"], rng))
+                                       ctrl["dl_power_limit"], symbols))
         results.append(result)
         depth = ""
         if point["nulls"]:
@@ -257,9 +266,12 @@ async def accuracy_sweep(dut):
 
 # Buckets that miss their target, with the worst case that this module measured
 KNOWN_MISSES = {
-    "ci": {},
+    "ci": {
+        ("ul", "cond29weak-spread0-null0"): "uplink SINR 0.306 dB off float64 with one "
+                                            "weak direction",
+    },
     "full": {
-        ("ul", "cond29weak-spread0-null0"): "uplink SINR 0.330 dB off float64 with one "
+        ("ul", "cond29weak-spread0-null0"): "uplink SINR 0.316 dB off float64 with one "
                                             "weak direction",
     },
 }
