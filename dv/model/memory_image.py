@@ -59,8 +59,13 @@ def side_beat(slot, group, weights):
     _put(beat, 8, layer_map & 0xFFFFFFFF)
     _put(beat, 12, layer_map >> 32)
     if not weights.muted:
-        _put(beat, 16, (weights.dl_exp & 0xFF) | (weights.ul_exp & 0xFF) << 8
-             | (weights.rank & 0xF) << 16)
+        _put(beat, 16, (weights.dl_exp & 0xFF) | (weights.rank & 0xF) << 16)
+        exponents = list(weights.ul_exp) + [0] * (16 - len(weights.ul_exp))
+        for word in range(4):
+            value = 0
+            for index in range(4):
+                value |= (exponents[4 * word + index] & 0xFF) << (8 * index)
+            _put(beat, 20 + 4 * word, value)
     return beat
 
 

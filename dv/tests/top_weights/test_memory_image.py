@@ -18,12 +18,14 @@ def weights_of(layers, num_ant, muted=False):
     ul_re = rng.integers(-2048, 2048, size=(layers, num_ant))
     ul_im = rng.integers(-2048, 2048, size=(layers, num_ant))
     result = num.GroupResult(num_layer=layers, dl_re=dl_re, dl_im=dl_im, ul_re=ul_re,
-                             ul_im=ul_im, dl_exp=-3, ul_exp=5, gain=[0] * layers,
+                             ul_im=ul_im, dl_exp=-3, ul_exp=[5, -2, 7][:layers],
+                             gain=[0] * layers,
                              error=[0] * layers, collapsed=[False] * layers, pivot_hits=0)
     layer_map = [(3 * user + 1) % 16 for user in range(16)]
     return num.GroupWeights(muted=muted, own_mask=0b1011 if layers == 3 else 1,
                             layer_map=layer_map, dl_words=[], ul_words=[], dl_exp=-3,
-                            ul_exp=5, collapsed=0b10, rank=0,
+                            ul_exp=[5, -2, 7][:layers] + [0] * (16 - min(layers, 3)),
+                            collapsed=0b10, rank=0,
                             gain=[0x123456 + k for k in range(16)],
                             error=[0xFEDCBA - k for k in range(16)], result=result)
 
@@ -44,7 +46,9 @@ def test_group_record_fields():
     assert word(record, 0) == 0x5A | 67 << 8 | 3 << 24
     assert word(record, 4) == 0b1011 | 0b10 << 16
     assert word(record, 8) | word(record, 12) << 32 == layer_map
-    assert word(record, 16) == 0xFD | 5 << 8
+    assert word(record, 16) == 0xFD
+    assert word(record, 20) == 5 | 0xFE << 8 | 7 << 16
+    assert not any(record[24:36])
     assert word(record, 64 + 4 * 15) == 0x123456 + 15
     assert word(record, 128) == 0xFEDCBA
     assert not any(record[192:256])
