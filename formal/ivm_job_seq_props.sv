@@ -42,6 +42,7 @@ module ivm_job_seq_props
       .sym_req_i      (sym_req_i),
       .sym_rsp_o      (sym_rsp),
       .sym_end_i      (sym_end_i),
+      .bank_release_i ('0),
       .status_o       (status)
   );
 

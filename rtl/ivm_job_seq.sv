@@ -98,10 +98,6 @@ module ivm_job_seq
     return stream_valid && !slot_later(slot, stream_slot);
   endfunction
 
-  function automatic symbols_t increment(symbols_t value);
-    return (&value) ? value : value + 1'b1;
-  endfunction
-
   // Slot 64 or more behind, or 65 or more ahead of, the newest slot begun
   function automatic logic slot_outside(logic [SLOT_W-1:0] newest, logic [SLOT_W-1:0] slot);
     logic [SLOT_W-1:0] distance;
@@ -113,44 +109,24 @@ module ivm_job_seq
   // State
   // --------------------------------------------------------------------------
 
-  bank_t      [NUM_BANK-1:0]               bank_q;
-  stream_t    [ NUM_DIR-1:0]               stream_q;
-  stream_t    [ NUM_DIR-1:0]               stream_d;
-  late_t      [NUM_LATE-1:0]               late_q;
-  late_t      [NUM_LATE-1:0]               late_d;
-  inflight_t  [ NUM_DIR-1:0][NUM_BANK-1:0] inflight;
+  bank_t     [NUM_BANK-1:0]              bank_q;
+  stream_t   [ NUM_DIR-1:0]              stream_q;
+  late_t     [NUM_LATE-1:0]              late_q;
+  inflight_t [ NUM_DIR-1:0][NUM_BANK-1:0] inflight;
 
-  logic                                    recent_valid_q;
-  logic                                    recent_valid_d;
-  logic                                    recent_bank_q;
-  logic                                    recent_bank_d;
-  logic       [  SLOT_W-1:0]               recent_slot_q;
-  logic       [  SLOT_W-1:0]               recent_slot_d;
+  logic                open_valid_q;
+  logic                open_valid_d;
+  logic [ SLOT_W-1:0]  open_slot_q;
+  logic [ SLOT_W-1:0]  open_slot_d;
+  logic                open_bank_q;
+  logic                open_bank_d;
+  logic [GROUP_W-1:0]  open_last_q;
+  logic [GROUP_W-1:0]  open_last_d;
 
-  logic                                    open_valid_q;
-  logic                                    open_valid_d;
-  logic       [  SLOT_W-1:0]               open_slot_q;
-  logic       [  SLOT_W-1:0]               open_slot_d;
-  logic                                    open_bank_q;
-  logic                                    open_bank_d;
-  logic       [ GROUP_W-1:0]               open_last_q;
-  logic       [ GROUP_W-1:0]               open_last_d;
-
-  logic                                    last_valid_q;
-  logic                                    last_valid_d;
-  logic       [  SLOT_W-1:0]               last_slot_q;
-  logic       [  SLOT_W-1:0]               last_slot_d;
-
-  logic                                    newest_valid_q;
-  logic                                    newest_valid_d;
-  logic       [  SLOT_W-1:0]               newest_slot_q;
-  logic       [  SLOT_W-1:0]               newest_slot_d;
-
-  // Slot that a stream finished on a declared count of zero without starting it
-  logic       [ NUM_DIR-1:0]               skipped_valid_q;
-  logic       [ NUM_DIR-1:0]               skipped_valid_d;
-  logic       [ NUM_DIR-1:0][  SLOT_W-1:0] skipped_slot_q;
-  logic       [ NUM_DIR-1:0][  SLOT_W-1:0] skipped_slot_d;
+  logic                last_valid_q;
+  logic                last_valid_d;
+  logic [ SLOT_W-1:0]  last_slot_q;
+  logic [ SLOT_W-1:0]  last_slot_d;
 
   // --------------------------------------------------------------------------
   // Descriptor intake
@@ -252,15 +228,11 @@ module ivm_job_seq
   // Stream positions
   // --------------------------------------------------------------------------
 
-  logic [ NUM_DIR-1:0]              head_reached;
-  logic [NUM_LATE-1:0][NUM_DIR-1:0] late_reached;
+  logic [NUM_DIR-1:0] head_reached;
 
   always_comb begin
     for (int d = 0; d < NUM_DIR; d++) begin
       head_reached[d] = reached(stream_q[d].valid, stream_q[d].slot, head.desc.slot);
-      for (int i = 0; i < NUM_LATE; i++) begin
-        late_reached[i][d] = reached(stream_q[d].valid, stream_q[d].slot, late_q[i].slot);
-      end
     end
   end
 
@@ -335,92 +307,73 @@ module ivm_job_seq
   end
 
   // --------------------------------------------------------------------------
-  // Symbol decision
-  // --------------------------------------------------------------------------
-
-  ivm_dir_e                req_dir;
-  logic     [  SLOT_W-1:0] req_slot;
-  logic                    req_new;
-  logic     [NUM_BANK-1:0] complete_hit;
-  logic     [NUM_BANK-1:0] writing_hit;
-  logic     [NUM_LATE-1:0] late_hit;
-  logic                    swap;
-  logic                    join_late;
-  logic                    declare;
-  logic                    late_alloc;
-  logic                    late_index;
-  logic                    skip_hit;
-  logic                    excess;
-
-  logic                    recent_kept;
-  logic     [NUM_LATE-1:0] late_kept;
-  logic     [ NUM_DIR-1:0] skipped_kept;
-
-  always_comb begin
-    req_dir    = req_q.dir;
-    req_slot   = req_q.slot;
-    req_new    = !stream_q[req_dir].valid || slot_later(req_slot, stream_q[req_dir].slot);
-    req_stale  = stream_q[req_dir].valid && slot_later(stream_q[req_dir].slot, req_slot);
-
-    // Newest slot begun on either stream
-    newest_valid_d = newest_valid_q;
-    newest_slot_d  = newest_slot_q;
-    if (req_fire && req_new && (!newest_valid_q || slot_later(req_slot, newest_slot_q))) begin
-      newest_valid_d = 1'b1;
-      newest_slot_d  = req_slot;
-    end
-
-    // Records that a new slot pushes out of the window are not used for it.
-    // Stream records need no such filter, because no request of either stream
-    // can meet one before it is dropped at the end of this cycle.
-    recent_kept = recent_valid_q && !(newest_valid_d && slot_outside(newest_slot_d, recent_slot_q));
-    for (int i = 0; i < NUM_LATE; i++) begin
-      late_kept[i] = late_q[i].valid &&
-          !(newest_valid_d && slot_outside(newest_slot_d, late_q[i].slot));
-    end
-    for (int d = 0; d < NUM_DIR; d++) begin
-      skipped_kept[d] = skipped_valid_q[d] &&
-          !(newest_valid_d && slot_outside(newest_slot_d, skipped_slot_q[d]));
-    end
-
-    for (int b = 0; b < NUM_BANK; b++) begin
-      complete_hit[b] = (bank_q[b].state == BANK_COMPLETE) && (bank_q[b].slot == req_slot);
-      writing_hit[b]  = (bank_q[b].state == BANK_WRITING) && (bank_q[b].slot == req_slot);
-    end
-    for (int i = 0; i < NUM_LATE; i++) begin
-      late_hit[i] = late_kept[i] && (late_q[i].slot == req_slot);
-    end
-
-    swap = req_fire && req_new && (complete_hit != '0);
-    join_late = req_fire && req_new && (complete_hit == '0) && (late_hit != '0);
-    declare = req_fire && req_new && (complete_hit == '0) && (late_hit == '0);
-
-    skip_hit  = req_fire && req_new && skipped_kept[req_dir]
-        && (skipped_slot_q[req_dir] == req_slot);
-
-    // Only a stream that has yet to reach the late slot needs its entry.
-    late_alloc = declare && !reached(stream_q[!req_dir].valid, stream_q[!req_dir].slot, req_slot);
-
-    // A full late table gives up its older slot.
-    if (!late_kept[0]) begin
-      late_index = 1'b0;
-    end else if (!late_kept[1]) begin
-      late_index = 1'b1;
-    end else begin
-      late_index = slot_later(late_q[0].slot, late_q[1].slot);
-    end
-  end
-
-  assign kill.valid = declare;
-  assign kill.slot  = req_slot;
-
-  // --------------------------------------------------------------------------
-  // Banks
+  // Stream slots and symbol decision
   // --------------------------------------------------------------------------
 
   logic [NUM_BANK-1:0]              release_bank;
   logic [NUM_BANK-1:0][NUM_DIR-1:0] bank_unreached;
   logic                             slot_ready;
+  ivm_dir_e                         req_dir;
+  logic [SLOT_W-1:0]                req_slot;
+  logic              swap;
+  logic              declare;
+  logic              excess;
+  logic              recent_valid;
+  logic              recent_bank;
+  logic              newest_valid_q;
+  logic [SLOT_W-1:0] newest_slot_q;
+  logic              newest_valid_d;
+  logic [SLOT_W-1:0] newest_slot_d;
+
+  assign req_dir  = req_q.dir;
+  assign req_slot = req_q.slot;
+
+  ivm_job_seq_stream #(
+      .NUM_BANK (NUM_BANK),
+      .NUM_DIR  (NUM_DIR),
+      .NUM_LATE (NUM_LATE),
+      .bank_t   (bank_t),
+      .stream_t (stream_t),
+      .late_t   (late_t),
+      .counts_t (counts_t)
+  ) u_stream (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .req_dir_i          (req_dir),
+      .req_slot_i         (req_slot),
+      .fire_i             (req_fire),
+      .end_i              (sym_done),
+      .end_slot_i         (sym_done_slot),
+      .bank_i             (bank_q),
+      .release_i          (release_bank),
+      .unreached_i        (bank_unreached),
+      .late_end_i         (head_reject && head.desc.end_of_slot),
+      .late_end_slot_i    (head.desc.slot),
+      .late_end_counts_i  (head_counts),
+      .stream_o           (stream_q),
+      .late_o             (late_q),
+      .recent_valid_o     (recent_valid),
+      .recent_bank_o      (recent_bank),
+      .newest_valid_o     (newest_valid_q),
+      .newest_slot_o      (newest_slot_q),
+      .newest_valid_next_o(newest_valid_d),
+      .newest_slot_next_o (newest_slot_d),
+      .swap_o             (swap),
+      .declare_o          (declare),
+      .stale_o            (req_stale),
+      .excess_o           (excess),
+      .answer_bank_valid_o(rsp_bank_valid),
+      .answer_bank_o      (rsp_bank)
+  );
+
+  assign kill.valid = declare;
+  assign kill.slot  = req_slot;
+
+
+
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
 
   ivm_job_seq_bank #(
       .NUM_BANK    (NUM_BANK),
@@ -456,8 +409,8 @@ module ivm_job_seq
       .stream_i          (stream_q),
       .late_i            (late_q),
       .inflight_i        (inflight),
-      .recent_valid_i    (recent_valid_q),
-      .recent_bank_i     (recent_bank_q),
+      .recent_valid_i    (recent_valid),
+      .recent_bank_i     (recent_bank),
       .newest_valid_i    (newest_valid_q),
       .newest_slot_i     (newest_slot_q),
       .writes_done_i     (WEIGHTS_ONLY && bank_release_i.valid),
@@ -470,57 +423,22 @@ module ivm_job_seq
   );
 
   // --------------------------------------------------------------------------
-  // Next state
+  // Open slot and last accepted slot
   // --------------------------------------------------------------------------
 
-  logic fallback_ok;
-
   always_comb begin
-    stream_d        = stream_q;
-    late_d          = late_q;
-    recent_valid_d  = recent_kept;
-    recent_bank_d   = recent_bank_q;
-    recent_slot_d   = recent_slot_q;
-    open_valid_d    = open_valid_q;
-    open_slot_d     = open_slot_q;
-    open_bank_d     = open_bank_q;
-    open_last_d     = open_last_q;
-    last_valid_d    = last_valid_q;
-    last_slot_d     = last_slot_q;
-    skipped_valid_d = skipped_kept;
-    skipped_slot_d  = skipped_slot_q;
-    fallback_ok     = 1'b0;
+    open_valid_d = open_valid_q;
+    open_slot_d  = open_slot_q;
+    open_bank_d  = open_bank_q;
+    open_last_d  = open_last_q;
+    last_valid_d = last_valid_q;
+    last_slot_d  = last_slot_q;
 
-    // Slot records outside the window are dropped before the serial
-    // comparison can turn them round. A record written later in this block
-    // outside the window is dropped in the next cycle.
-    for (int i = 0; i < NUM_LATE; i++) begin
-      late_d[i].valid = late_kept[i];
-    end
-    if (newest_valid_d) begin
-      for (int d = 0; d < NUM_DIR; d++) begin
-        if (slot_outside(newest_slot_d, stream_q[d].slot)) begin
-          stream_d[d].valid      = 1'b0;
-          stream_d[d].bank_valid = 1'b0;
-        end
-      end
-      if (slot_outside(newest_slot_d, last_slot_q)) begin
-        last_valid_d = 1'b0;
-      end
+    // A record written in this cycle outside the window is dropped in the next.
+    if (newest_valid_d && slot_outside(newest_slot_d, last_slot_q)) begin
+      last_valid_d = 1'b0;
     end
 
-    // A stream released from a slot by a count of zero remembers it, so that
-    // a stray symbol of that slot is still counted as excess.
-    for (int b = 0; b < NUM_BANK; b++) begin
-      for (int d = 0; d < NUM_DIR; d++) begin
-        if (release_bank[b] && bank_unreached[b][d]) begin
-          skipped_valid_d[d] = 1'b1;
-          skipped_slot_d[d]  = bank_q[b].slot;
-        end
-      end
-    end
-
-    // Descriptor at the head
     if (head_close) begin
       open_valid_d = 1'b0;
     end
@@ -534,166 +452,30 @@ module ivm_job_seq
       last_slot_d  = head.desc.slot;
     end
 
-    // Counts of a rejected end-of-slot descriptor
-    if (head_reject && head.desc.end_of_slot) begin
-      for (int i = 0; i < NUM_LATE; i++) begin
-        if (late_q[i].valid && (late_q[i].slot == head.desc.slot) && !late_q[i].count_known) begin
-          late_d[i].count_known = 1'b1;
-          late_d[i].count       = head_counts;
-        end
-      end
-      for (int d = 0; d < NUM_DIR; d++) begin
-        if (stream_q[d].valid && (stream_q[d].slot == head.desc.slot)
-            && !stream_q[d].count_known) begin
-          stream_d[d].count_known = 1'b1;
-          stream_d[d].count       = head_counts[d];
-        end
-      end
+    // A late slot is closed with its bank
+    if (declare && open_valid_q && (open_slot_q == req_slot)) begin
+      open_valid_d = 1'b0;
     end
-
-    // Late slots that both streams have reached
-    for (int i = 0; i < NUM_LATE; i++) begin
-      if (&late_reached[i]) begin
-        late_d[i].valid = 1'b0;
-      end
-    end
-
-    // Symbol ends
-    for (int d = 0; d < NUM_DIR; d++) begin
-      if (sym_done[d]) begin
-        if (stream_q[d].valid && (sym_done_slot[d] == stream_q[d].slot)) begin
-          stream_d[d].completed = increment(stream_q[d].completed);
-        end
-      end
-    end
-
-    // Symbol start
-    if (req_fire && req_new) begin
-      stream_d[req_dir] = '{
-          valid: 1'b1,
-          slot: req_slot,
-          bank_valid: 1'b0,
-          bank: 1'b0,
-          count_known: 1'b0,
-          count: '0,
-          started: symbols_t'(1),
-          completed: '0
-      };
-    end
-
-    if (swap) begin
-      stream_d[req_dir].bank_valid  = 1'b1;
-      stream_d[req_dir].bank        = complete_hit[1];
-      stream_d[req_dir].count_known = bank_q[complete_hit[1]].count_known;
-      stream_d[req_dir].count       = bank_q[complete_hit[1]].count[req_dir];
-      if ((!recent_kept || slot_later(
-              req_slot, recent_slot_q
-          )) && !release_bank[complete_hit[1]]) begin
-        recent_valid_d = 1'b1;
-        recent_bank_d  = complete_hit[1];
-        recent_slot_d  = req_slot;
-      end
-    end
-
-    if (join_late) begin
-      fallback_ok = late_q[late_hit[1]].fallback_valid
-          && (bank_q[late_q[late_hit[1]].fallback_bank].state == BANK_COMPLETE)
-          && (bank_q[late_q[late_hit[1]].fallback_bank].slot == late_q[late_hit[1]].fallback_slot);
-      stream_d[req_dir].bank_valid = fallback_ok;
-      stream_d[req_dir].bank = late_q[late_hit[1]].fallback_bank;
-      stream_d[req_dir].count_known = late_q[late_hit[1]].count_known;
-      stream_d[req_dir].count = late_q[late_hit[1]].count[req_dir];
-    end
-
-    if (declare) begin
-      stream_d[req_dir].bank_valid = recent_kept;
-      stream_d[req_dir].bank       = recent_bank_q;
-
-      // The bank being written for the late slot is abandoned.
-      for (int b = 0; b < NUM_BANK; b++) begin
-        if (writing_hit[b]) begin
-          stream_d[req_dir].count_known = bank_q[b].count_known;
-          stream_d[req_dir].count       = bank_q[b].count[req_dir];
-        end
-      end
-      if (open_valid_q && (open_slot_q == req_slot)) begin
-        open_valid_d = 1'b0;
-      end
-
-      if (late_alloc) begin
-        late_d[late_index] = '{
-            valid: 1'b1,
-            slot: req_slot,
-            fallback_valid: recent_kept,
-            fallback_bank: recent_bank_q,
-            fallback_slot: recent_slot_q,
-            count_known: (writing_hit != '0) && bank_q[writing_hit[1]].count_known,
-            count: bank_q[writing_hit[1]].count
-        };
-      end
-    end
-
-    if (skip_hit) begin
-      stream_d[req_dir].count_known = 1'b1;
-      stream_d[req_dir].count       = '0;
-    end
-
-    if (req_fire && !req_new && !req_stale) begin
-      stream_d[req_dir].started = increment(stream_q[req_dir].started);
-    end
-
-    // A stream pointer never outlives its bank.
-    for (int d = 0; d < NUM_DIR; d++) begin
-      if (release_bank[stream_d[d].bank]) begin
-        stream_d[d].bank_valid = 1'b0;
-      end
-    end
-
-    if (req_new) begin
-      excess = stream_d[req_dir].count_known && (stream_d[req_dir].count == '0);
-    end else begin
-      excess = stream_q[req_dir].count_known
-          && (stream_q[req_dir].started >= stream_q[req_dir].count);
-    end
-    rsp_bank_valid = !req_stale && !excess && stream_d[req_dir].bank_valid;
-    rsp_bank       = stream_d[req_dir].bank;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stream_q        <= '0;
-      late_q          <= '0;
-      recent_valid_q  <= 1'b0;
-      recent_bank_q   <= 1'b0;
-      recent_slot_q   <= '0;
-      open_valid_q    <= 1'b0;
-      open_slot_q     <= '0;
-      open_bank_q     <= 1'b0;
-      open_last_q     <= '0;
-      last_valid_q    <= 1'b0;
-      last_slot_q     <= '0;
-      newest_valid_q  <= 1'b0;
-      newest_slot_q   <= '0;
-      skipped_valid_q <= '0;
-      skipped_slot_q  <= '0;
+      open_valid_q <= 1'b0;
+      open_slot_q  <= '0;
+      open_bank_q  <= 1'b0;
+      open_last_q  <= '0;
+      last_valid_q <= 1'b0;
+      last_slot_q  <= '0;
     end else begin
-      stream_q        <= stream_d;
-      late_q          <= late_d;
-      recent_valid_q  <= recent_valid_d;
-      recent_bank_q   <= recent_bank_d;
-      recent_slot_q   <= recent_slot_d;
-      open_valid_q    <= open_valid_d;
-      open_slot_q     <= open_slot_d;
-      open_bank_q     <= open_bank_d;
-      open_last_q     <= open_last_d;
-      last_valid_q    <= last_valid_d;
-      last_slot_q     <= last_slot_d;
-      newest_valid_q  <= newest_valid_d;
-      newest_slot_q   <= newest_slot_d;
-      skipped_valid_q <= skipped_valid_d;
-      skipped_slot_q  <= skipped_slot_d;
+      open_valid_q <= open_valid_d;
+      open_slot_q  <= open_slot_d;
+      open_bank_q  <= open_bank_d;
+      open_last_q  <= open_last_d;
+      last_valid_q <= last_valid_d;
+      last_slot_q  <= last_slot_d;
     end
   end
+
 
   // --------------------------------------------------------------------------
   // Error events
@@ -811,82 +593,10 @@ module ivm_job_seq
     end
   end
 
-  for (genvar d = 0; d < NUM_DIR; d++) begin : g_stream_assert
-    // No stream is past the newest slot
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     stream_q[d].valid
-                     |-> newest_valid_q && !slot_later(
-        stream_q[d].slot, newest_slot_q
-    ));
-
-    // Records outside the window last one cycle at most
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     newest_valid_q
-                     && stream_q[d].valid && slot_outside(
-        newest_slot_q, stream_q[d].slot
-    ) |=> !stream_q[d].valid || (stream_q[d].slot != $past(
-        stream_q[d].slot
-    )));
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     newest_valid_q
-                     && skipped_valid_q[d] && slot_outside(
-        newest_slot_q, skipped_slot_q[d]
-    ) |=> !skipped_valid_q[d] || (skipped_slot_q[d] != $past(
-        skipped_slot_q[d]
-    )));
-
-    // The serving bank never changes inside a slot, and a lost bank stays lost
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     stream_q[d].valid && stream_q[d].bank_valid
-                     |=> !stream_q[d].valid || (stream_q[d].slot != $past(
-        stream_q[d].slot
-    )) || !stream_q[d].bank_valid || (stream_q[d].bank == $past(
-        stream_q[d].bank
-    )));
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     stream_q[d].valid && !stream_q[d].bank_valid
-                     |=> (stream_q[d].slot != $past(
-        stream_q[d].slot
-    )) || !stream_q[d].bank_valid);
-  end
-
-  // The latest started complete slot stays in its bank
+  // The last accepted slot is forgotten as it leaves the window
   assert property (@(posedge clk) disable iff (!rst_n)
-                   recent_valid_q |-> (bank_q[recent_bank_q].state == BANK_COMPLETE)
-                   && (bank_q[recent_bank_q].slot == recent_slot_q));
-
-  for (genvar i = 0; i < NUM_LATE; i++) begin : g_late_assert
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     newest_valid_q
-                     && late_q[i].valid && slot_outside(
-        newest_slot_q, late_q[i].slot
-    ) |=> !late_q[i].valid || (late_q[i].slot != $past(
-        late_q[i].slot
-    )));
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   newest_valid_q
-                   && recent_valid_q && slot_outside(
-      newest_slot_q, recent_slot_q
-  ) |=> !recent_valid_q || (recent_slot_q != $past(
-      recent_slot_q
-  )));
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   newest_valid_q
-                   && last_valid_q && slot_outside(
-      newest_slot_q, last_slot_q
-  ) |=> !last_valid_q || (last_slot_q != $past(
-      last_slot_q
-  )));
-
-  // A symbol is given only a complete bank that stays for it
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   req_fire && rsp_bank_valid
-                   |-> (bank_q[rsp_bank].state == BANK_COMPLETE) && !release_bank[rsp_bank]);
+                   newest_valid_q && last_valid_q && slot_outside(newest_slot_q, last_slot_q)
+                   |=> !last_valid_q || (last_slot_q != $past(last_slot_q)));
 
   // Tasks go only into the writing bank of their slot
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,6 +27,7 @@ ivm_job_seq_bank.sv
 ivm_job_seq_dispatch.sv
 ivm_job_seq_err.sv
 ivm_job_seq_intake.sv
+ivm_job_seq_stream.sv
 ivm_job_seq_symbol.sv
 ivm_load.sv
 ivm_ram_1r1w.sv

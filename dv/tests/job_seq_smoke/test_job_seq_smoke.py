@@ -26,6 +26,7 @@ SOURCES = [
     "ivm_job_seq_dispatch.sv",
     "ivm_job_seq_err.sv",
     "ivm_job_seq_symbol.sv",
+    "ivm_job_seq_stream.sv",
     "ivm_job_seq_bank.sv",
     "ivm_job_seq.sv",
 ]
