@@ -197,4 +197,10 @@ module ivm_job_seq_props
 
   cover property (@(posedge clk) rst_n && abandon_writing);
 
+  // A slot abandoned without a late declaration lies behind both streams
+  assert property (@(posedge clk) !rst_n || !(abandon.valid && !status.late_job)
+                   || (slot_later(slot[0], abandon.slot) && slot_later(slot[1], abandon.slot)));
+
+  cover property (@(posedge clk) rst_n && abandon_writing && !status.late_job);
+
 endmodule

@@ -312,6 +312,11 @@ module ivm_job_seq
 
   logic [NUM_BANK-1:0]              release_bank;
   logic [NUM_BANK-1:0][NUM_DIR-1:0] bank_unreached;
+  logic [NUM_BANK-1:0]              bank_passed;
+  logic                             passed_go;
+  logic                             passed_bank;
+  logic                             abandon;
+  logic [SLOT_W-1:0]                abandon_slot;
   logic                             slot_ready;
   ivm_dir_e                         req_dir;
   logic [SLOT_W-1:0]                req_slot;
@@ -366,11 +371,6 @@ module ivm_job_seq
       .answer_bank_o      (rsp_bank)
   );
 
-  assign kill.valid = declare;
-  assign kill.slot  = req_slot;
-
-
-
   // --------------------------------------------------------------------------
   // Banks
   // --------------------------------------------------------------------------
@@ -404,8 +404,8 @@ module ivm_job_seq
       .late_end_i        (head_reject && head.desc.end_of_slot),
       .desc_slot_i       (head.desc.slot),
       .desc_counts_i     (head_counts),
-      .abandon_i         (declare),
-      .abandon_slot_i    (req_slot),
+      .abandon_i         (abandon),
+      .abandon_slot_i    (abandon_slot),
       .stream_i          (stream_q),
       .late_i            (late_q),
       .inflight_i        (inflight),
@@ -419,8 +419,22 @@ module ivm_job_seq
       .bank_ctrl_o       (bank_ctrl_o),
       .slot_ready_o      (slot_ready),
       .release_o         (release_bank),
-      .unreached_o       (bank_unreached)
+      .unreached_o       (bank_unreached),
+      .passed_o          (bank_passed)
   );
+
+  // --------------------------------------------------------------------------
+  // Abandoned slots
+  // --------------------------------------------------------------------------
+
+  // A late slot goes first, and a passed bank waits a cycle for it
+  assign passed_go    = !declare && (bank_passed != '0);
+  assign passed_bank  = !bank_passed[0];
+  assign abandon      = declare || passed_go;
+  assign abandon_slot = declare ? req_slot : bank_q[passed_bank].slot;
+
+  assign kill.valid = abandon;
+  assign kill.slot  = abandon_slot;
 
   // --------------------------------------------------------------------------
   // Open slot and last accepted slot
@@ -452,8 +466,8 @@ module ivm_job_seq
       last_slot_d  = head.desc.slot;
     end
 
-    // A late slot is closed with its bank
-    if (declare && open_valid_q && (open_slot_q == req_slot)) begin
+    // An abandoned slot is closed with its bank
+    if (abandon && open_valid_q && (open_slot_q == abandon_slot)) begin
       open_valid_d = 1'b0;
     end
   end
@@ -540,8 +554,8 @@ module ivm_job_seq
       end
       late_job_q      <= declare;
       desc_reject_q   <= head_reject;
-      abandon_q.valid <= declare;
-      abandon_q.slot  <= req_slot;
+      abandon_q.valid <= abandon;
+      abandon_q.slot  <= abandon_slot;
     end
   end
 
@@ -592,6 +606,10 @@ module ivm_job_seq
                        && !(stream_q[d].bank_valid && (stream_q[d].bank == 1'(b))));
     end
   end
+
+  // A passed bank is abandoned while it is still being written
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   passed_go |-> (bank_q[passed_bank].state == BANK_WRITING));
 
   // The last accepted slot is forgotten as it leaves the window
   assert property (@(posedge clk) disable iff (!rst_n)

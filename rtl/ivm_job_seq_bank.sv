@@ -49,7 +49,8 @@ module ivm_job_seq_bank
     output bank_ctrl_t  [NUM_BANK-1:0]                               bank_ctrl_o,
     output logic                                                     slot_ready_o,
     output logic        [NUM_BANK-1:0]                               release_o,
-    output logic        [NUM_BANK-1:0][ NUM_DIR-1:0]                 unreached_o
+    output logic        [NUM_BANK-1:0][ NUM_DIR-1:0]                 unreached_o,
+    output logic        [NUM_BANK-1:0]                               passed_o
 );
 
   bank_t [NUM_BANK-1:0] bank_q;
@@ -82,6 +83,21 @@ module ivm_job_seq_bank
       for (int d = 0; d < NUM_DIR; d++) begin
         unreached_o[b][d] = !outside[b] &&
             !reached(stream_i[d].valid, stream_i[d].slot, bank_q[b].slot);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Writing banks that both streams have passed
+  // --------------------------------------------------------------------------
+
+  // Every stream holds a slot later than the one being written, so no symbol
+  // of that slot can still be served and the bank is abandoned.
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      passed_o[b] = (bank_q[b].state == BANK_WRITING);
+      for (int d = 0; d < NUM_DIR; d++) begin
+        passed_o[b] &= stream_i[d].valid && slot_later(stream_i[d].slot, bank_q[b].slot);
       end
     end
   end
@@ -152,7 +168,8 @@ module ivm_job_seq_bank
         release_o[b] = (bank_q[b].state == BANK_COMPLETE) && !hold[b];
       end
       complete[b]  = (bank_q[b].state == BANK_WRITING) && bank_q[b].closed
-          && (bank_q[b].pending == '0) && !(dispatch_busy_i && (dispatch_bank_i == 1'(b)));
+          && (bank_q[b].pending == '0) && !(dispatch_busy_i && (dispatch_bank_i == 1'(b)))
+          && !passed_o[b];
       if (complete[b]) begin
         bank_d[b].state = BANK_COMPLETE;
       end
@@ -269,6 +286,10 @@ module ivm_job_seq_bank
     assert property (@(posedge clk) disable iff (!rst_n)
                      (bank_q[b].state == BANK_WRITING) && (bank_d[b].state == BANK_FREE)
                      |-> abandon_i && (bank_q[b].slot == abandon_slot_i));
+
+    // A passed bank is abandoned, never completed
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     passed_o[b] |-> (bank_d[b].state != BANK_COMPLETE));
   end
 
   // A group comes back only for a group dispatched into its bank
