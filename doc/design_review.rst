@@ -242,3 +242,23 @@ simulation or by timing, and each fixed at its cause.
      - high
      - Such a descriptor is rejected until nulling is built (section 4.1).
      - ``test_job_seq_smoke.py`` case ``field_rejections``.
+   * - 19
+     - Both streams skip slot 5 and begin slot 6 while the bank of slot 5 is
+       still being written. The bank is held until it completes and is then
+       released unused, so the bank for the next queued slot comes late.
+     - medium
+     - A bank still being written for a slot that both streams have passed
+       is abandoned like the bank of a late slot, without an error
+       (Interface Specification, section 5.3).
+     - Top-level test to be written from section 5.3. Assertions in
+       ``ivm_job_seq`` and ``ivm_job_seq_bank`` run in every sequencer test.
+   * - 20
+     - The uplink finishes slots 6 and 7 on declared downlink counts of zero,
+       and a stray downlink symbol of slot 6 then arrives. Only slot 7 was
+       remembered, so slot 6 was declared late and served from the fallback
+       bank, although its uplink used its own bank.
+     - high
+     - Each stream remembers the latest slot that it finished on a count of
+       zero, and a symbol of that slot or an older one that no complete bank
+       holds leaves as zeros with ``SYMBOL_COUNT`` (section 5.2).
+     - Control model and test to be updated from section 5.2.

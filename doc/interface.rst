@@ -603,13 +603,24 @@ count for a slot is zero still switches to the bank of that slot, and every
 symbol of that slot on that stream leaves as zeros with ``SYMBOL_COUNT``
 logged. This holds even after the bank of that slot has been released. Each
 stream remembers the last slot that it finished on a declared count of zero
-without starting it. A symbol of that slot is then declared late as in rule 2,
-and it still leaves as zeros with ``SYMBOL_COUNT`` logged.
+without starting it, and keeps the later slot when two such releases meet
+out of slot order. A symbol that begins that slot or an older one on that
+stream, while no complete bank holds its slot and no remembered late slot
+matches it, is declared late as in rule 2. Every symbol of that slot on that
+stream then leaves as zeros with ``SYMBOL_COUNT`` logged, because the stream
+has already passed it. This applies to an older slot whatever its own
+declared count was, and it takes precedence over the fallback bank of a
+forgotten late slot.
 
 Slot numbers are compared serially modulo 256, which is only valid for slots
 less than 128 apart. The sequencer therefore keeps a slot record only while
 its slot lies in a window from 63 slots before to 64 slots after the newest
-slot that either stream has begun. The records concerned are the following.
+slot that either stream has begun. Slot ``s`` lies inside the window of the
+newest slot ``n`` when ``(n - s) mod 256`` is at most 63 or at least 192.
+The newest slot is set by the first symbol after reset and then moves only
+to a later slot, when a symbol begins one. Until the first symbol there is no
+newest slot and no record is dropped. The records concerned are the
+following.
 
 * The current slot and bank pointer of each stream.
 * The slot of the last accepted descriptor.
@@ -657,6 +668,29 @@ released, a stream pointer that still names it becomes invalid. That stream
 has already completed its declared count for the slot, and further symbols of
 the slot leave as zeros in any case.
 
+A bank that is still being written for a slot ``s`` is abandoned instead
+once both streams have passed ``s``, that is, each stream holds a current
+slot later than ``s`` (section 5.2). Neither stream has then started ``s``,
+and no symbol of ``s`` can be served any more. The abandonment takes effect
+as follows.
+
+* It is made one cycle after the symbol decision that lets the second stream
+  pass ``s``. When a slot is declared late in that cycle, the late slot goes
+  first and the abandonment follows one cycle later. When both banks qualify
+  together, bank 0 goes first and bank 1 one cycle later.
+* The jobs of ``s`` still to be dispatched are dropped, its channel estimates
+  are drained by the ingest without an error (section 5.4), and ``s`` is
+  closed if it is the open slot.
+* The bank becomes free in the next cycle and is handed to the next queued
+  slot, which clears it (section 5.1). ``IRQ_STATUS[1]`` is never set for
+  ``s``.
+* No error is logged and no counter counts it, because the slot was skipped
+  by the streams and not delayed by the block. Queued descriptors of ``s``
+  are rejected as usual (section 4.1).
+
+A slot that either stream has started is never abandoned this way. If its
+bank is still being written when it starts, the slot is late (section 5.2).
+
 5.4 Channel estimates
 ---------------------
 
@@ -699,6 +733,12 @@ group ends that group as malformed, and the beat opens the next group. A
 group that was completed or muted before its slot is abandoned still reaches
 the engine, and the weight store drops its writes because the bank has
 changed hands.
+
+A group that is still being received when its slot is abandoned is drained
+silently from that point on, up to its ``tlast`` or up to the next
+``group_start``, whichever comes first. It is neither written nor muted, and
+no error is logged for it, even when its ``tlast`` is missing. A
+``group_start`` beat that ends such a drain opens the next group.
 
 A muted group is marked in the bank with zero weights, and its subcarriers
 leave as zeros.
@@ -933,6 +973,13 @@ disagree on ``tuser`` or ``tlast``, the subcarrier is taken from every port,
 leaves as zero and ``PORT_MISMATCH`` is logged (symbol slot, group of the
 subcarrier). Port 0 then decides the framing of that subcarrier.
 
+Ports are compared only for a subcarrier that the symbol takes. Beats that
+are dropped because no symbol is open, including a subcarrier whose
+``symbol_start`` is set on another port but not on port 0, are taken from
+every port without a comparison and log no ``PORT_MISMATCH``. A mismatched
+subcarrier whose port 0 beat opens a symbol is taken into that symbol,
+leaves as zero and logs ``PORT_MISMATCH``.
+
 A mismatched beat that also ends a symbol early or late logs both errors,
 ``PORT_MISMATCH`` first. The array reports at most one error event per cycle
 on its status, downlink first, and holds further events in a queue, so no
@@ -1018,6 +1065,13 @@ fields that the array uses are listed below.
 The loads of the next group are hidden behind the current group. Every
 symbol starts with a load of its first group, because its bank is known only
 after its request.
+
+A group of a served symbol that a fault completed with zeros (section 7.4),
+in part or as a whole, is read like any other group. Its side entry is read
+once, and its weight words are read when it is scheduled, unmuted and has
+``K > 0`` active layers, even when none of its subcarriers came from the
+stream. It counts as a computed group for the lane map of section 7.5. Its
+completed subcarriers still leave as zero and enable no column (section 7.3).
 
 7.7 Stream arbitration and tolerance
 ------------------------------------

@@ -150,8 +150,9 @@ module ivm_job_seq_stream
     join_late = fire_i && req_new && (complete_hit == '0) && (late_hit != '0);
     declare   = fire_i && req_new && (complete_hit == '0) && (late_hit == '0);
 
-    skip_hit  = fire_i && req_new && skipped_kept[req_dir]
-        && (skipped_slot_q[req_dir] == req_slot);
+    // The stream has passed the slot, so its symbols carry nothing
+    skip_hit  = declare && skipped_kept[req_dir]
+        && !slot_later(req_slot, skipped_slot_q[req_dir]);
 
     // Only a stream that has yet to reach the late slot needs its entry.
     late_alloc = declare && !reached(stream_q[!req_dir].valid, stream_q[!req_dir].slot, req_slot);
@@ -198,11 +199,13 @@ module ivm_job_seq_stream
       end
     end
 
-    // A stream released from a slot by a count of zero remembers it, so that
-    // a stray symbol of that slot is still counted as excess.
+    // A stream released from a slot by a count of zero remembers the latest
+    // such slot, so that a stray symbol of it or of an older slot is still
+    // counted as excess.
     for (int b = 0; b < NUM_BANK; b++) begin
       for (int d = 0; d < NUM_DIR; d++) begin
-        if (release_i[b] && unreached_i[b][d]) begin
+        if (release_i[b] && unreached_i[b][d]
+            && (!skipped_valid_d[d] || slot_later(bank_i[b].slot, skipped_slot_d[d]))) begin
           skipped_valid_d[d] = 1'b1;
           skipped_slot_d[d]  = bank_i[b].slot;
         end
