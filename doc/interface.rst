@@ -674,10 +674,10 @@ slot later than ``s`` (section 5.2). Neither stream has then started ``s``,
 and no symbol of ``s`` can be served any more. The abandonment takes effect
 as follows.
 
-* It is made one cycle after the symbol decision that lets the second stream
-  pass ``s``. When a slot is declared late in that cycle, the late slot goes
-  first and the abandonment follows one cycle later. When both banks qualify
-  together, bank 0 goes first and bank 1 one cycle later.
+* It is made in the first cycle, from one cycle after the symbol decision
+  that lets the second stream pass ``s``, in which no slot is declared late
+  and no accepted descriptor starts its dispatch. When both banks qualify
+  together, bank 0 goes first and bank 1 follows in the next such cycle.
 * The jobs of ``s`` still to be dispatched are dropped, its channel estimates
   are drained by the ingest without an error (section 5.4), and ``s`` is
   closed if it is the open slot.
@@ -965,7 +965,10 @@ stream offers no beat (``s_layer_tvalid`` low, or any ``s_ant_tvalid`` low).
 It restarts whenever a beat is offered, so backpressure from the array never
 counts. After ``WATCHDOG`` such cycles in a row it expires in the next cycle,
 and a beat offered in that cycle is not taken. A ``WATCHDOG`` value of 0
-disables it.
+disables it. The expiry is decided one cycle ahead, so the count is compared
+with the value that ``WATCHDOG`` held in the cycle before. A new value
+therefore applies one cycle later than it would otherwise, which matters only
+when it is written while a symbol is open.
 
 The antenna ports move in lockstep. A subcarrier is taken only when every
 port offers a beat, and all ``s_ant_tready`` bits are equal. When the ports

@@ -197,9 +197,10 @@ module ivm_job_seq_props
 
   cover property (@(posedge clk) rst_n && abandon_writing);
 
-  // A slot abandoned without a late declaration lies behind both streams
-  assert property (@(posedge clk) !rst_n || !(abandon.valid && !status.late_job)
-                   || (slot_later(slot[0], abandon.slot) && slot_later(slot[1], abandon.slot)));
+  // A slot abandoned without a late declaration was behind both streams when
+  // it was decided. Streams can move on by up to 127 slots in that cycle.
+  assert property (@(posedge clk) !rst_n || first_q || !(abandon.valid && !status.late_job)
+                   || (slot_later(slot_q[0], abandon.slot) && slot_later(slot_q[1], abandon.slot)));
 
   cover property (@(posedge clk) rst_n && abandon_writing && !status.late_job);
 

@@ -427,8 +427,9 @@ module ivm_job_seq
   // Abandoned slots
   // --------------------------------------------------------------------------
 
-  // A late slot goes first, and a passed bank waits a cycle for it
-  assign passed_go    = !declare && (bank_passed != '0);
+  // A late slot and a descriptor going to dispatch go first, and a passed
+  // bank waits for them, so a withdrawn task never meets a new one.
+  assign passed_go    = !declare && !head_commit && (bank_passed != '0);
   assign passed_bank  = !bank_passed[0];
   assign abandon      = declare || passed_go;
   assign abandon_slot = declare ? req_slot : bank_q[passed_bank].slot;
