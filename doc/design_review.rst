@@ -262,3 +262,11 @@ simulation or by timing, and each fixed at its cause.
        zero, and a symbol of that slot or an older one that no complete bank
        holds leaves as zeros with ``SYMBOL_COUNT`` (section 5.2).
      - Control model and test to be updated from section 5.2.
+   * - 21
+     - ``make synth-ivm_apply_array`` at the layout preset missed the clock by
+       5.5 ps on a path from the ``WATCHDOG`` compare to ``s_ant_tready``.
+     - medium
+     - The expiry is decided a cycle ahead and registered, with the limit of
+       the cycle before (section 7.4).
+     - ``make synth-ivm_apply_array PRESET=LAYOUT``, and the watchdog cases
+       of ``test_apply_smoke.py``.

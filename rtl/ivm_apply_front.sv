@@ -91,6 +91,7 @@ module ivm_apply_front
   group_t                        group_last_q;
   logic         [    SLOT_W-1:0] slot_q;
   logic         [WATCHDOG_W-1:0] watchdog_q;
+  logic                          watchdog_due_q;
   logic                          pending_q;
   ivm_err_evt_t                  pending_event_q;
 
@@ -206,8 +207,13 @@ module ivm_apply_front
   assign pos_group_end = (pos_sc == SC_LAST);
   assign pos_symbol_end = pos_group_end && (pos_group == pos_group_last);
 
-  assign watchdog_expired = (state_q == ST_OPEN) && (watchdog_limit != '0)
-                         && (watchdog_q >= watchdog_limit) && event_room;
+  // The limit compare is registered a cycle ahead, from the count that the
+  // next cycle will hold, so no ready depends on it. The limit is therefore
+  // the one of the cycle before.
+  logic [WATCHDOG_W-1:0] watchdog_next;
+
+  assign watchdog_next    = watchdog_q + 1'b1;
+  assign watchdog_expired = (state_q == ST_OPEN) && watchdog_due_q && event_room;
 
   // --------------------------------------------------------------------------
   // Beat acceptance
@@ -315,13 +321,14 @@ module ivm_apply_front
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= ST_IDLE;
-      started_q    <= 1'b0;
-      sc_q         <= '0;
-      group_q      <= '0;
-      group_last_q <= '0;
-      slot_q       <= '0;
-      watchdog_q   <= '0;
+      state_q        <= ST_IDLE;
+      started_q      <= 1'b0;
+      sc_q           <= '0;
+      group_q        <= '0;
+      group_last_q   <= '0;
+      slot_q         <= '0;
+      watchdog_q     <= '0;
+      watchdog_due_q <= 1'b0;
     end else begin
       started_q <= 1'b1;
 
@@ -336,10 +343,12 @@ module ivm_apply_front
       end
 
       if ((state_q == ST_OPEN) && !in_valid) begin
-        watchdog_q <= watchdog_q + 1'b1;
+        watchdog_q <= watchdog_next;
       end else begin
         watchdog_q <= '0;
       end
+      watchdog_due_q <= (state_q == ST_OPEN) && !in_valid && (watchdog_limit != '0)
+          && (watchdog_next >= watchdog_limit);
 
       case (state_q)
         ST_IDLE: begin
@@ -391,6 +400,11 @@ module ivm_apply_front
                    (state_q != ST_IDLE) |-> (group_q <= group_last_q));
 
   assert property (@(posedge clk) disable iff (!rst_n) (state_q != ST_IDLE) |-> (sc_q <= SC_LAST));
+
+  // The early compare agrees with the count against the limit of the cycle before
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   watchdog_due_q == (($past(watchdog_limit) != '0)
+                                      && (watchdog_q >= $past(watchdog_limit))));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
