@@ -3,7 +3,9 @@
 // Two-port RAM, one read and one write port
 // ============================================================================
 
-module ivm_ram_1r1w #(
+module ivm_ram_1r1w
+  import ivm_ram_pkg::*;
+#(
     parameter int  WIDTH = 32,
     parameter int  DEPTH = 64,
     localparam int AW = $clog2(DEPTH)
@@ -18,92 +20,20 @@ module ivm_ram_1r1w #(
 );
 
 `ifdef IVM_ASAP7_MACROS
-  localparam int FLOP_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_BITS);
+  localparam bit USE_MACRO = in_macros(WIDTH, DEPTH);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // --------------------------------------------------------------------------
-  // Macro choice
-  // --------------------------------------------------------------------------
-
-  // 1R1W fakeregfile macros of the PDK, as depth and width
-  localparam int NUM_MACRO = 3;
-
-  function automatic int macro_depth(int index);
-    case (index)
-      0:       return 32;
-      1:       return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int macro_width(int index);
-    case (index)
-      0:       return 46;
-      1:       return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  // Outline in hundredths of a micron, from the macro LEF
-  function automatic int macro_size_x(int index);
-    case (index)
-      0:       return 608;
-      1:       return 836;
-      default: return 836;
-    endcase
-  endfunction
-
-  function automatic int macro_size_y(int index);
-    case (index)
-      0:       return 1680;
-      1:       return 2800;
-      default: return 3360;
-    endcase
-  endfunction
-
-  // Smallest placed area. Each macro is charged its outline plus the 2 um
-  // placement halo and a fixed 400 um^2 for pin access and straps, to avoid
-  // hundreds of small macros where a few large ones fit.
-  localparam int HALO_EDGE          = 400;
-  localparam longint MACRO_OVERHEAD = 64'd4_000_000;
-
-  function automatic int pick_macro(int width, int depth);
-    int     best;
-    longint best_cost;
-    best      = 0;
-    best_cost = 64'h7fff_ffff_ffff_ffff;
-    for (int index = 0; index < NUM_MACRO; index++) begin
-      int     rows;
-      int     cols;
-      int     size_x;
-      int     size_y;
-      longint cost;
-      rows = (depth + macro_depth(index) - 1) / macro_depth(index);
-      cols = (width + macro_width(index) - 1) / macro_width(index);
-      size_x = macro_size_x(index) + HALO_EDGE;
-      size_y = macro_size_y(index) + HALO_EDGE;
-      cost   = longint'(rows) * longint'(cols) *
-               (longint'(size_x) * longint'(size_y) + MACRO_OVERHEAD);
-      if (cost < best_cost) begin
-        best      = index;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
   generate
     if (USE_MACRO) begin : g_macro
 
-      localparam int MACRO       = pick_macro(WIDTH, DEPTH);
-      localparam int MACRO_DEPTH = macro_depth(MACRO);
-      localparam int MACRO_WIDTH = macro_width(MACRO);
+      localparam int MACRO       = pick_macro(RAM_1R1W, WIDTH, DEPTH);
+      localparam int MACRO_DEPTH = macro_depth(RAM_1R1W, MACRO);
+      localparam int MACRO_WIDTH = macro_width(RAM_1R1W, MACRO);
       localparam int MACRO_AW    = $clog2(MACRO_DEPTH);
-      localparam int ROWS        = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-      localparam int COLS        = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam int ROWS        = tile_rows(RAM_1R1W, MACRO, DEPTH);
+      localparam int COLS        = tile_cols(RAM_1R1W, MACRO, WIDTH);
       localparam int ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
       localparam int PAD_W       = COLS * MACRO_WIDTH;
 

@@ -3,7 +3,9 @@
 // Single-port RAM, flops or tiled ASAP7 macros
 // ============================================================================
 
-module ivm_ram_1rw #(
+module ivm_ram_1rw
+  import ivm_ram_pkg::*;
+#(
     parameter int  WIDTH = 32,
     parameter int  DEPTH = 256,
     localparam int AW = $clog2(DEPTH)
@@ -17,116 +19,20 @@ module ivm_ram_1rw #(
 );
 
 `ifdef IVM_ASAP7_MACROS
-  localparam int FLOP_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_BITS);
+  localparam bit USE_MACRO = in_macros(WIDTH, DEPTH);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // --------------------------------------------------------------------------
-  // Macro choice
-  // --------------------------------------------------------------------------
-
-  // Single-port fakeram7 macros of the PDK, as depth and width
-  localparam int NUM_MACRO = 9;
-
-  function automatic int macro_depth(int index);
-    case (index)
-      0:       return 64;
-      1:       return 64;
-      2:       return 64;
-      3:       return 64;
-      4:       return 128;
-      5:       return 256;
-      6:       return 256;
-      7:       return 256;
-      default: return 2048;
-    endcase
-  endfunction
-
-  function automatic int macro_width(int index);
-    case (index)
-      0:       return 21;
-      1:       return 25;
-      2:       return 28;
-      3:       return 256;
-      4:       return 64;
-      5:       return 32;
-      6:       return 34;
-      7:       return 256;
-      default: return 39;
-    endcase
-  endfunction
-
-  // Outline in hundredths of a micron, from the macro LEF
-  function automatic int macro_size_x(int index);
-    case (index)
-      0:       return 551;
-      1:       return 1311;
-      2:       return 1463;
-      3:       return 3325;
-      4:       return 1672;
-      5:       return 836;
-      6:       return 893;
-      7:       return 3325;
-      default: return 2033;
-    endcase
-  endfunction
-
-  function automatic int macro_size_y(int index);
-    case (index)
-      0:       return 1120;
-      1:       return 600;
-      2:       return 600;
-      3:       return 4680;
-      4:       return 2160;
-      5:       return 4200;
-      6:       return 4200;
-      7:       return 8400;
-      default: return 16660;
-    endcase
-  endfunction
-
-  // Smallest placed area. Each macro is charged its outline plus the 2 um
-  // placement halo and a fixed 400 um^2 for pin access and straps, to avoid
-  // hundreds of small macros where a few large ones fit.
-  localparam int HALO_EDGE          = 400;
-  localparam longint MACRO_OVERHEAD = 64'd4_000_000;
-
-  function automatic int pick_macro(int width, int depth);
-    int     best;
-    longint best_cost;
-    best      = 0;
-    best_cost = 64'h7fff_ffff_ffff_ffff;
-    for (int index = 0; index < NUM_MACRO; index++) begin
-      int     rows;
-      int     cols;
-      int     size_x;
-      int     size_y;
-      longint cost;
-      rows = (depth + macro_depth(index) - 1) / macro_depth(index);
-      cols = (width + macro_width(index) - 1) / macro_width(index);
-      size_x = macro_size_x(index) + HALO_EDGE;
-      size_y = macro_size_y(index) + HALO_EDGE;
-      cost   = longint'(rows) * longint'(cols) *
-               (longint'(size_x) * longint'(size_y) + MACRO_OVERHEAD);
-      if (cost < best_cost) begin
-        best      = index;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
   generate
     if (USE_MACRO) begin : g_macro
 
-      localparam int MACRO       = pick_macro(WIDTH, DEPTH);
-      localparam int MACRO_DEPTH = macro_depth(MACRO);
-      localparam int MACRO_WIDTH = macro_width(MACRO);
+      localparam int MACRO       = pick_macro(RAM_1RW, WIDTH, DEPTH);
+      localparam int MACRO_DEPTH = macro_depth(RAM_1RW, MACRO);
+      localparam int MACRO_WIDTH = macro_width(RAM_1RW, MACRO);
       localparam int MACRO_AW    = $clog2(MACRO_DEPTH);
-      localparam int ROWS        = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-      localparam int COLS        = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam int ROWS        = tile_rows(RAM_1RW, MACRO, DEPTH);
+      localparam int COLS        = tile_cols(RAM_1RW, MACRO, WIDTH);
       localparam int ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
       localparam int PAD_W       = COLS * MACRO_WIDTH;
 

@@ -1,5 +1,6 @@
 ivm_pkg.sv
 ivm_num_pkg.sv
+ivm_ram_pkg.sv
 ivm_apply_array.sv
 ivm_apply_buffer.sv
 ivm_apply_column.sv

@@ -24,6 +24,7 @@ from model.apply import DL, UL, GROUP_SC, SINR_NONE, Answer  # noqa: E402
 SOURCES = [
     "ivm_pkg.sv",
     "ivm_fifo.sv",
+    "ivm_ram_pkg.sv",
     "ivm_ram_1r1w.sv",
     "ivm_apply_buffer.sv",
     "ivm_apply_log_table.sv",

@@ -24,6 +24,7 @@ from apply_bench import (DL, UL, ERR_PORT_MISMATCH, ERR_SYMBOL_LENGTH,  # noqa: 
 SOURCES = [
     "ivm_pkg.sv",
     "ivm_fifo.sv",
+    "ivm_ram_pkg.sv",
     "ivm_ram_1r1w.sv",
     "ivm_apply_buffer.sv",
     "ivm_apply_log_table.sv",

@@ -244,7 +244,8 @@ async def solve_power_limit(dut):
 # ----------------------------------------------------------------------------
 
 def solve_sources():
-    names = ["ivm_pkg.sv", "ivm_num_pkg.sv", "ivm_fifo.sv", "ivm_ram_1rw.sv",
+    names = ["ivm_pkg.sv", "ivm_num_pkg.sv", "ivm_fifo.sv", "ivm_ram_pkg.sv", "ivm_ram_1rw.sv",
+             "ivm_ram_pkg.sv",
              "ivm_ram_1r1w.sv", "ivm_rsqrt_table.sv", "ivm_rsqrt.sv", "ivm_chol.sv"]
     names += sorted(path.name for path in RTL.glob("ivm_solve*.sv"))
     return [name for name in names if (RTL / name).exists()]

@@ -22,6 +22,7 @@ import runner  # noqa: E402
 SOURCES = [
     "ivm_pkg.sv",
     "ivm_fifo.sv",
+    "ivm_ram_pkg.sv",
     "ivm_ram_1rw.sv",
     "ivm_chan_ingest_exp.sv",
     "ivm_chan_ingest_buf.sv",

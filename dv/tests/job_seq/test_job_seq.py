@@ -507,7 +507,7 @@ KNOWN_ISSUES = {}
 
 def sources():
     rtl = DV.parent / "rtl"
-    files = ["ivm_pkg.sv", "ivm_fifo.sv", "ivm_ram_1rw.sv", "ivm_ram_1r1w.sv", "ivm_sync.sv"]
+    files = ["ivm_pkg.sv", "ivm_fifo.sv", "ivm_ram_pkg.sv", "ivm_ram_1rw.sv", "ivm_ram_1r1w.sv", "ivm_sync.sv"]
     files += sorted(path.name for path in rtl.glob("ivm_job_seq*.sv"))
     return files
 

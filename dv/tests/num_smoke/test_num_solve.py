@@ -23,7 +23,7 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 import num_ref  # noqa: E402
 import runner  # noqa: E402
 
-SOURCES = ["ivm_pkg.sv", "ivm_num_pkg.sv", "ivm_fifo.sv", "ivm_ram_1r1w.sv",
+SOURCES = ["ivm_pkg.sv", "ivm_num_pkg.sv", "ivm_fifo.sv", "ivm_ram_pkg.sv", "ivm_ram_1r1w.sv",
            "ivm_rsqrt_table.sv", "ivm_rsqrt.sv", "ivm_chol.sv", "ivm_solve_gram.sv",
            "ivm_solve_post.sv", "ivm_solve_stream.sv", "ivm_solve.sv"]
 

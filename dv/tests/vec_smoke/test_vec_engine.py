@@ -27,6 +27,7 @@ from vec_model import (  # noqa: E402
 
 SOURCES = [
     "ivm_pkg.sv",
+    "ivm_ram_pkg.sv",
     "ivm_ram_1r1w.sv",
     "ivm_vec_row_file.sv",
     "ivm_vec_adder_tree.sv",

@@ -28,6 +28,7 @@ from vec_model import signed  # noqa: E402
 RTL_SOURCES = [
     "ivm_pkg.sv",
     "ivm_fifo.sv",
+    "ivm_ram_pkg.sv",
     "ivm_ram_1r1w.sv",
     "ivm_vec_row_file.sv",
     "ivm_vec_adder_tree.sv",
@@ -43,7 +44,7 @@ RTL_SOURCES = [
 STANDIN_SOURCES = [str(HERE / "solve_standin.sv")]
 
 # The solve unit and its sub-modules
-SOLVE_SOURCES = ["ivm_num_pkg.sv", "ivm_ram_1rw.sv", "ivm_rsqrt_table.sv", "ivm_rsqrt.sv"] + sorted(
+SOLVE_SOURCES = ["ivm_num_pkg.sv", "ivm_ram_pkg.sv", "ivm_ram_1rw.sv", "ivm_rsqrt_table.sv", "ivm_rsqrt.sv"] + sorted(
     path.name for pattern in ("ivm_chol*.sv", "ivm_solve*.sv")
     for path in runner.RTL.glob(pattern))
 

@@ -187,7 +187,7 @@ CASES = [
 @pytest.mark.parametrize("name,fifo_depth,width,depth,defines", CASES,
                          ids=[case[0] for case in CASES])
 def test_wrappers(name, fifo_depth, width, depth, defines):
-    sources = ["ivm_pkg.sv", "ivm_clock_gate.sv", "ivm_fifo.sv", "ivm_ram_1rw.sv", "ivm_ram_1r1w.sv"]
+    sources = ["ivm_pkg.sv", "ivm_clock_gate.sv", "ivm_fifo.sv", "ivm_ram_pkg.sv", "ivm_ram_1rw.sv", "ivm_ram_1r1w.sv"]
     if defines:
         sources = MACRO_MODELS + sources
     sources.append(str(HERE / "ivm_wrappers_tb.sv"))

@@ -18,7 +18,7 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 
 import runner  # noqa: E402
 
-SOURCES = ["ivm_pkg.sv", "ivm_ram_1rw.sv", "ivm_weight_store.sv"]
+SOURCES = ["ivm_pkg.sv", "ivm_ram_pkg.sv", "ivm_ram_1rw.sv", "ivm_weight_store.sv"]
 
 BANK_FREE = 0
 BANK_WRITING = 1
