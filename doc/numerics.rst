@@ -531,6 +531,44 @@ the current solve ends.
 12. Accuracy
 ============
 
+The weights are compared with float64 weights of the same normalized
+channel. The error of the fixed-point path has the sources listed below.
+
+.. list-table:: Error sources
+   :header-rows: 1
+
+   * - Source
+     - Section
+     - Scale
+   * - factor entries ``L`` (18 bits)
+     - 6.2
+     - relative to the largest diagonal entry of ``An``, so the weight error
+       grows with the condition number of ``G + r I``
+   * - forward partial sums and rows (18-bit lanes)
+     - 7
+     - partial sums at the scale of ``2 h``, finished rows below ``2^14``
+   * - backward partial sums and rows (18-bit lanes)
+     - 7
+     - partial sums in the units of ``Y`` with a factor of 8 of headroom,
+       finished rows set by the smallest pivot through ``Fb``
+   * - downlink weights (12 bits)
+     - 8
+     - one exponent per group, from the largest antenna power
+   * - uplink weights (12 bits)
+     - 9
+     - one exponent per layer, from the largest lane of the layer
+
+The accuracy targets apply to random Rayleigh channels whose condition
+number lies below 30. Verification covers channels shaped to condition
+numbers near 3 (natural draws), 10, 20 and just under 30, with 0 and 8
+nulls. The downlink term ``alpha`` covers the regularized zero-forcing values
+from 0 to 30 dB SNR. The uplink is checked at 20 dB SNR with layer power
+spreads up to 20 dB, the spread being applied to natural draws. A layer whose
+pivot lies close to the floor has few significant bits in its weights. A
+bit-accurate model of this document must match the RTL exactly.
+
+13. Neighbor Basis
+==================
 
 ``ivm_orth`` turns the neighbor rows of a group into an orthonormal basis by
 modified Gram-Schmidt in right-looking order, with one re-orthogonalization
@@ -701,42 +739,3 @@ Rows of ``H_p`` can exceed the 16-bit range of the loaded rows, up to the
 ``RANK_THRESHOLD`` and ``COLLAPSE_RATIO`` are read when each comparison is
 made. They must be changed only while the engine is idle (``STATUS`` bit 14
 clear), because a group in progress may otherwise see either value.
-=======
-The weights are compared with float64 weights of the same normalized
-channel. The error of the fixed-point path has the sources listed below.
-
-.. list-table:: Error sources
-   :header-rows: 1
-
-   * - Source
-     - Section
-     - Scale
-   * - factor entries ``L`` (18 bits)
-     - 6.2
-     - relative to the largest diagonal entry of ``An``, so the weight error
-       grows with the condition number of ``G + r I``
-   * - forward partial sums and rows (18-bit lanes)
-     - 7
-     - partial sums at the scale of ``2 h``, finished rows below ``2^14``
-   * - backward partial sums and rows (18-bit lanes)
-     - 7
-     - partial sums in the units of ``Y`` with a factor of 8 of headroom,
-       finished rows set by the smallest pivot through ``Fb``
-   * - downlink weights (12 bits)
-     - 8
-     - one exponent per group, from the largest antenna power
-   * - uplink weights (12 bits)
-     - 9
-     - one exponent per layer, from the largest lane of the layer
-
-The accuracy targets apply to random Rayleigh channels whose condition
-number lies below 30. Verification covers channels shaped to condition
-numbers near 3 (natural draws), 10, 20 and just under 30, with 0 and 8
-nulls. The downlink term ``alpha`` covers the regularized zero-forcing values
-from 0 to 30 dB SNR. The uplink is checked at 20 dB SNR with layer power
-spreads up to 20 dB, the spread being applied to natural draws. A layer whose
-pivot lies close to the floor has few significant bits in its weights. A
-bit-accurate model of this document must match the RTL exactly.
-
-13. Neighbor Basis
-===========

@@ -42,6 +42,7 @@ module ivm_job_seq_props
       .sym_req_i      (sym_req_i),
       .sym_rsp_o      (sym_rsp),
       .sym_end_i      (sym_end_i),
+      .bank_release_i ('0),
       .status_o       (status)
   );
 
@@ -195,5 +196,12 @@ module ivm_job_seq_props
       || ((bank_ctrl_q[1].state == BANK_WRITING) && (bank_ctrl_q[1].slot == abandon.slot)));
 
   cover property (@(posedge clk) rst_n && abandon_writing);
+
+  // A slot abandoned without a late declaration was behind both streams when
+  // it was decided. Streams can move on by up to 127 slots in that cycle.
+  assert property (@(posedge clk) !rst_n || first_q || !(abandon.valid && !status.late_job)
+                   || (slot_later(slot_q[0], abandon.slot) && slot_later(slot_q[1], abandon.slot)));
+
+  cover property (@(posedge clk) rst_n && abandon_writing && !status.late_job);
 
 endmodule

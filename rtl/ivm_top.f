@@ -1,5 +1,6 @@
 ivm_pkg.sv
 ivm_num_pkg.sv
+ivm_ram_pkg.sv
 ivm_apply_array.sv
 ivm_apply_buffer.sv
 ivm_apply_column.sv
@@ -31,6 +32,7 @@ ivm_job_seq_bank.sv
 ivm_job_seq_dispatch.sv
 ivm_job_seq_err.sv
 ivm_job_seq_intake.sv
+ivm_job_seq_stream.sv
 ivm_job_seq_symbol.sv
 ivm_load.sv
 ivm_ram_1r1w.sv

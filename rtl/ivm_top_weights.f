@@ -1,5 +1,6 @@
 ivm_pkg.sv
 ivm_num_pkg.sv
+ivm_ram_pkg.sv
 ivm_axi_master.sv
 ivm_axi_master_fetch.sv
 ivm_axi_master_pack.sv
@@ -23,6 +24,7 @@ ivm_job_seq_bank.sv
 ivm_job_seq_dispatch.sv
 ivm_job_seq_err.sv
 ivm_job_seq_intake.sv
+ivm_job_seq_stream.sv
 ivm_job_seq_symbol.sv
 ivm_load.sv
 ivm_ram_1r1w.sv

@@ -619,7 +619,7 @@ async def gram_backpressure(dut):
 ENGINE_TESTS = ["weight_engine_mixed", "weight_engine_extremes", "weight_engine_gaps",
                 "weight_engine_reset", "weight_engine_rate"]
 UNIT_RUNS = {
-    "ivm_vec_engine": (["ivm_pkg.sv", "ivm_ram_1r1w.sv", "ivm_vec_row_file.sv",
+    "ivm_vec_engine": (["ivm_pkg.sv", "ivm_ram_pkg.sv", "ivm_ram_1r1w.sv", "ivm_vec_row_file.sv",
                         "ivm_vec_adder_tree.sv", "ivm_vec_max_tree.sv", "ivm_vec_lane.sv",
                         "ivm_vec_engine.sv"], ["vec_random_ops", "vec_dot_rate"]),
     "ivm_load": (["ivm_pkg.sv", "ivm_fifo.sv", "ivm_load.sv"], ["load_backpressure"]),
