@@ -536,7 +536,7 @@ module ivm_weight_engine
       .side_wr_o     (solve_side_wr),
       .pivot_hits_o  (pivot_hits),
       .chol_active_o (chol_active),
-      .chol_clk_en_i (unit_clk_en_i[ENG_CHOL])
+      .chol_clk_en_i (gate_en[ENG_CHOL])
   );
 
   // The solve keeps only the group of its job, so the rank of the group
