@@ -295,8 +295,6 @@ class ControlModel:
         lanes = [desc.layer_map[user] for user in desc.active_users()]
         if len(set(lanes)) != len(lanes):
             return "two users on one lane"
-        if desc.null_mask & 0xFF:
-            return "null mask in a build without nulling"
         slot = desc.slot % SLOT_MOD
         if self.previous_slot is not None and slot_older(slot, self.previous_slot):
             return "slot older than the previous descriptor"

@@ -4,7 +4,7 @@
 # ============================================================================
 
 import numpy as np
-from scipy.linalg import cho_factor, cho_solve
+from scipy.linalg import cho_factor, cho_solve, null_space, qr
 
 
 # ----------------------------------------------------------------------------
@@ -26,6 +26,99 @@ def rayleigh_channel(rng, num_layer, num_ant, max_cond=30.0):
         channel = rayleigh(rng, num_layer, num_ant)
         if num_layer == 1 or condition_number(channel) < max_cond:
             return channel
+
+
+def random_unitary(rng, size):
+    """Haar-distributed unitary matrix."""
+    q, r = np.linalg.qr(rayleigh(rng, size, size))
+    phases = np.diag(r) / np.abs(np.diag(r))
+    return q * phases[np.newaxis, :]
+
+
+def shaped_channel(rng, rows, num_ant, cond):
+    """Rows with singular values spread evenly in dB from 1 down to 1 / cond,
+    on random singular vectors, scaled to the mean row power of a Rayleigh draw."""
+    left = random_unitary(rng, rows)
+    right = random_unitary(rng, num_ant)[:rows]
+    singular = np.geomspace(1.0, 1.0 / cond, rows) if rows > 1 else np.ones(1)
+    channel = left @ (singular[:, np.newaxis] * right)
+    return channel * np.sqrt(num_ant * rows / np.sum(np.abs(channel) ** 2))
+
+
+def stacked_channel(rng, own_rows, neighbor_rows, num_ant, max_cond=30.0, cond=None):
+    """Own and neighbor rows whose stacked matrix has a condition number below
+    ``max_cond`` (Rayleigh draws) or equal to ``cond`` (shaped)."""
+    rows = own_rows + neighbor_rows
+    if cond is not None:
+        stacked = shaped_channel(rng, rows, num_ant, cond)
+    else:
+        stacked = rayleigh_channel(rng, rows, num_ant, max_cond)
+    order = rng.permutation(rows)
+    stacked = stacked[order]
+    return stacked[:own_rows], stacked[own_rows:]
+
+
+def collinear_row(rng, row, scale=None):
+    """A row parallel to ``row``, with a random complex factor."""
+    if scale is None:
+        scale = np.exp(2j * np.pi * rng.random()) * (0.5 + rng.random())
+    return scale * np.asarray(row)
+
+
+# ----------------------------------------------------------------------------
+# Nulling
+# ----------------------------------------------------------------------------
+
+def nulling_basis(neighbor, rank_tol=1e-9):
+    """Orthonormal rows q_j spanning the neighbor rows, from a pivoted QR.
+
+    Rows whose QR diagonal falls under ``rank_tol`` times the largest are left
+    out, so the result has as many rows as the numerical rank.
+    """
+    neighbor = np.atleast_2d(np.asarray(neighbor, dtype=complex))
+    if neighbor.shape[0] == 0:
+        return np.zeros((0, neighbor.shape[1]), dtype=complex)
+    q, r, _ = qr(neighbor.T, mode="economic", pivoting=True)
+    diagonal = np.abs(np.diag(r))
+    rank = int(np.sum(diagonal > rank_tol * diagonal.max())) if diagonal.max() > 0 else 0
+    return q[:, :rank].T
+
+
+def project(own, basis):
+    """H_p = H - (H Q) Q^H, with the basis rows q_j as the columns q_j^H of Q."""
+    own = np.asarray(own, dtype=complex)
+    if len(basis) == 0:
+        return own.copy()
+    return own - (own @ basis.conj().T) @ basis
+
+
+def project_null_space(own, neighbor):
+    """The same projection through the null space of the neighbor rows, as a
+    cross-check of the basis: a row h becomes h Z Z^H with H_n Z = 0."""
+    own = np.asarray(own, dtype=complex)
+    neighbor = np.atleast_2d(np.asarray(neighbor, dtype=complex))
+    if neighbor.shape[0] == 0:
+        return own.copy()
+    complement = null_space(neighbor)
+    return own @ complement @ complement.conj().T
+
+
+def orthonormality_error(basis):
+    """Largest entry magnitude of Q^H Q - I, with the basis as rows."""
+    basis = np.asarray(basis, dtype=complex)
+    if len(basis) == 0:
+        return 0.0
+    return float(np.max(np.abs(basis @ basis.conj().T - np.eye(len(basis)))))
+
+
+def nulled_rzf_weights(own, neighbor, alpha):
+    """RZF weights of the projected own rows, antennas by layers."""
+    return rzf_weights(project(own, nulling_basis(neighbor)), alpha)
+
+
+def nulled_mmse_weights(own, neighbor, sigma2):
+    """MMSE weights of the projected own rows, layers by antennas."""
+    return mmse_weights(project(own, nulling_basis(neighbor)), sigma2)
 
 
 # ----------------------------------------------------------------------------
@@ -108,6 +201,28 @@ def qpsk(rng, shape, amplitude=1.0):
 # ----------------------------------------------------------------------------
 # Figures of merit
 # ----------------------------------------------------------------------------
+
+def downlink_leakage(weights, neighbor, active=None):
+    """Power that unit-power layers of W (antennas by layers) deliver to the
+    protected users, summed over layers, per protected user."""
+    weights = normalize_layers(weights, active)
+    neighbor = np.atleast_2d(np.asarray(neighbor, dtype=complex))
+    return np.sum(np.abs(neighbor @ weights) ** 2, axis=1)
+
+
+def uplink_leakage(combiner, neighbor, active=None):
+    """Power that the protected users leak into the combined layers
+    z_k = conj(V_k) s, for unit-norm rows of V, summed over layers, per
+    protected user."""
+    rows = normalize_layers(np.asarray(combiner, dtype=complex).T, active).T
+    neighbor = np.atleast_2d(np.asarray(neighbor, dtype=complex))
+    return np.sum(np.abs(rows.conj() @ neighbor.T) ** 2, axis=0)
+
+
+def null_depth_db(leakage, unprojected_leakage):
+    """Total leakage of the projected weights against the unprojected ones."""
+    return 10.0 * np.log10(np.sum(leakage) / np.sum(unprojected_leakage))
+
 
 def evm_db(measured, reference):
     error = np.sum(np.abs(np.asarray(measured) - np.asarray(reference)) ** 2)

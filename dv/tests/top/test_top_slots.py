@@ -190,7 +190,6 @@ async def descriptor_rules(dut):
         if bench.env.num_layer < 16 else bench.descriptor(plan, 3, 3, own_mask=0),
         bench.descriptor(plan, 1, 3),
         bench.descriptor(plan, 4, 4),
-        bench.descriptor(plan, 5, 5, null_mask=0x01),
     ]
     other_user = (plan.user + 1) % bench.env.num_layer
     collide = bench.descriptor(plan, 5, 5, own_mask=(1 << plan.user) | (1 << other_user))
@@ -214,14 +213,14 @@ async def descriptor_rules(dut):
     await bench.push(bench.descriptor(older, 0, 0, eos=True))
     await bench.push(bench.descriptor(plan, 5, 5, eos=True))
     await bench.env.core_cycles(50)
-    assert bench.model.regs.counters["CNT_DESC_REJECT"] == 9
+    assert bench.model.regs.counters["CNT_DESC_REJECT"] == 8
 
     # slot n+2 starts without weights, then descriptors for it and for n+1 arrive
     assert (await bench.symbol(DL, n + 2)).late
     await bench.push(bench.descriptor(bench.plan(n + 1, 1, 1), 0, 0, eos=True))
     await bench.push(bench.descriptor(bench.plan(n + 2, 1, 1), 0, 0, eos=True))
     await bench.env.core_cycles(50)
-    assert bench.model.regs.counters["CNT_DESC_REJECT"] == 11
+    assert bench.model.regs.counters["CNT_DESC_REJECT"] == 10
     await bench.check_error_registers()
 
 
