@@ -17,7 +17,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all ci lint test elab mutants formal tables clean
+.PHONY: all ci lint test test-full-slot elab mutants formal tables clean
 
 all: ci
 
@@ -49,6 +49,11 @@ lint:
 
 test:
 	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile dv/tests
+
+# Three slots of 68 groups with 8 nulls and both streams at the full-band
+# rate, outside CI because of its length
+test-full-slot:
+	$(PYTHON) -m pytest -q -ra dv/tests/top_null/full_slot.py
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design

@@ -614,18 +614,31 @@ class GroupWeights:
 
 
 def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
-                 pivot_floor, dl_power_limit, muted=False):
-    """Weights of one job with an empty nulling set.
+                 pivot_floor, dl_power_limit, muted=False, neighbor_rows=None,
+                 rank_threshold=0x100, collapse_ratio=0x100):
+    """Weights of one job.
 
-    rows maps own user u to its normalized (re, im) lanes.
+    rows maps own user u to its normalized (re, im) lanes, and neighbor_rows
+    maps neighbor index n to its lanes (or lists them in ascending index order).
     """
     if muted:
         return GroupWeights(True, own_mask, list(layer_map), [], [])
     users = active_users(own_mask)
     own_re = np.array([rows[user][0] for user in users], dtype=np.int64)
     own_im = np.array([rows[user][1] for user in users], dtype=np.int64)
+
+    # Basis and projection, only with neighbor rows
+    nulled = None
+    if neighbor_rows is not None and len(neighbor_rows):
+        from . import nulling
+        if not isinstance(neighbor_rows, dict):
+            neighbor_rows = dict(enumerate(neighbor_rows))
+        own_re, own_im, nulled = nulling.null_group(own_re, own_im, neighbor_rows,
+                                                    rank_threshold, collapse_ratio)
+
     result = solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor,
                          dl_power_limit)
+    result.detail["nulling"] = nulled
     gain = result.gain + [0] * (16 - len(users))
     error = result.error + [0] * (16 - len(users))
     return GroupWeights(
@@ -633,8 +646,9 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
         dl_words=weight_words(result.dl_re, result.dl_im),
         ul_words=weight_words(result.ul_re, result.ul_im),
         dl_exp=result.dl_exp, ul_exp=result.ul_exp,
-        collapsed=result.collapsed_mask(), gain=gain, error=error,
-        pivot_hits=result.pivot_hits, group_exp=group_exp, result=result)
+        collapsed=result.collapsed_mask(), rank=0 if nulled is None else nulled.rank,
+        gain=gain, error=error, pivot_hits=result.pivot_hits, group_exp=group_exp,
+        result=result)
 
 
 # ----------------------------------------------------------------------------

@@ -1,0 +1,150 @@
+# ============================================================================
+# nulling.py
+# Bit-exact neighbor basis and projection
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .numerics import ROW_BASIS, ROW_OWN0, VectorEngine, bitlen, rnd, rsqrt
+
+RATIO_FRAC_W  = 16
+COEF_BITS     = 16
+BASIS_SHIFT   = 32
+BASIS_BOUND   = 2.0 ** -12
+
+
+@dataclass
+class NullResult:
+    """Basis and projection of one group, with the quantities behind each decision."""
+
+    neighbors: list
+    kept: list
+    original_power: list
+    first_diagonal: list
+    basis_re: np.ndarray
+    basis_im: np.ndarray
+    own_power: list = field(default_factory=list)
+    projected_power: list = field(default_factory=list)
+    flagged: list = field(default_factory=list)
+
+    @property
+    def rank(self):
+        return len(self.kept)
+
+    @property
+    def dropped(self):
+        return len(self.neighbors) - self.rank
+
+
+# ----------------------------------------------------------------------------
+# Steps
+# ----------------------------------------------------------------------------
+
+def remove(engine, row_b, row_q, coef):
+    """Take the component along basis row q out of row b, with c = b q^H exact."""
+    c_re, c_im = coef
+    magnitude = max(abs(c_re), abs(c_im))
+    shift = max(0, bitlen(magnitude) - COEF_BITS)
+    engine.update(row_q, row_b, rnd(c_re, shift), rnd(c_im, shift), BASIS_SHIFT - shift)
+
+
+def scale_to_unit(engine, row, power):
+    y, k = rsqrt(power)
+    engine.scale(row, row, y, 0, k)
+
+
+def orthonormalize(engine, rows, rank_threshold):
+    """Modified Gram-Schmidt with one re-orthogonalization pass, in place.
+    Returns the kept positions in ascending order, P_j and d_j."""
+    original = [engine.dot(row, row)[0] for row in rows]
+    first_diagonal = []
+    kept = []
+
+    # First pass with the rank test
+    for j, row in enumerate(rows):
+        d = engine.dot(row, row)[0]
+        first_diagonal.append(d)
+        if (d << RATIO_FRAC_W) <= rank_threshold * original[j]:
+            continue
+        scale_to_unit(engine, row, d)
+        for later in rows[j + 1:]:
+            remove(engine, later, row, engine.dot(later, row))
+        kept.append(j)
+
+    # Second pass over the kept rows
+    for position, j in enumerate(kept):
+        row = rows[j]
+        scale_to_unit(engine, row, engine.dot(row, row)[0])
+        for i in kept[position + 1:]:
+            remove(engine, rows[i], row, engine.dot(rows[i], row))
+    return kept, original, first_diagonal
+
+
+def project(engine, own_rows, basis_rows, collapse_ratio):
+    """H_p = H - (H Q^H) Q with every coefficient from the original rows, then
+    the collapse test. Returns P_k, P'_k and the flags."""
+    power = [engine.dot(row, row)[0] for row in own_rows]
+    coefs = [[engine.dot(row, basis) for basis in basis_rows] for row in own_rows]
+    for row, row_coefs in zip(own_rows, coefs):
+        for basis, coef in zip(basis_rows, row_coefs):
+            remove(engine, row, basis, coef)
+    projected = [engine.dot(row, row)[0] for row in own_rows]
+    flagged = []
+    for row, before, after in zip(own_rows, power, projected):
+        flag = (after << RATIO_FRAC_W) <= collapse_ratio * before
+        if flag:
+            engine.scale(row, row, 0, 0, 0)
+        flagged.append(flag)
+    return power, projected, flagged
+
+
+def null_group(own_re, own_im, neighbor_rows, rank_threshold, collapse_ratio):
+    """Projected own rows of one group and the basis that produced them.
+
+    ``neighbor_rows`` maps neighbor index n_j to its normalized (re, im) lanes.
+    The own rows are in layer order.
+    """
+    own_re = np.asarray(own_re, dtype=np.int64)
+    own_im = np.asarray(own_im, dtype=np.int64)
+    num_layer, num_ant = own_re.shape
+    engine = VectorEngine(num_ant)
+    neighbors = sorted(neighbor_rows)
+    basis_rows = [ROW_BASIS + index for index in neighbors]
+    own_rows = [ROW_OWN0 + k for k in range(num_layer)]
+    for row, index in zip(basis_rows, neighbors):
+        engine.load_row(row, *neighbor_rows[index])
+    for k, row in enumerate(own_rows):
+        engine.load_row(row, own_re[k], own_im[k])
+
+    kept, original, first_diagonal = orthonormalize(engine, basis_rows, int(rank_threshold))
+    kept_rows = [basis_rows[j] for j in kept]
+    power, projected, flagged = project(engine, own_rows, kept_rows, int(collapse_ratio))
+
+    result = NullResult(
+        neighbors=neighbors, kept=kept, original_power=original,
+        first_diagonal=first_diagonal,
+        basis_re=np.array([engine.re[row] for row in kept_rows]).reshape(len(kept), num_ant),
+        basis_im=np.array([engine.im[row] for row in kept_rows]).reshape(len(kept), num_ant),
+        own_power=power, projected_power=projected, flagged=flagged)
+    rows_re = np.array([engine.re[row] for row in own_rows])
+    rows_im = np.array([engine.im[row] for row in own_rows])
+    return rows_re, rows_im, result
+
+
+# ----------------------------------------------------------------------------
+# Basis accuracy
+# ----------------------------------------------------------------------------
+
+def basis_matrix(result):
+    """Q as complex rows in units of a unit norm."""
+    return (result.basis_re + 1j * result.basis_im) / 2.0 ** (BASIS_SHIFT // 2)
+
+
+def basis_error(result):
+    """Largest entry magnitude of Q Q^H 2^-32 - I."""
+    basis = basis_matrix(result)
+    if len(basis) == 0:
+        return 0.0
+    return float(np.max(np.abs(basis @ basis.conj().T - np.eye(len(basis)))))

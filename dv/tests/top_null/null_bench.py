@@ -1,0 +1,476 @@
+# ============================================================================
+# null_bench.py
+# Nulling groups, weight-store tap and figures on ivm_top
+# ============================================================================
+
+import pathlib
+import sys
+from dataclasses import dataclass
+
+import numpy as np
+
+DV = pathlib.Path(__file__).resolve().parents[2]
+for path in (DV, DV / "tests" / "engine", DV / "tests" / "chol"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
+
+import engine_bench  # noqa: E402
+from common.descriptor import Descriptor  # noqa: E402
+from common.env import IvmEnv, unpack_iq  # noqa: E402
+from model import numerics as num  # noqa: E402
+from model import nulling  # noqa: E402
+from model import reference as ref  # noqa: E402
+from solve_bench import SIDE_WR, WS_WR, compare_writes  # noqa: E402
+
+GROUP_SC        = 48
+ENG_ORTH        = 2
+ENG_PROJ        = 3
+IRQ_SLOT_READY  = 1 << 1
+
+NULL_DEPTH_DB   = -30.0
+GROUP_TARGET    = 2400
+SLOT_TARGET     = 184320
+
+
+@dataclass
+class Control:
+    """Registers that the weights depend on, at their reset values."""
+
+    pivot_floor: int = 0x100
+    dl_power_limit: int = 0x4000
+    rank_threshold: int = 0x100
+    collapse_ratio: int = 0x100
+
+
+# ----------------------------------------------------------------------------
+# Groups
+# ----------------------------------------------------------------------------
+
+def popcount(mask):
+    return bin(mask).count("1")
+
+
+def quantize(rows, rms):
+    scaled = np.atleast_2d(rows) * rms
+    re = np.clip(np.round(scaled.real), -32767, 32767).astype(np.int64)
+    im = np.clip(np.round(scaled.imag), -32767, 32767).astype(np.int64)
+    return [(re[k], im[k]) for k in range(scaled.shape[0])]
+
+
+def true_rows(mantissa, exponents):
+    if not mantissa:
+        return np.zeros((0, 0), dtype=complex)
+    return np.array([(re + 1j * im) * 2.0 ** exponent
+                     for (re, im), exponent in zip(mantissa, exponents)])
+
+
+@dataclass
+class NullPlan:
+    """One group: own rows in layer order, neighbor rows in index order."""
+
+    group: int
+    own_mask: int
+    null_mask: int
+    layer_map: list
+    mantissa: list
+    row_exp: list
+    neighbor_mantissa: list
+    neighbor_exp: list
+    dl_reg: int = 0
+    ul_noise: int = 0
+    noise_var: float = 0.0
+    label: str = ""
+    muted: bool = False
+    weights: num.GroupWeights = None
+
+    @property
+    def users(self):
+        return num.active_users(self.own_mask)
+
+    @property
+    def neighbors(self):
+        return [index for index in range(8) if self.null_mask >> index & 1]
+
+    @property
+    def alpha(self):
+        return self.dl_reg / 65536.0
+
+    @property
+    def sigma2(self):
+        return self.ul_noise / 65536.0
+
+    @property
+    def channel(self):
+        return true_rows(self.mantissa, self.row_exp)
+
+    @property
+    def neighbor(self):
+        return true_rows(self.neighbor_mantissa, self.neighbor_exp)
+
+    @property
+    def computed(self):
+        return self.weights is not None and not self.weights.muted and bool(self.users)
+
+    @property
+    def rows_per_group(self):
+        return len(self.users) + len(self.neighbors)
+
+    def chan_rows(self):
+        rows, exponents = {}, {}
+        for index, (re, im), exponent in zip(self.neighbors, self.neighbor_mantissa,
+                                             self.neighbor_exp):
+            rows[("n", index)] = [complex(int(a), int(b)) for a, b in zip(re, im)]
+            exponents[("n", index)] = exponent
+        for user, (re, im), exponent in zip(self.users, self.mantissa, self.row_exp):
+            rows[("u", user)] = [complex(int(a), int(b)) for a, b in zip(re, im)]
+            exponents[("u", user)] = exponent
+        return rows, exponents
+
+    def compute(self, control):
+        """Model weights from the rows as the ingest normalizes them."""
+        ordered = list(self.neighbor_mantissa) + list(self.mantissa)
+        exponents = list(self.neighbor_exp) + list(self.row_exp)
+        normalized, group_exp = num.normalize_group(ordered, exponents)
+        count = len(self.neighbor_mantissa)
+        self.weights = num.engine_group(
+            self.own_mask, self.layer_map, self.dl_reg, self.ul_noise,
+            dict(zip(self.users, normalized[count:])), group_exp, control.pivot_floor,
+            control.dl_power_limit, muted=self.muted,
+            neighbor_rows=dict(zip(self.neighbors, normalized[:count])),
+            rank_threshold=control.rank_threshold,
+            collapse_ratio=control.collapse_ratio)
+        return self.weights
+
+
+def random_mask(rng, count, width):
+    return sum(1 << int(bit) for bit in rng.choice(width, size=count, replace=False))
+
+
+def plan_group(rng, group, own_mask, null_mask, num_ant, own=None, neighbor=None, cond=None,
+               max_cond=30.0, rms=4096.0, own_exp=-12, neighbor_exp=-12, snr_db=20.0,
+               layer_map=None, label=""):
+    """Float rows of the own and neighbor users, quantized to s_chan mantissas.
+
+    Missing rows are drawn as one stacked matrix, Rayleigh below ``max_cond`` or
+    shaped to ``cond``. The exponents are one value or one per row.
+    """
+    layers, nulls = popcount(own_mask), popcount(null_mask)
+    if own is None or neighbor is None:
+        drawn_own, drawn_neighbor = ref.stacked_channel(rng, layers, nulls, num_ant,
+                                                        max_cond, cond)
+        own = drawn_own if own is None else own
+        neighbor = drawn_neighbor if neighbor is None else neighbor
+    own_exp = [own_exp] * layers if np.isscalar(own_exp) else list(own_exp)
+    neighbor_exp = [neighbor_exp] * nulls if np.isscalar(neighbor_exp) else list(neighbor_exp)
+    mantissa = quantize(own, rms) if layers else []
+    neighbor_mantissa = quantize(neighbor, rms) if nulls else []
+    noise_var = rms ** 2 * np.mean(4.0 ** np.array(own_exp)) * 10 ** (-snr_db / 10)
+    if layer_map is None:
+        layer_map = [int(lane) for lane in rng.permutation(16)]
+    return NullPlan(group=group, own_mask=own_mask, null_mask=null_mask,
+                    layer_map=list(layer_map), mantissa=mantissa, row_exp=[int(e) for e in own_exp],
+                    neighbor_mantissa=neighbor_mantissa,
+                    neighbor_exp=[int(e) for e in neighbor_exp],
+                    dl_reg=engine_bench.descriptor_term(noise_var * layers),
+                    ul_noise=engine_bench.descriptor_term(noise_var), noise_var=noise_var,
+                    label=label)
+
+
+def descriptors(slot, plans, num_dl_symbols, num_ul_symbols):
+    """One descriptor per run of consecutive groups that share one job."""
+    def job(plan):
+        return (plan.own_mask, plan.null_mask, plan.dl_reg, plan.ul_noise, plan.layer_map)
+
+    result = []
+    start = 0
+    for index in range(1, len(plans) + 1):
+        if index < len(plans) and job(plans[index]) == job(plans[start]) \
+                and plans[index].group == plans[index - 1].group + 1:
+            continue
+        first = plans[start]
+        result.append(Descriptor(slot=slot, first_group=first.group,
+                                 last_group=plans[index - 1].group, own_mask=first.own_mask,
+                                 null_mask=first.null_mask, dl_reg=first.dl_reg,
+                                 ul_noise=first.ul_noise, layer_map=first.layer_map))
+        start = index
+    result[-1].end_of_slot = True
+    result[-1].num_dl_symbols = num_dl_symbols
+    result[-1].num_ul_symbols = num_ul_symbols
+    return result
+
+
+# ----------------------------------------------------------------------------
+# Weight-store tap
+# ----------------------------------------------------------------------------
+
+class WriteTap:
+    """Weight words, side entries and unit activity at the weight engine ports."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.unit = dut.u_weight_engine
+        self.words = []
+        self.sides = []
+        self.side_cycles = []
+        self.active_cycles = {ENG_ORTH: 0, ENG_PROJ: 0}
+        self.cycle = 0
+        self.task = cocotb.start_soon(self._monitor())
+
+    def clear(self):
+        self.words.clear()
+        self.sides.clear()
+        self.side_cycles.clear()
+        self.active_cycles = {ENG_ORTH: 0, ENG_PROJ: 0}
+
+    async def _monitor(self):
+        unit = self.unit
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            word = int(unit.ws_wr_o.value)
+            if word >> (WS_WR.width - 1):
+                fields = WS_WR.unpack(word)
+                del fields["valid"]
+                self.words.append(fields)
+            side = int(unit.side_wr_o.value)
+            if side >> (SIDE_WR.width - 1):
+                fields = SIDE_WR.unpack(side)
+                del fields["valid"]
+                self.sides.append(fields)
+                self.side_cycles.append(self.cycle)
+            active = int(unit.unit_active_o.value)
+            for unit_index in self.active_cycles:
+                self.active_cycles[unit_index] += active >> unit_index & 1
+
+    def of_slot(self, slot):
+        words = [dict(w) for w in self.words if w["slot"] == slot]
+        sides = [dict(s) for s in self.sides if s["slot"] == slot]
+        banks = {w["bank"] for w in words} | {s["bank"] for s in sides}
+        for entry in words + sides:
+            del entry["bank"]
+        return words, sides, banks
+
+
+def expected_writes(slot, plans):
+    words, sides, labels = [], [], []
+    for plan in plans:
+        weights = plan.weights
+        common = {"slot": slot, "group": plan.group}
+        if not weights.muted:
+            for direction, layers in ((0, weights.dl_words), (1, weights.ul_words)):
+                for layer, layer_words in enumerate(layers):
+                    for quarter, data in enumerate(layer_words):
+                        words.append(dict(common, dir=direction, layer=layer, quarter=quarter,
+                                          data=data))
+        sides.append(dict(common, side=weights.side(), gain=list(weights.gain),
+                          error=list(weights.error)))
+        labels.append(f"group {plan.group} {plan.label}")
+    return words, sides, labels
+
+
+def captured_weights(words, sides, plan, num_ant):
+    """Downlink W (antennas by layers) and uplink V (layers by antennas) in float,
+    from the words that the engine wrote for one group."""
+    side = next(s["side"] for s in sides if s["group"] == plan.group)
+    layers = len(plan.users)
+    mantissa = {0: np.zeros((layers, num_ant), dtype=complex),
+                1: np.zeros((layers, num_ant), dtype=complex)}
+    for word in words:
+        if word["group"] != plan.group:
+            continue
+        re, im = num.unpack_weight_word(word["data"])
+        lanes = slice(16 * word["quarter"], 16 * word["quarter"] + 16)
+        mantissa[word["dir"]][word["layer"], lanes] = np.array(re) + 1j * np.array(im)
+    dl_exp = num.to_signed(side["dl_exp"], 8)
+    ul_exp = num.to_signed(side["ul_exp"], 8)
+    return (mantissa[0] * 2.0 ** (dl_exp - 11)).T, mantissa[1] * 2.0 ** (ul_exp - 11), side
+
+
+# ----------------------------------------------------------------------------
+# Figures
+# ----------------------------------------------------------------------------
+
+def null_depths(plan, dl_weights, ul_weights, collapsed):
+    """Null depth of both weight sets against unprojected float64 weights."""
+    own, neighbor = plan.channel, plan.neighbor
+    active = [not (collapsed >> k & 1) for k in range(len(plan.users))]
+    dl_plain = ref.rzf_weights(own, plan.alpha)
+    ul_plain = ref.mmse_weights(own, plan.sigma2)
+    dl = ref.null_depth_db(ref.downlink_leakage(dl_weights, neighbor, active),
+                           ref.downlink_leakage(dl_plain, neighbor, active))
+    ul = ref.null_depth_db(ref.uplink_leakage(ul_weights, neighbor, active),
+                           ref.uplink_leakage(ul_plain, neighbor, active))
+    return dl, ul
+
+
+def basis_errors(plans):
+    """Largest |Q^H Q - I| of the model basis of every group with nulls."""
+    return {plan.group: nulling.basis_error(plan.weights.result.detail["nulling"])
+            for plan in plans if plan.computed and plan.neighbors}
+
+
+# ----------------------------------------------------------------------------
+# Slot runner
+# ----------------------------------------------------------------------------
+
+async def start_env(dut, seed, num_groups, control=None, sink_ready=1.0, source_gap=0.0):
+    control = control or Control()
+    env = IvmEnv(dut, seed=seed, sink_ready=sink_ready, source_gap=source_gap)
+    await env.start()
+    await env.write("IRQ_ENABLE", IRQ_SLOT_READY)
+    await env.write("GROUP_ACTIVE", num_groups)
+    await env.write("PIVOT_FLOOR", control.pivot_floor)
+    await env.write("DL_POWER_LIMIT", control.dl_power_limit)
+    await env.write("RANK_THRESHOLD", control.rank_threshold)
+    await env.write("COLLAPSE_RATIO", control.collapse_ratio)
+    await env.write("CTRL", 1)
+    env.control = control
+    return env
+
+
+class SlotRun:
+    """One slot: descriptors, estimates with neighbor rows, completion and rates."""
+
+    def __init__(self, env, tap, slot, plans, num_groups):
+        self.env = env
+        self.tap = tap
+        self.slot = slot
+        self.plans = plans
+        self.num_groups = num_groups
+        self.group_cycles = []
+        self.last_estimate = None
+        self.ready_cycle = None
+
+    async def watch_chan(self, beats_per_group):
+        env = self.env
+        bounds = np.cumsum([0] + beats_per_group[:-1]).tolist()
+        total = sum(beats_per_group)
+        while True:
+            await FallingEdge(env.dut.clk)
+            sent = env.chan_source.sent - self.sent_before
+            while bounds and sent > bounds[0]:
+                self.group_cycles.append(env.cycle)
+                bounds.pop(0)
+            if sent >= total:
+                break
+        self.last_estimate = env.cycle
+
+    async def wait_ready(self, limit):
+        env = self.env
+        for _ in range(limit):
+            await RisingEdge(env.dut.clk)
+            if int(env.dut.irq.value):
+                self.ready_cycle = env.cycle
+                return
+        raise AssertionError(f"slot {self.slot} not ready after {limit} cycles")
+
+    async def load(self, dl_symbols=1, ul_symbols=1, limit=400000):
+        env = self.env
+        for descriptor in descriptors(self.slot, self.plans, dl_symbols, ul_symbols):
+            await env.push_descriptor(descriptor)
+        counts = []
+        self.sent_before = env.chan_source.sent
+        for plan in self.plans:
+            rows, exponents = plan.chan_rows()
+            beats = env.chan.send_group(self.slot, plan.group, plan.null_mask, plan.own_mask,
+                                        rows=rows, row_exp=exponents)
+            counts.append(len(beats))
+        watcher = cocotb.start_soon(self.watch_chan(counts))
+        await self.wait_ready(limit)
+        await watcher
+        await env.write("IRQ_STATUS", IRQ_SLOT_READY)
+
+    def steady_rate(self, first, last):
+        starts = self.group_cycles
+        return (starts[last] - starts[first]) / (last - first)
+
+    async def stream(self, rng, amplitude=4096.0, limit=300000):
+        """One downlink and one uplink symbol through the apply array, checked
+        beat for beat against the model."""
+        env = self.env
+        dl_symbol = engine_bench.downlink_symbol(rng, self.plans, self.num_groups, env.num_ant,
+                                                 amplitude)
+        ul_symbol = engine_bench.uplink_symbol(rng, self.plans, self.num_groups, env.num_ant)
+        dl_start = min(len(beats) for beats in env.ant_sink.beats)
+        ul_start = len(env.layer_sink.beats)
+        env.layer_source.send(engine_bench.layer_beats(self.slot, dl_symbol))
+        env.ant_source.send(engine_bench.ant_beats(self.slot, ul_symbol, env.ports))
+        length = len(dl_symbol.inputs)
+        for _ in range(limit):
+            await RisingEdge(env.dut.clk)
+            if min(len(beats) for beats in env.ant_sink.beats) >= dl_start + length and \
+                    len(env.layer_sink.beats) >= ul_start + length:
+                break
+        else:
+            raise AssertionError("symbols did not leave the array")
+        await env.core_cycles(20)
+        errors = check_downlink(env, self.slot, dl_symbol, dl_start)
+        errors += check_uplink(env, self.slot, ul_symbol, expected_sinr(self.plans), ul_start)
+        return errors
+
+
+def expected_sinr(plans):
+    computed = [plan for plan in plans if plan.computed]
+    return num.sinr_lanes([plan.weights for plan in plans],
+                          computed[-1].weights if computed else None)
+
+
+def check_downlink(env, slot, symbol, start):
+    errors = []
+    length = len(symbol.expected)
+    for port in range(env.ports):
+        beats = env.ant_sink.beats[port][start:]
+        if len(beats) != length:
+            errors.append(f"m_ant[{port}]: {len(beats)} beats of slot {slot}, expected {length}")
+            continue
+        for index, beat in enumerate(beats):
+            want = symbol.expected[index][8 * port:8 * port + 8]
+            got = np.array(unpack_iq(beat.data, 8))
+            if beat.user != (slot | (index == 0) << 8) or beat.last != (index == length - 1):
+                errors.append(f"m_ant[{port}] beat {index}: tuser {beat.user:#x} "
+                              f"tlast {int(beat.last)}")
+            if np.any(got != want):
+                errors.append(f"m_ant[{port}] subcarrier {index} (group {index // GROUP_SC}): "
+                              f"{got.tolist()}, model {want.tolist()}")
+    return errors
+
+
+def check_uplink(env, slot, symbol, sinr_codes, start):
+    errors = []
+    length = len(symbol.expected)
+    beats = env.layer_sink.beats[start:]
+    if len(beats) != length:
+        return [f"m_layer: {len(beats)} beats of slot {slot}, expected {length}"]
+    for index, beat in enumerate(beats):
+        last = index == length - 1
+        want_user = slot | (index == 0) << 8
+        if last:
+            for lane, code in enumerate(sinr_codes):
+                want_user |= code << (16 + 8 * lane)
+        if beat.user != want_user or beat.last != last:
+            errors.append(f"m_layer beat {index}: tuser {beat.user:#x} tlast {int(beat.last)}, "
+                          f"model {want_user:#x}")
+        got = np.array(unpack_iq(beat.data, 16))
+        if np.any(got != symbol.expected[index]):
+            errors.append(f"m_layer subcarrier {index} (group {index // GROUP_SC}): "
+                          f"{got.tolist()}, model {symbol.expected[index].tolist()}")
+    return errors
+
+
+def check_writes(tap, slot, plans):
+    """Every weight word and side entry of the slot, bit for bit, and one bank."""
+    got_words, got_sides, banks = tap.of_slot(slot)
+    want_words, want_sides, labels = expected_writes(slot, plans)
+    errors = compare_writes(got_words, want_words, got_sides, want_sides, labels)
+    if len(banks) > 1:
+        errors.append(f"slot {slot} written into banks {sorted(banks)}")
+    return errors, got_words, got_sides
+
+
+def report(log, errors, limit=15):
+    for line in errors[:limit]:
+        log.error(line)
+    assert not errors, f"{len(errors)} mismatches against the model, first: {errors[0]}"

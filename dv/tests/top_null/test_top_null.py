@@ -1,0 +1,297 @@
+# ============================================================================
+# test_top_null.py
+# Nulling weights, null depth and engine rate on ivm_top
+# ============================================================================
+
+import os
+import pathlib
+import sys
+
+import numpy as np
+import pytest
+
+HERE = pathlib.Path(__file__).resolve().parent
+DV = HERE.parents[1]
+for path in (DV, HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import cocotb  # noqa: E402
+
+import null_bench as nb  # noqa: E402
+from model import nulling  # noqa: E402
+from model import reference as ref  # noqa: E402
+
+# Random-init seed of the simulator, as in the other top-level tests
+SIM_SEED = 2
+
+
+def preset():
+    return os.environ.get("VNULL_PRESET", "full")
+
+
+# ----------------------------------------------------------------------------
+# Common checks
+# ----------------------------------------------------------------------------
+
+async def run_and_check(dut, env, tap, rng, slot, plans, num_groups, limit=600000,
+                        depth_groups=None):
+    """Load a slot, check every write and both streams against the model, the
+    basis bound, the counters, and the null depth of the groups named."""
+    for plan in plans:
+        plan.compute(env.control)
+    run = nb.SlotRun(env, tap, slot, plans, num_groups)
+    await run.load(limit=limit)
+    errors, words, sides = nb.check_writes(tap, slot, plans)
+    errors += await run.stream(rng)
+
+    # Q^H Q of the model basis
+    bounds = nb.basis_errors(plans)
+    for group, error in bounds.items():
+        if error > nulling.BASIS_BOUND:
+            errors.append(f"group {group}: model basis |Q^H Q - I| {error:.3g} above "
+                          f"{nulling.BASIS_BOUND:.3g}")
+    if bounds:
+        dut._log.info("largest model |Q^H Q - I| %.3g over %d groups (bound %.3g)",
+                      max(bounds.values()), len(bounds), nulling.BASIS_BOUND)
+
+    # Counters
+    drops = sum(len(p.neighbors) - p.weights.rank for p in plans if p.computed)
+    collapsed = sum(bin(p.weights.collapsed).count("1") for p in plans if p.computed)
+    for name, want in (("CNT_RANK_DROP", drops), ("CNT_LAYER_COLLAPSE", collapsed)):
+        seen = await env.read(name)
+        if seen != want:
+            errors.append(f"{name} reads {seen}, model {want}")
+
+    # Null depth from the weights the engine wrote
+    depths = {}
+    for plan in plans:
+        if depth_groups is not None and plan.group not in depth_groups:
+            continue
+        if not plan.computed or not plan.neighbors or len(words) == 0:
+            continue
+        dl_weights, ul_weights, side = nb.captured_weights(words, sides, plan, env.num_ant)
+        depths[plan.group] = nb.null_depths(plan, dl_weights, ul_weights,
+                                            side["side"]["collapsed"])
+    for group, (dl, ul) in depths.items():
+        label = next(p.label for p in plans if p.group == group)
+        dut._log.info("group %d (%s): null depth %.1f dB downlink, %.1f dB uplink", group,
+                      label, dl, ul)
+        if dl > nb.NULL_DEPTH_DB or ul > nb.NULL_DEPTH_DB:
+            errors.append(f"group {group} ({label}): null depth {dl:.1f} dB downlink, "
+                          f"{ul:.1f} dB uplink, target {nb.NULL_DEPTH_DB} dB")
+    if depths:
+        worst = max(max(pair) for pair in depths.values())
+        dut._log.info("worst null depth %.1f dB over %d groups", worst, len(depths))
+    nb.report(dut._log, errors)
+    return run, depths
+
+
+def own_masks(rng, env, layers):
+    return nb.random_mask(rng, layers, env.num_layer)
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def null_depth(dut):
+    """One to eight nulls, natural Rayleigh draws and stacked channels shaped to a
+    condition number of 29, random layer counts, downlink and uplink."""
+    rng = np.random.default_rng(61)
+    groups = 16
+    env = await nb.start_env(dut, seed=61, num_groups=groups, sink_ready=0.9, source_gap=0.05)
+    tap = nb.WriteTap(dut)
+    plans = []
+    for nulls in range(1, 9):
+        for shaped in (False, True):
+            group = len(plans)
+            layers = int(rng.integers(1, env.num_layer + 1))
+            plans.append(nb.plan_group(
+                rng, group, own_masks(rng, env, layers), nb.random_mask(rng, nulls, 8),
+                env.num_ant, cond=29.0 if shaped else None,
+                label=f"K={layers} L={nulls} {'cond 29' if shaped else 'Rayleigh'}"))
+    await run_and_check(dut, env, tap, rng, 3, plans, groups)
+    for plan in plans:
+        assert plan.weights.rank == len(plan.neighbors), \
+            f"{plan.label}: model kept {plan.weights.rank} of {len(plan.neighbors)} rows"
+    assert tap.active_cycles[nb.ENG_ORTH] and tap.active_cycles[nb.ENG_PROJ], \
+        f"orth and proj activity {tap.active_cycles}"
+
+
+@cocotb.test()
+async def empty_null_set(dut):
+    """No neighbor rows: weights equal those of the path without nulling, and the
+    orthonormalizer and projection never become active."""
+    rng = np.random.default_rng(62)
+    groups = 4
+    env = await nb.start_env(dut, seed=62, num_groups=groups)
+    tap = nb.WriteTap(dut)
+    plans = []
+    for group in range(groups):
+        layers = int(rng.integers(1, env.num_layer + 1))
+        plans.append(nb.plan_group(rng, group, own_masks(rng, env, layers), 0, env.num_ant,
+                                   label=f"K={layers} L=0"))
+    await run_and_check(dut, env, tap, rng, 4, plans, groups)
+
+    # The nulling model must reduce to the plain group solve
+    for plan in plans:
+        rows = dict(zip(plan.users, nb.num.normalize_group(plan.mantissa, plan.row_exp)[0]))
+        group_exp = plan.weights.group_exp
+        plain = nb.num.engine_group(plan.own_mask, plan.layer_map, plan.dl_reg, plan.ul_noise,
+                                    rows, group_exp, env.control.pivot_floor,
+                                    env.control.dl_power_limit)
+        assert plain.dl_words == plan.weights.dl_words and \
+            plain.ul_words == plan.weights.ul_words and plain.side() == plan.weights.side(), \
+            f"group {plan.group}: nulling model differs from the plain solve"
+    assert tap.active_cycles == {nb.ENG_ORTH: 0, nb.ENG_PROJ: 0}, \
+        f"orth and proj active for {tap.active_cycles} cycles with an empty nulling set"
+
+
+@cocotb.test()
+async def collinear_neighbor(dut):
+    """A neighbor row parallel to one own row: that layer is flagged and gets
+    zero weights, the other layers keep their nulls."""
+    rng = np.random.default_rng(63)
+    groups = 3
+    env = await nb.start_env(dut, seed=63, num_groups=groups)
+    tap = nb.WriteTap(dut)
+    plans = []
+    for group, (layers, nulls) in enumerate(((env.num_layer, 1), (min(3, env.num_layer), 4),
+                                             (2, 8))):
+        own, neighbor = ref.stacked_channel(rng, layers, nulls, env.num_ant)
+        target = int(rng.integers(layers))
+        neighbor[int(rng.integers(nulls))] = ref.collinear_row(rng, own[target])
+        plan = nb.plan_group(rng, group, own_masks(rng, env, layers),
+                             nb.random_mask(rng, nulls, 8), env.num_ant, own=own,
+                             neighbor=neighbor, label=f"K={layers} L={nulls} layer {target}")
+        plan.collinear_layer = target
+        plans.append(plan)
+    await run_and_check(dut, env, tap, rng, 5, plans, groups)
+    for plan in plans:
+        assert plan.weights.collapsed == 1 << plan.collinear_layer, \
+            f"{plan.label}: model collapsed mask {plan.weights.collapsed:#x}"
+
+
+@cocotb.test()
+async def rank_deficient_full_load(dut):
+    """Every layer plus eight nulls, with the stacked rows near rank deficiency
+    and one own row close to the span of the neighbor rows."""
+    rng = np.random.default_rng(64)
+    groups = 4
+    env = await nb.start_env(dut, seed=64, num_groups=groups)
+    tap = nb.WriteTap(dut)
+    layers = env.num_layer
+    mask = (1 << layers) - 1
+    plans = []
+    for group, cond in enumerate((29.0, 300.0, 3000.0)):
+        plans.append(nb.plan_group(rng, group, mask, 0xFF, env.num_ant, cond=cond,
+                                   label=f"K={layers} L=8 cond {cond:.0f}"))
+    own, neighbor = ref.stacked_channel(rng, layers, 8, env.num_ant)
+    mix = ref.rayleigh(rng, 1, 8)[0] @ neighbor
+    own[0] = mix / np.linalg.norm(mix) * np.linalg.norm(own[0]) + 0.02 * own[0]
+    plans.append(nb.plan_group(rng, 3, mask, 0xFF, env.num_ant, own=own, neighbor=neighbor,
+                               label=f"K={layers} L=8 own row near the span"))
+    await run_and_check(dut, env, tap, rng, 6, plans, groups, depth_groups={0})
+
+
+@cocotb.test()
+async def dependent_neighbors(dut):
+    """Neighbor rows that depend on each other: repeated, a rotated copy and a
+    sum of two. The model drops them under the rank threshold."""
+    rng = np.random.default_rng(65)
+    groups = 3
+    env = await nb.start_env(dut, seed=65, num_groups=groups)
+    tap = nb.WriteTap(dut)
+    layers = min(3, env.num_layer)
+    plans = []
+    for group, nulls in enumerate((2, 5, 8)):
+        plan = nb.plan_group(rng, group, own_masks(rng, env, layers),
+                             nb.random_mask(rng, nulls, 8), env.num_ant, rms=2048.0,
+                             label=f"K={layers} L={nulls} dependent")
+        rows = plan.neighbor_mantissa
+
+        # Exact integer combinations, so the dependence survives quantization
+        rows[-1] = (rows[0][0].copy(), rows[0][1].copy())
+        if nulls >= 5:
+            rows[-2] = (rows[1][0] - rows[1][1], rows[1][0] + rows[1][1])
+            rows[-3] = (rows[0][0] + rows[1][0], rows[0][1] + rows[1][1])
+        plans.append(plan)
+    await run_and_check(dut, env, tap, rng, 7, plans, groups)
+    for plan, drops in zip(plans, (1, 3, 3)):
+        assert len(plan.neighbors) - plan.weights.rank == drops, \
+            f"{plan.label}: model dropped {len(plan.neighbors) - plan.weights.rank} rows, " \
+            f"expected {drops}"
+
+
+@cocotb.test()
+async def extreme_exponents(dut):
+    """Group exponents at both ends of their range, and neighbor rows far
+    stronger or weaker than the own rows."""
+    rng = np.random.default_rng(66)
+    groups = 4
+    env = await nb.start_env(dut, seed=66, num_groups=groups)
+    tap = nb.WriteTap(dut)
+    layers = min(4, env.num_layer)
+    cases = ((31, 31, "row_exp 31"), (-32, -32, "row_exp -32"), (-12, -6, "neighbors +6"),
+             (-6, -16, "neighbors -10"))
+    plans = []
+    for group, (own_exp, neighbor_exp, label) in enumerate(cases):
+        plans.append(nb.plan_group(rng, group, own_masks(rng, env, layers),
+                                   nb.random_mask(rng, 4, 8), env.num_ant, own_exp=own_exp,
+                                   neighbor_exp=neighbor_exp, label=label))
+    await run_and_check(dut, env, tap, rng, 8, plans, groups)
+    for plan in plans:
+        dut._log.info("%s: group_exp %d, rank %d, dl_exp %d, ul_exp %d", plan.label,
+                      plan.weights.group_exp, plan.weights.rank, plan.weights.dl_exp,
+                      plan.weights.ul_exp)
+
+
+@cocotb.test(skip=preset() != "full")
+async def engine_rate(dut):
+    """68 groups of 16 layers and 8 nulls: cycles per group in steady state and
+    slot completion after the last estimate."""
+    rng = np.random.default_rng(67)
+    groups = 68
+    env = await nb.start_env(dut, seed=67, num_groups=groups)
+    tap = nb.WriteTap(dut)
+    plans = [nb.plan_group(rng, group, 0xFFFF, 0xFF, env.num_ant, layer_map=list(range(16)),
+                           label="K=16 L=8") for group in range(groups)]
+    run, _ = await run_and_check(dut, env, tap, rng, 9, plans, groups, limit=900000)
+    steady = run.steady_rate(10, 60)
+    completion = run.ready_cycle - run.last_estimate
+    dut._log.info("engine rate %.0f cycles per group in steady state (groups 10 to 60, "
+                  "target %d), slot ready %d cycles after the last estimate (target %d)",
+                  steady, nb.GROUP_TARGET, completion, nb.SLOT_TARGET)
+    assert steady <= nb.GROUP_TARGET, f"{steady:.0f} cycles per group"
+    assert completion <= nb.SLOT_TARGET, f"slot ready {completion} cycles after the last estimate"
+
+
+# ----------------------------------------------------------------------------
+# pytest
+# ----------------------------------------------------------------------------
+
+CASES = ["null_depth", "empty_null_set", "collinear_neighbor", "rank_deficient_full_load",
+         "dependent_neighbors", "extreme_exponents", "engine_rate"]
+
+KNOWN_ISSUES = {}
+
+
+def run_case(preset_name, case):
+    from common import runner
+    os.environ["VNULL_PRESET"] = preset_name
+    runner.run("ivm_top", "test_top_null", ["ivm_top.f"], preset=preset_name,
+               build_name=f"vtop_{preset_name}", testcase=case, seed=SIM_SEED)
+
+
+def cases(preset_name):
+    selected = [c for c in CASES if preset_name == "full" or c != "engine_rate"]
+    return [pytest.param(c, marks=pytest.mark.xfail(strict=True,
+                                                    reason=KNOWN_ISSUES[(preset_name, c)]))
+            if (preset_name, c) in KNOWN_ISSUES else c for c in selected]
+
+
+@pytest.mark.parametrize("case", cases("full"))
+def test_top_null_full(case):
+    run_case("full", case)
