@@ -72,7 +72,7 @@ async def run_and_check(dut, env, tap, rng, slot, plans, num_groups, limit=60000
             continue
         dl_weights, ul_weights, side = nb.captured_weights(words, sides, plan, env.num_ant)
         depths[plan.group] = nb.null_depths(plan, dl_weights, ul_weights,
-                                            side["side"]["collapsed"])
+                                            side["collapsed"])
     for group, (dl, ul) in depths.items():
         label = next(p.label for p in plans if p.group == group)
         dut._log.info("group %d (%s): null depth %.1f dB downlink, %.1f dB uplink", group,
