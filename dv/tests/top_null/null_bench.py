@@ -31,6 +31,8 @@ ENG_PROJ        = 3
 IRQ_SLOT_READY  = 1 << 1
 
 NULL_DEPTH_DB   = -30.0
+EVM_TARGET_DB   = -40.0
+SINR_TARGET_DB  = 0.3
 GROUP_TARGET    = 2400
 SLOT_TARGET     = 184320
 
@@ -294,16 +296,43 @@ def captured_weights(words, sides, plan, num_ant):
 # ----------------------------------------------------------------------------
 
 def null_depths(plan, dl_weights, ul_weights, collapsed):
-    """Null depth of both weight sets against unprojected float64 weights."""
-    own, neighbor = plan.channel, plan.neighbor
+    """Null depth of both weight sets against unprojected float64 weights.
+
+    The unprojected weights serve only the layers that are not collapsed.
+    With a collapsed layer left in, they would already null a neighbor that
+    is parallel to it, and the ratio would say nothing about the projection.
+    """
+    neighbor = plan.neighbor
     active = [not (collapsed >> k & 1) for k in range(len(plan.users))]
+    own = plan.channel[active]
     dl_plain = ref.rzf_weights(own, plan.alpha)
     ul_plain = ref.mmse_weights(own, plan.sigma2)
     dl = ref.null_depth_db(ref.downlink_leakage(dl_weights, neighbor, active),
-                           ref.downlink_leakage(dl_plain, neighbor, active))
+                           ref.downlink_leakage(dl_plain, neighbor))
     ul = ref.null_depth_db(ref.uplink_leakage(ul_weights, neighbor, active),
-                           ref.uplink_leakage(ul_plain, neighbor, active))
+                           ref.uplink_leakage(ul_plain, neighbor))
     return dl, ul
+
+
+def accuracy(plan, dl_weights, ul_weights, collapsed, dl_power_limit):
+    """Downlink weight error and the worst uplink SINR difference in dB against
+    float64 weights of the projected rows, over the layers not collapsed."""
+    active = [not (collapsed >> k & 1) for k in range(len(plan.users))]
+    if not any(active):
+        return None
+    own = plan.channel[active]
+    projected = ref.project(own, ref.nulling_basis(plan.neighbor))
+    dl_want = ref.normalize_layers(ref.rzf_weights(projected, plan.alpha))
+    limit = dl_power_limit / 2.0 ** 14
+    if ref.antenna_power(dl_want).max() > limit:
+        dl_want = ref.scale_to_power_limit(dl_want, limit)
+    dl_got = np.asarray(dl_weights)[:, active]
+    dl_error = 10 * np.log10(np.sum(np.abs(dl_got - dl_want) ** 2) / np.sum(np.abs(dl_want) ** 2))
+    ul_want = ref.mmse_weights(projected, plan.sigma2)
+    ul_got = np.asarray(ul_weights)[active]
+    sinr_got = ref.post_combining_sinr_db(ul_got, own, plan.noise_var)
+    sinr_want = ref.post_combining_sinr_db(ul_want, own, plan.noise_var)
+    return dl_error, float(np.max(np.abs(sinr_got - sinr_want)))
 
 
 def basis_errors(plans):

@@ -64,25 +64,37 @@ async def run_and_check(dut, env, tap, rng, slot, plans, num_groups, limit=60000
             errors.append(f"{name} reads {seen}, model {want}")
 
     # Null depth from the weights the engine wrote
+    # Null depth and accuracy from the weights the engine wrote
     depths = {}
     for plan in plans:
-        if depth_groups is not None and plan.group not in depth_groups:
-            continue
         if not plan.computed or not plan.neighbors or len(words) == 0:
             continue
         dl_weights, ul_weights, side = nb.captured_weights(words, sides, plan, env.num_ant)
-        depths[plan.group] = nb.null_depths(plan, dl_weights, ul_weights,
-                                            side["collapsed"])
-    for group, (dl, ul) in depths.items():
-        label = next(p.label for p in plans if p.group == group)
-        dut._log.info("group %d (%s): null depth %.1f dB downlink, %.1f dB uplink", group,
-                      label, dl, ul)
+        collapsed_mask = side["collapsed"]
+        if collapsed_mask == (1 << len(plan.users)) - 1:
+            continue
+        depths[plan.group] = nb.null_depths(plan, dl_weights, ul_weights, collapsed_mask)
+        label = plan.label
+        asserted = depth_groups is None or plan.group in depth_groups
+        dl, ul = depths[plan.group]
+        evm, sinr = nb.accuracy(plan, dl_weights, ul_weights, collapsed_mask,
+                                env.control.dl_power_limit)
+        dut._log.info("group %d (%s): null depth %.1f dB downlink, %.1f dB uplink, weight "
+                      "error %.1f dB, uplink SINR within %.3f dB of float64%s", plan.group,
+                      label, dl, ul, evm, sinr, "" if asserted else ", not asserted")
+        if not asserted:
+            continue
         if dl > nb.NULL_DEPTH_DB or ul > nb.NULL_DEPTH_DB:
-            errors.append(f"group {group} ({label}): null depth {dl:.1f} dB downlink, "
+            errors.append(f"group {plan.group} ({label}): null depth {dl:.1f} dB downlink, "
                           f"{ul:.1f} dB uplink, target {nb.NULL_DEPTH_DB} dB")
-    if depths:
-        worst = max(max(pair) for pair in depths.values())
-        dut._log.info("worst null depth %.1f dB over %d groups", worst, len(depths))
+        if evm > nb.EVM_TARGET_DB or sinr > nb.SINR_TARGET_DB:
+            errors.append(f"group {plan.group} ({label}): downlink weight error {evm:.1f} dB, "
+                          f"uplink SINR off float64 by {sinr:.3f} dB")
+    asserted = [pair for group, pair in depths.items()
+                if depth_groups is None or group in depth_groups]
+    if asserted:
+        worst = max(max(pair) for pair in asserted)
+        dut._log.info("worst asserted null depth %.1f dB over %d groups", worst, len(asserted))
     nb.report(dut._log, errors)
     return run, depths
 
@@ -194,6 +206,8 @@ async def rank_deficient_full_load(dut):
     plans.append(nb.plan_group(rng, 3, mask, 0xFF, env.num_ant, own=own, neighbor=neighbor,
                                label=f"K={layers} L=8 own row near the span"))
     await run_and_check(dut, env, tap, rng, 6, plans, groups, depth_groups={0})
+    assert plans[3].weights.collapsed & 1, \
+        f"model kept layer 0 near the neighbor span (collapsed {plans[3].weights.collapsed:#x})"
 
 
 @cocotb.test()
@@ -228,7 +242,12 @@ async def dependent_neighbors(dut):
 @cocotb.test()
 async def extreme_exponents(dut):
     """Group exponents at both ends of their range, and neighbor rows far
-    stronger or weaker than the own rows."""
+    stronger or weaker than the own rows.
+
+    The null depth is not asserted for neighbor rows 60 dB below the own rows.
+    The group normalization leaves them about 5 significant bits, so their
+    nulls are only as deep as that quantization allows.
+    """
     rng = np.random.default_rng(66)
     groups = 4
     env = await nb.start_env(dut, seed=66, num_groups=groups)
@@ -241,7 +260,7 @@ async def extreme_exponents(dut):
         plans.append(nb.plan_group(rng, group, own_masks(rng, env, layers),
                                    nb.random_mask(rng, 4, 8), env.num_ant, own_exp=own_exp,
                                    neighbor_exp=neighbor_exp, label=label))
-    await run_and_check(dut, env, tap, rng, 8, plans, groups)
+    await run_and_check(dut, env, tap, rng, 8, plans, groups, depth_groups={0, 1, 2})
     for plan in plans:
         dut._log.info("%s: group_exp %d, rank %d, dl_exp %d, ul_exp %d", plan.label,
                       plan.weights.group_exp, plan.weights.rank, plan.weights.dl_exp,
