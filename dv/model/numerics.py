@@ -641,14 +641,15 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
     result.detail["nulling"] = nulled
     gain = result.gain + [0] * (16 - len(users))
     error = result.error + [0] * (16 - len(users))
-    return GroupWeights(
+    weights = GroupWeights(
         muted=False, own_mask=own_mask, layer_map=list(layer_map),
         dl_words=weight_words(result.dl_re, result.dl_im),
         ul_words=weight_words(result.ul_re, result.ul_im),
         dl_exp=result.dl_exp, ul_exp=result.ul_exp,
-        collapsed=result.collapsed_mask(), rank=0 if nulled is None else nulled.rank,
-        gain=gain, error=error, pivot_hits=result.pivot_hits, group_exp=group_exp,
-        result=result)
+        collapsed=result.collapsed_mask(), gain=gain, error=error,
+        pivot_hits=result.pivot_hits, group_exp=group_exp, result=result)
+    weights.rank = 0 if nulled is None else nulled.rank
+    return weights
 
 
 # ----------------------------------------------------------------------------

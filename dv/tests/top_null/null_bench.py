@@ -287,8 +287,12 @@ def captured_weights(words, sides, plan, num_ant):
         lanes = slice(16 * word["quarter"], 16 * word["quarter"] + 16)
         mantissa[word["dir"]][word["layer"], lanes] = np.array(re) + 1j * np.array(im)
     dl_exp = num.to_signed(side["dl_exp"], 8)
-    ul_exp = num.to_signed(side["ul_exp"], 8)
-    return (mantissa[0] * 2.0 ** (dl_exp - 11)).T, mantissa[1] * 2.0 ** (ul_exp - 11), side
+
+    # One uplink exponent per group, or one per layer
+    ul_exp = np.array([num.to_signed(e, 8) for e in np.atleast_1d(side["ul_exp"])], dtype=float)
+    ul_exp = np.broadcast_to(ul_exp, (16,)) if ul_exp.size == 1 else ul_exp
+    ul_scale = 2.0 ** (ul_exp[:layers] - 11)
+    return (mantissa[0] * 2.0 ** (dl_exp - 11)).T, mantissa[1] * ul_scale[:, np.newaxis], side
 
 
 # ----------------------------------------------------------------------------

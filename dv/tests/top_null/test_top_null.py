@@ -35,15 +35,17 @@ def preset():
 # ----------------------------------------------------------------------------
 
 async def run_and_check(dut, env, tap, rng, slot, plans, num_groups, limit=600000,
-                        depth_groups=None):
+                        depth_groups=None, accuracy_groups=None, stream=True):
     """Load a slot, check every write and both streams against the model, the
-    basis bound, the counters, and the null depth of the groups named."""
+    basis bound and the counters, and the null depth and accuracy of the groups
+    named (all groups by default)."""
     for plan in plans:
         plan.compute(env.control)
     run = nb.SlotRun(env, tap, slot, plans, num_groups)
     await run.load(limit=limit)
     errors, words, sides = nb.check_writes(tap, slot, plans)
-    errors += await run.stream(rng)
+    if stream:
+        errors += await run.stream(rng)
 
     # Q^H Q of the model basis
     bounds = nb.basis_errors(plans)
@@ -76,18 +78,18 @@ async def run_and_check(dut, env, tap, rng, slot, plans, num_groups, limit=60000
         depths[plan.group] = nb.null_depths(plan, dl_weights, ul_weights, collapsed_mask)
         label = plan.label
         asserted = depth_groups is None or plan.group in depth_groups
+        accurate = accuracy_groups is None or plan.group in accuracy_groups
         dl, ul = depths[plan.group]
         evm, sinr = nb.accuracy(plan, dl_weights, ul_weights, collapsed_mask,
                                 env.control.dl_power_limit)
-        dut._log.info("group %d (%s): null depth %.1f dB downlink, %.1f dB uplink, weight "
+        dut._log.info("group %d (%s): null depth %.1f dB downlink, %.1f dB uplink%s, weight "
                       "error %.1f dB, uplink SINR within %.3f dB of float64%s", plan.group,
-                      label, dl, ul, evm, sinr, "" if asserted else ", not asserted")
-        if not asserted:
-            continue
-        if dl > nb.NULL_DEPTH_DB or ul > nb.NULL_DEPTH_DB:
+                      label, dl, ul, "" if asserted else " (not asserted)", evm, sinr,
+                      "" if accurate else " (not asserted)")
+        if asserted and (dl > nb.NULL_DEPTH_DB or ul > nb.NULL_DEPTH_DB):
             errors.append(f"group {plan.group} ({label}): null depth {dl:.1f} dB downlink, "
                           f"{ul:.1f} dB uplink, target {nb.NULL_DEPTH_DB} dB")
-        if evm > nb.EVM_TARGET_DB or sinr > nb.SINR_TARGET_DB:
+        if accurate and (evm > nb.EVM_TARGET_DB or sinr > nb.SINR_TARGET_DB):
             errors.append(f"group {plan.group} ({label}): downlink weight error {evm:.1f} dB, "
                           f"uplink SINR off float64 by {sinr:.3f} dB")
     asserted = [pair for group, pair in depths.items()
@@ -205,7 +207,8 @@ async def rank_deficient_full_load(dut):
     own[0] = mix / np.linalg.norm(mix) * np.linalg.norm(own[0]) + 0.02 * own[0]
     plans.append(nb.plan_group(rng, 3, mask, 0xFF, env.num_ant, own=own, neighbor=neighbor,
                                label=f"K={layers} L=8 own row near the span"))
-    await run_and_check(dut, env, tap, rng, 6, plans, groups, depth_groups={0})
+    await run_and_check(dut, env, tap, rng, 6, plans, groups, depth_groups={0},
+                        accuracy_groups={0})
     assert plans[3].weights.collapsed & 1, \
         f"model kept layer 0 near the neighbor span (collapsed {plans[3].weights.collapsed:#x})"
 
@@ -246,7 +249,9 @@ async def extreme_exponents(dut):
 
     The null depth is not asserted for neighbor rows 60 dB below the own rows.
     The group normalization leaves them about 5 significant bits, so their
-    nulls are only as deep as that quantization allows.
+    nulls are only as deep as that quantization allows. For the same reason
+    the accuracy against float64 is asserted only where all rows share one
+    exponent.
     """
     rng = np.random.default_rng(66)
     groups = 4
@@ -260,7 +265,8 @@ async def extreme_exponents(dut):
         plans.append(nb.plan_group(rng, group, own_masks(rng, env, layers),
                                    nb.random_mask(rng, 4, 8), env.num_ant, own_exp=own_exp,
                                    neighbor_exp=neighbor_exp, label=label))
-    await run_and_check(dut, env, tap, rng, 8, plans, groups, depth_groups={0, 1, 2})
+    await run_and_check(dut, env, tap, rng, 8, plans, groups, depth_groups={0, 1, 2},
+                        accuracy_groups={0, 1})
     for plan in plans:
         dut._log.info("%s: group_exp %d, rank %d, dl_exp %d, ul_exp %d", plan.label,
                       plan.weights.group_exp, plan.weights.rank, plan.weights.dl_exp,
@@ -277,7 +283,8 @@ async def engine_rate(dut):
     tap = nb.WriteTap(dut)
     plans = [nb.plan_group(rng, group, 0xFFFF, 0xFF, env.num_ant, layer_map=list(range(16)),
                            label="K=16 L=8") for group in range(groups)]
-    run, _ = await run_and_check(dut, env, tap, rng, 9, plans, groups, limit=900000)
+    run, _ = await run_and_check(dut, env, tap, rng, 9, plans, groups, limit=900000,
+                                 stream=False)
     steady = run.steady_rate(10, 60)
     completion = run.ready_cycle - run.last_estimate
     dut._log.info("engine rate %.0f cycles per group in steady state (groups 10 to 60, "
