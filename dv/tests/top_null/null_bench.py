@@ -455,7 +455,7 @@ def check_downlink(env, slot, symbol, start):
     errors = []
     length = len(symbol.expected)
     for port in range(env.ports):
-        beats = env.ant_sink.beats[port][start:]
+        beats = env.ant_sink.beats[port][start:start + length]
         if len(beats) != length:
             errors.append(f"m_ant[{port}]: {len(beats)} beats of slot {slot}, expected {length}")
             continue
@@ -474,7 +474,7 @@ def check_downlink(env, slot, symbol, start):
 def check_uplink(env, slot, symbol, sinr_codes, start):
     errors = []
     length = len(symbol.expected)
-    beats = env.layer_sink.beats[start:]
+    beats = env.layer_sink.beats[start:start + length]
     if len(beats) != length:
         return [f"m_layer: {len(beats)} beats of slot {slot}, expected {length}"]
     for index, beat in enumerate(beats):

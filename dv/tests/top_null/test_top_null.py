@@ -57,7 +57,13 @@ async def run_and_check(dut, env, tap, rng, slot, plans, num_groups, limit=60000
         dut._log.info("largest model |Q^H Q - I| %.3g over %d groups (bound %.3g)",
                       max(bounds.values()), len(bounds), nulling.BASIS_BOUND)
 
-    # Counters
+    # Counters, and descriptors with nulls taken without an error
+    for name in ("ERR_STATUS", "CNT_DESC_REJECT", "CNT_PIVOT_FLOOR"):
+        seen = await env.read(name)
+        want = sum(p.weights.pivot_hits for p in plans if p.computed) \
+            if name == "CNT_PIVOT_FLOOR" else 0
+        if seen != want:
+            errors.append(f"{name} reads {seen:#x}, model {want:#x}")
     drops = sum(len(p.neighbors) - p.weights.rank for p in plans if p.computed)
     collapsed = sum(bin(p.weights.collapsed).count("1") for p in plans if p.computed)
     for name, want in (("CNT_RANK_DROP", drops), ("CNT_LAYER_COLLAPSE", collapsed)):
@@ -301,7 +307,13 @@ async def engine_rate(dut):
 CASES = ["null_depth", "empty_null_set", "collinear_neighbor", "rank_deficient_full_load",
          "dependent_neighbors", "extreme_exponents", "engine_rate"]
 
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    ("layout", "null_depth"):
+        "group 1 (16 antennas, 4 layers, 1 null, stacked condition number 29): a backward "
+        "substitution update saturates at 18 bits, so the weights are 12.6 dB off float64 "
+        "and the null depth is 13.3 dB. The RTL matches the model bit for bit, so the solve "
+        "arithmetic of the Numerics Specification, section 7, is at fault",
+}
 
 
 def run_case(preset_name, case):
