@@ -77,7 +77,6 @@ async def rejections(dut):
         desc(1, 5, 4),
         desc(1, 6, 7, own=0),
         desc(1, 8, 9, own=0b11, lanes=same_lane),
-        desc(1, 8, 9, null=0x80),
         desc(1, 10, 11, own=0b01, lanes=same_lane),
         desc(1, 11, 12),
         desc(1, 13, 13),

@@ -18,8 +18,8 @@ for path in (DV, HERE):
 import cocotb  # noqa: E402
 from cocotb.triggers import RisingEdge  # noqa: E402
 
-import engine_bench  # noqa: E402
 import null_bench as nb  # noqa: E402
+import engine_bench  # noqa: E402
 from common.env import Beat, IvmEnv, PortArraySource, StreamSource, symbol_tuser  # noqa: E402
 
 SIM_SEED        = 2
@@ -133,7 +133,8 @@ async def full_slots(dut):
     first_slot = 20
     slots = []
     for index in range(NUM_SLOTS):
-        plans = [nb.plan_group(rng, group, 0xFFFF, 0xFF, env.num_ant, label="K=16 L=8")
+        plans = [nb.plan_group(rng, group, 0xFFFF, 0xFF, env.num_ant, layer_map=list(range(16)),
+                               label="K=16 L=8")
                  for group in range(NUM_GROUPS)]
         for plan in plans:
             plan.compute(control)

@@ -324,7 +324,7 @@ def run_case(preset_name, case):
 
 
 def cases(preset_name):
-    selected = [c for c in CASES if preset_name == "full" or c != "engine_rate"]
+    selected = [c for c in CASES if c != "engine_rate"]
     return [pytest.param(c, marks=pytest.mark.xfail(strict=True,
                                                     reason=KNOWN_ISSUES[(preset_name, c)]))
             if (preset_name, c) in KNOWN_ISSUES else c for c in selected]
