@@ -53,7 +53,7 @@ test:
 # Three slots of 68 groups with 8 nulls and both streams at the full-band
 # rate, outside CI because of its length
 test-full-slot:
-	$(PYTHON) -m pytest -q -ra dv/tests/top_null/full_slot.py
+	$(PYTHON) -m pytest -q -ra -s dv/tests/top_null/full_slot.py
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design

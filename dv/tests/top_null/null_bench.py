@@ -325,14 +325,13 @@ def accuracy(plan, dl_weights, ul_weights, collapsed, dl_power_limit):
     if not any(active):
         return None
     own = plan.channel[active]
-    projected = ref.project(own, ref.nulling_basis(plan.neighbor))
-    dl_want = ref.normalize_layers(ref.rzf_weights(projected, plan.alpha))
+    dl_want = ref.normalize_layers(ref.nulled_rzf_weights(own, plan.neighbor, plan.alpha))
     limit = dl_power_limit / 2.0 ** 14
     if ref.antenna_power(dl_want).max() > limit:
         dl_want = ref.scale_to_power_limit(dl_want, limit)
     dl_got = np.asarray(dl_weights)[:, active]
     dl_error = 10 * np.log10(np.sum(np.abs(dl_got - dl_want) ** 2) / np.sum(np.abs(dl_want) ** 2))
-    ul_want = ref.mmse_weights(projected, plan.sigma2)
+    ul_want = ref.nulled_mmse_weights(own, plan.neighbor, plan.sigma2)
     ul_got = np.asarray(ul_weights)[active]
     sinr_got = ref.post_combining_sinr_db(ul_got, own, plan.noise_var)
     sinr_want = ref.post_combining_sinr_db(ul_want, own, plan.noise_var)

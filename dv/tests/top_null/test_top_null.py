@@ -71,15 +71,23 @@ async def run_and_check(dut, env, tap, rng, slot, plans, num_groups, limit=60000
         if seen != want:
             errors.append(f"{name} reads {seen}, model {want}")
 
-    # Null depth from the weights the engine wrote
     # Null depth and accuracy from the weights the engine wrote
     depths = {}
     for plan in plans:
-        if not plan.computed or not plan.neighbors or len(words) == 0:
+        if not plan.computed or not plan.neighbors:
+            continue
+        if not any(side["group"] == plan.group for side in sides):
+            errors.append(f"group {plan.group}: no side entry, so no null depth")
             continue
         dl_weights, ul_weights, side = nb.captured_weights(words, sides, plan, env.num_ant)
         collapsed_mask = side["collapsed"]
         if collapsed_mask == (1 << len(plan.users)) - 1:
+            continue
+
+        # Zero weights have no leakage, so they must not count as deep nulls
+        live = [k for k in range(len(plan.users)) if not collapsed_mask >> k & 1]
+        if not all(np.any(dl_weights[:, k]) and np.any(ul_weights[k]) for k in live):
+            errors.append(f"group {plan.group}: a layer that is not collapsed has zero weights")
             continue
         depths[plan.group] = nb.null_depths(plan, dl_weights, ul_weights, collapsed_mask)
         label = plan.label
@@ -274,7 +282,7 @@ async def extreme_exponents(dut):
     await run_and_check(dut, env, tap, rng, 8, plans, groups, depth_groups={0, 1, 2},
                         accuracy_groups={0, 1})
     for plan in plans:
-        dut._log.info("%s: group_exp %d, rank %d, dl_exp %d, ul_exp %d", plan.label,
+        dut._log.info("%s: group_exp %d, rank %d, dl_exp %d, ul_exp %s", plan.label,
                       plan.weights.group_exp, plan.weights.rank, plan.weights.dl_exp,
                       plan.weights.ul_exp)
 
