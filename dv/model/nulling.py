@@ -140,11 +140,3 @@ def null_group(own_re, own_im, neighbor_rows, rank_threshold, collapse_ratio):
 def basis_matrix(result):
     """Q as complex rows in units of a unit norm."""
     return (result.basis_re + 1j * result.basis_im) / 2.0 ** (BASIS_SHIFT // 2)
-
-
-def basis_error(result):
-    """Largest entry magnitude of Q Q^H 2^-32 - I."""
-    basis = basis_matrix(result)
-    if len(basis) == 0:
-        return 0.0
-    return float(np.max(np.abs(basis @ basis.conj().T - np.eye(len(basis)))))

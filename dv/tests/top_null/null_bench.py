@@ -340,7 +340,8 @@ def accuracy(plan, dl_weights, ul_weights, collapsed, dl_power_limit):
 
 def basis_errors(plans):
     """Largest |Q^H Q - I| of the model basis of every group with nulls."""
-    return {plan.group: nulling.basis_error(plan.weights.result.detail["nulling"])
+    return {plan.group: ref.orthonormality_error(
+                nulling.basis_matrix(plan.weights.result.detail["nulling"]))
             for plan in plans if plan.computed and plan.neighbors}
 
 

@@ -69,7 +69,7 @@ def test_basis_bound(preset):
             threshold = 0
         _, _, result = null_only(plan, rank_threshold=threshold)
         assert result.rank == nulls, f"trial {trial}: rank {result.rank} of {nulls}"
-        worst = max(worst, nulling.basis_error(result))
+        worst = max(worst, ref.orthonormality_error(nulling.basis_matrix(result)))
     assert worst < nulling.BASIS_BOUND, f"|Q Q^H - I| reaches {worst:.3g}"
 
 
