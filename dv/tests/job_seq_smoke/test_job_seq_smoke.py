@@ -436,18 +436,19 @@ async def on_time_frames(dut):
 
 @cocotb.test()
 async def field_rejections(dut):
-    """Descriptors that ask for nulls or put two users on one lane are rejected."""
+    """A descriptor that puts two users on one lane is rejected, and one that asks
+    for nulls is taken with its null mask."""
     bench = Bench(dut)
     await bench.start()
-    await bench.push(descriptor(40, 0, 3, null=0x04))
-    await bench.push(descriptor(40, 1, 3, lanes=0x00))
-    await bench.push(descriptor(40, 0, 3, eos=True, dl=1, ul=1))
+    await bench.push(descriptor(40, 0, 1, lanes=0x00))
+    await bench.push(descriptor(40, 0, 1, null=0x04))
+    await bench.push(descriptor(40, 2, 3, eos=True, dl=1, ul=1))
     await bench.wait_for(lambda: bench.counts["slot_ready"] == 1, "slot 40 complete")
     assert [(t["slot"], t["group"], t["null_mask"]) for t in bench.tasks] == \
-        [(40, g, 0) for g in range(4)]
-    assert bench.counts["desc_reject"] == 2
+        [(40, 0, 4), (40, 1, 4), (40, 2, 0), (40, 3, 0)]
+    assert bench.counts["desc_reject"] == 1
     await bench.settle()
-    assert bench.errors == [(ERR_DESC_REJECT, 40, 0), (ERR_DESC_REJECT, 40, 1)]
+    assert bench.errors == [(ERR_DESC_REJECT, 40, 0)]
 
 
 @cocotb.test()
