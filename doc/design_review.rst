@@ -89,8 +89,7 @@ The findings of the first review are listed below.
      - A programmable symbol watchdog completes the open symbol with zeros,
        releases the array and logs a length error.
      - Top level: ``test_top_apply.py`` case ``truncated_downlink``. Unit:
-       the watchdog cases of ``test_apply.py`` and ``test_apply_smoke.py``
-       case ``symbol_faults``.
+       the watchdog cases and case ``symbol_faults`` of ``test_apply.py``.
    * - 7
      - A bad range on the end-of-slot descriptor is rejected, the slot never
        closes and a whole slot of good weights is discarded as late.
@@ -98,7 +97,7 @@ The findings of the first review are listed below.
      - A rejected end-of-slot descriptor still closes its slot, and an accepted
        descriptor for a later slot closes any open slot.
      - Top level: ``test_top_slots.py`` case ``descriptor_rules``. Unit:
-       ``test_job_seq_smoke.py`` case ``rejected_end_of_slot_closes``.
+       ``test_job_seq.py`` case ``rejections``.
    * - 8
      - The layout preset carries about 190 real multipliers and exceeds what
        the flow can route on a 24 GB machine in one piece.
@@ -131,8 +130,8 @@ the plan as written.
      - high
      - A bank that serves a late slot is held until both streams have
        finished that slot (Interface Specification, section 5.3).
-     - Unit: ``test_job_seq_smoke.py`` case ``late_slot_holds_fallback`` and
-       ``test_job_seq.py`` case ``late_slot_bookkeeping``. An assertion in
+     - Unit: ``test_job_seq.py`` cases ``late_slot_holds_fallback`` and
+       ``late_slot_bookkeeping``. An assertion in
        ``ivm_job_seq`` checks that a released bank is named by no stream.
    * - 10
      - Groups 30 and 31 arrive merged. With order checks that compare only
@@ -142,7 +141,7 @@ the plan as written.
      - The ingest compares the arriving slot and group with the expected one,
        mutes skipped groups and keeps the arrival, and drains an earlier
        arrival without advancing the job (section 5.4).
-     - Unit: ``test_ingest_smoke.py`` case
+     - Unit: ``test_ingest.py`` case
        ``lost_groups_mute_only_themselves``. Top level:
        ``test_top_ingest.py`` case ``lost_tlast``.
    * - 11
@@ -152,9 +151,8 @@ the plan as written.
      - high
      - Both streams of a late slot are served from the bank of the latest
        complete slot that either stream has started (section 5.2).
-     - Unit: ``test_job_seq_smoke.py`` case
-       ``late_fallback_after_downlink_only_slot`` and ``test_job_seq.py``
-       case ``fallback_after_downlink_only_slot``.
+     - Unit: ``test_job_seq.py`` case
+       ``fallback_after_downlink_only_slot``.
    * - 12
      - While downlink lead and uplink lag overlap at 16 layers, both streams
        need more array time than a symbol period, and whole-symbol
@@ -164,7 +162,7 @@ the plan as written.
      - Arbitration and buffering of the apply array, and the tolerance derived
        from the array load (section 7).
      - Derivation in Interface Specification section 7.7.
-       ``test_apply_smoke.py`` case ``overlap_16`` and ``test_top_apply.py``
+       ``test_apply.py`` case ``overlap_16`` and ``test_top_apply.py``
        case ``lead_and_lag`` run both streams together.
    * - 13
      - A core reset clears the core half of the register bridge while a
@@ -215,8 +213,8 @@ simulation or by timing, and each fixed at its cause.
      - Every slot record is kept only within 63 slots before to 64 slots
        after the newest slot begun on either stream (Interface
        Specification, section 5.2).
-     - ``test_job_seq_smoke.py`` cases ``idle_uplink_ages_out`` and
-       ``descriptor_gap_ages_out``.
+     - ``test_job_seq.py`` cases ``idle_uplink_ages_out``,
+       ``descriptor_gap_ages_out`` and ``record_window``.
    * - 16
      - Two slots are abandoned in a row. Estimates of the first are then
        logged as out of order, or stall ``s_chan`` while no group is
@@ -224,7 +222,7 @@ simulation or by timing, and each fixed at its cause.
      - medium
      - The ingest remembers the last four abandoned slots and ages them by
        the same window (section 5.4).
-     - ``test_ingest_smoke.py`` cases ``abandoned_slots_drain``,
+     - ``test_ingest.py`` cases ``abandoned_slots_drain``,
        ``abandoned_slots_capacity`` and ``abandoned_slot_ages_out``.
    * - 17
      - At the full preset the Cholesky factor RAM is a macro without an
@@ -241,4 +239,4 @@ simulation or by timing, and each fixed at its cause.
        built.
      - high
      - Such a descriptor is rejected until nulling is built (section 4.1).
-     - ``test_job_seq_smoke.py`` case ``field_rejections``.
+     - ``test_job_seq.py`` case ``rejections``.

@@ -1116,10 +1116,10 @@ RAM and the others in flops.
      - 16 beats
      - uplink results
 
-The rates below were measured by ``make test`` (the apply array smoke test)
-with unpaced inputs and always-ready outputs. The rate inside a symbol is
-the spacing of output beats. The symbol period adds the symbol overhead
-``O`` of section 7.7.
+The rates below were measured by ``make test`` (``test_apply.py``, cases
+``rate_16`` to ``rate_4``) with unpaced inputs and always-ready outputs. The
+rate inside a symbol is the spacing of output beats. The symbol period adds
+the symbol overhead ``O`` of section 7.7.
 
 .. list-table:: Measured apply array rates (64 antennas, 4 groups per symbol)
    :header-rows: 1

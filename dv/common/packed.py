@@ -98,6 +98,14 @@ MAX_NULL      = 8
 REG_TERM_W    = 32
 SYMBOL_CNT_W  = 8
 DESC_LEVEL_W  = 5
+EXP_W         = 8
+NULL_W        = 3
+LAYER_W       = 4
+GAIN_W        = 24
+GAIN_SUM_W    = 32
+CHAN_DATA_W   = 512
+CHAN_ROW_W    = 5
+WS_WORD_W     = 384
 AXIL_ADDR_W   = 12
 AXIL_DATA_W   = 32
 
@@ -229,6 +237,77 @@ SEQ_STATUS = Layout("ivm_seq_status_t", [
     ("ul_bank",       1),
     ("dl_slot",       SLOT_W),
     ("ul_slot",       SLOT_W),
+])
+
+
+GROUP = Layout("ivm_group_t", [
+    ("task_info", TASK),
+    ("muted",     1),
+    ("buf_index", 2),
+    ("group_exp", EXP_W),
+])
+
+GROUP_REQ = Layout("ivm_group_req_t", [
+    ("valid",      1),
+    ("group_info", GROUP),
+])
+
+BUF_RD_REQ = Layout("ivm_buf_rd_req_t", [
+    ("valid",     1),
+    ("buf_index", 2),
+    ("row",       CHAN_ROW_W),
+    ("beat",      2),
+])
+
+BUF_RD_RSP = Layout("ivm_buf_rd_rsp_t", [
+    ("valid", 1),
+    ("data",  CHAN_DATA_W),
+])
+
+BUF_RELEASE = Layout("ivm_buf_release_t", [
+    ("valid",     1),
+    ("buf_index", 2),
+])
+
+INGEST_STATUS = Layout("ivm_ingest_status_t", [
+    ("err",       ERR_EVT),
+    ("malformed", 1),
+])
+
+SIDE = Layout("ivm_side_t", [
+    ("muted",     1),
+    ("own_mask",  MAX_LAYER),
+    ("layer_map", Array(LANE_W, MAX_LAYER)),
+    ("dl_exp",    EXP_W),
+    ("ul_exp",    EXP_W),
+    ("collapsed", MAX_LAYER),
+    ("rank",      NULL_W + 1),
+])
+
+WS_RD_REQ = Layout("ivm_ws_rd_req_t", [
+    ("valid",   1),
+    ("bank",    1),
+    ("dir",     1),
+    ("group",   GROUP_W),
+    ("layer",   LAYER_W),
+    ("quarter", 2),
+])
+
+SIDE_RD_REQ = Layout("ivm_side_rd_req_t", [
+    ("valid", 1),
+    ("bank",  1),
+    ("group", GROUP_W),
+])
+
+SIDE_RD_RSP = Layout("ivm_side_rd_rsp_t", [
+    ("valid",     1),
+    ("scheduled", 1),
+    ("side",      SIDE),
+])
+
+GAIN_SUM = Layout("ivm_gain_sum_t", [
+    ("gain_sum",  Array(GAIN_SUM_W, MAX_LAYER)),
+    ("error_sum", Array(GAIN_SUM_W, MAX_LAYER)),
 ])
 
 

@@ -215,6 +215,7 @@ class SymbolRecord:
     answer: Answer
     reads: list = field(default_factory=list)
     side_reads: list = field(default_factory=list)
+    visited: set = field(default_factory=set)
     sinr: list = None
 
 
@@ -355,6 +356,7 @@ class StreamModel:
         elif not self.open:
             return
         position = self.position
+        self.symbols[-1].visited.add(position // GROUP_SC)
         re, im, sat = self._compute(beat)
         if beat.mismatch:
             self._error(ERR_PORT_MISMATCH, position)

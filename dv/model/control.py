@@ -27,6 +27,10 @@ STATE_NAME = {FREE: "free", WRITING: "writing", COMPLETE: "complete"}
 SLOT_MOD = 256
 QUEUE_DEPTH = 16
 
+# Slot record window around the newest slot that a stream has begun
+WINDOW_BEHIND = 63
+WINDOW_AHEAD  = 64
+
 # Error codes
 ERR_LATE_JOB        = 1
 ERR_DESC_REJECT     = 2
@@ -65,6 +69,12 @@ def slot_later(a, b):
 
 def slot_older(a, b):
     return slot_later(b, a)
+
+
+def in_window(slot, newest):
+    """True when a record of ``slot`` is kept while ``newest`` is the newest slot begun."""
+    behind = (newest - slot) % SLOT_MOD
+    return behind <= WINDOW_BEHIND or behind >= SLOT_MOD - WINDOW_AHEAD
 
 
 # ----------------------------------------------------------------------------
@@ -130,6 +140,7 @@ class SlotRecord:
 class Bank:
     state: int = FREE
     slot: int = 0
+    forgotten: bool = False
 
 
 @dataclass
@@ -137,6 +148,8 @@ class Stream:
     slot: object = None
     bank: object = None
     started: int = 0
+    passed: bool = False
+    zero_slot: object = None
     open_symbols: deque = field(default_factory=deque)
 
 
@@ -238,6 +251,7 @@ class ControlModel:
         self.pending_tasks = deque()
         self.events = []
         self.late_slots = []
+        self.newest = None
         self.regs.reset()
 
     # ---- records -----------------------------------------------------------
@@ -407,12 +421,24 @@ class ControlModel:
             if bank.state == COMPLETE and self._releasable(index):
                 self.events.append(("release", index, bank.slot))
                 self.banks[index] = Bank(FREE, bank.slot)
-                self.slot(bank.slot).bank = None
+                record = self.slots.get(bank.slot)
+                if record is not None:
+                    record.bank = None
+                    self._remember_zero_slot(record)
                 for stream in self.streams.values():
                     if stream.bank == index:
                         stream.bank = None
                 changed = True
         return changed
+
+    def _remember_zero_slot(self, record):
+        # The later slot is kept when two releases come out of slot order
+        for direction in DIRECTIONS:
+            if record.counts[direction] != 0 or record.started[direction]:
+                continue
+            stream = self.streams[direction]
+            if stream.zero_slot is None or slot_later(record.number, stream.zero_slot):
+                stream.zero_slot = record.number
 
     # ---- release -----------------------------------------------------------
 
@@ -431,7 +457,8 @@ class ControlModel:
 
     def _releasable(self, index):
         slot = self.banks[index].slot
-        if not all(self.finished(direction, slot) for direction in DIRECTIONS):
+        if not self.banks[index].forgotten \
+                and not all(self.finished(direction, slot) for direction in DIRECTIONS):
             return False
         for record in self.slots.values():
             if record.late and record.fallback == (index, slot):
@@ -465,7 +492,7 @@ class ControlModel:
     def fallback_bank(self):
         best = None
         for index, bank in enumerate(self.banks):
-            if bank.state != COMPLETE:
+            if bank.state != COMPLETE or bank.forgotten:
                 continue
             record = self.slots.get(bank.slot)
             if record is None or not (record.started[DL] or record.started[UL]):
@@ -510,15 +537,55 @@ class ControlModel:
         bank = self.banks[index]
         return index if bank.state == COMPLETE and bank.slot == slot else None
 
+    def _advance_window(self, slot):
+        """Drop the records that a newly begun slot leaves outside the window."""
+        if self.newest is not None and not slot_later(slot, self.newest):
+            return
+        self.newest = slot
+        for stream in self.streams.values():
+            if stream.slot is not None and not in_window(stream.slot, slot):
+                stream.slot = None
+                stream.bank = None
+                stream.started = 0
+                stream.passed = False
+            if stream.zero_slot is not None and not in_window(stream.zero_slot, slot):
+                stream.zero_slot = None
+        if self.previous_slot is not None and not in_window(self.previous_slot, slot):
+            self.previous_slot = None
+        self.late_slots = [late for late in self.late_slots if in_window(late, slot)]
+        for bank in self.banks:
+            if bank.state != FREE and not in_window(bank.slot, slot):
+                bank.forgotten = True
+        for number in list(self.slots):
+            if not in_window(number, slot) and self.bank_holding(number) is None \
+                    and number != self.open_slot:
+                del self.slots[number]
+
+    def _abandon_passed(self):
+        """A bank still being written for a slot that both streams have passed."""
+        for index, bank in enumerate(self.banks):
+            if bank.state != WRITING:
+                continue
+            if not all(self.streams[d].slot is not None
+                       and slot_later(self.streams[d].slot, bank.slot) for d in DIRECTIONS):
+                continue
+            record = self.slot(bank.slot)
+            self._abandon(record)
+            if self.open_slot == record.number:
+                self._close(record)
+            self.settle()
+
     def sym_start(self, direction, slot):
         """A symbol starts on one stream. Returns the Decision."""
         slot %= SLOT_MOD
         stream = self.streams[direction]
         decision = Decision(direction, slot)
+        self._advance_window(slot)
 
         if stream.slot is None or slot_later(slot, stream.slot):
             stream.slot = slot
             stream.started = 0
+            stream.passed = False
             record = self.slot(slot)
             record.started[direction] = True
             if record.late and slot in self.late_slots:
@@ -530,6 +597,12 @@ class ControlModel:
                     decision.swap = True
                     self.regs.interrupt(IRQ_DL_SWAP if direction == DL else IRQ_UL_SWAP)
                     self.events.append(("swap", direction, ready))
+                elif stream.zero_slot is not None and not slot_later(slot, stream.zero_slot):
+                    # The stream has passed this slot on a declared count of zero
+                    decision.late = True
+                    self._declare_late(record)
+                    stream.bank = None
+                    stream.passed = True
                 else:
                     decision.late = True
                     stream.bank = self._declare_late(record)
@@ -542,7 +615,7 @@ class ControlModel:
 
         stream.started += 1
         count = self.slot(slot).counts[direction]
-        if count is not None and stream.started > count:
+        if stream.passed or (count is not None and stream.started > count):
             decision.excess = True
             self._error(ERR_SYMBOL_COUNT, slot, 0)
         else:
@@ -551,6 +624,7 @@ class ControlModel:
                 decision.serving_slot = self.banks[stream.bank].slot
         stream.open_symbols.append((None if decision.excess else slot, decision.bank))
         self.settle()
+        self._abandon_passed()
         return decision
 
     def sym_end(self, direction):

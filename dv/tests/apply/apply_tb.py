@@ -268,7 +268,7 @@ class ApplyBench:
         return Item(beat, data, hold)
 
     def send(self, direction, slot, answer=None, amplitude=None, early=None, missing=None,
-             cut=None, stall=None, truncate=None, mismatch=()):
+             cut=None, stall=None, truncate=None, mismatch=(), samples=None, hold=0):
         """Queue one symbol and run it through the model.
 
         early      tlast on this position
@@ -277,6 +277,8 @@ class ApplyBench:
         stall      (position, cycles) of idle input before that position
         truncate   only this many beats, no tlast, then silence past the watchdog
         mismatch   (position, kind) with kind "user", "last" or "early"
+        samples    (re, im) arrays of beats by lanes or antennas instead of random ones
+        hold       idle input cycles before every beat, to pace the stream
         """
         answer = answer or Answer()
         if amplitude is None:
@@ -295,6 +297,9 @@ class ApplyBench:
         stream = self.model[direction]
         for position in range(count):
             beat = self._beat(direction, slot, position, amplitude, answer)
+            if samples is not None:
+                beat.re = np.array(samples[0][position], dtype=np.int64)
+                beat.im = np.array(samples[1][position], dtype=np.int64)
             end = position == count - 1 and cut is None and truncate is None and missing is None
             if early is not None and position == early:
                 end = True
@@ -311,7 +316,7 @@ class ApplyBench:
                 elif kind == "early":
                     beat.last = [1] * len(beat.last)
                     beat.user[other] ^= 1 << self.random.randrange(8)
-            hold = self.pending_hold[direction]
+            hold = max(self.pending_hold[direction], hold)
             self.pending_hold[direction] = 0
             if stall is not None and position == stall[0]:
                 hold = max(hold, stall[1])

@@ -19,7 +19,10 @@ from cocotb.triggers import RisingEdge  # noqa: E402
 
 from apply_tb import ApplyBench, ReadyPattern  # noqa: E402
 from common import runner  # noqa: E402
-from model.apply import DL, UL, GROUP_SC, SINR_NONE, Answer  # noqa: E402
+import numpy as np  # noqa: E402
+
+from model.apply import (DL, UL, GROUP_SC, NUM_LANE, SINR_NONE, Answer,  # noqa: E402
+                         GroupEntry, saturation_counts)
 
 SOURCES = [
     "ivm_pkg.sv",
@@ -316,6 +319,81 @@ async def exponent_edges(dut):
     await bench.wait_done()
     sat_ant, sat_layer = bench.check_all()
     assert sat_ant and sat_layer
+
+
+@cocotb.test()
+async def saturation_edge(dut):
+    """Sums of exactly 32767 and -32768 leave unsaturated, a sum of 32768 saturates."""
+    bench = ApplyBench(dut, seed=175, group_active=1)
+    num_ant = bench.num_ant
+    weights = {}
+    for direction in (DL, UL):
+        weights[direction] = (np.zeros((1, num_ant), dtype=np.int64),
+                              np.zeros((1, num_ant), dtype=np.int64))
+    weights[DL][0][0, :] = 1
+    weights[UL][0][0, 0:2] = 1
+    bench.banks[0].groups[0] = GroupEntry(own_mask=1, layer_map=list(range(NUM_LANE)),
+                                          dl_exp=11, ul_exp=11, weights=weights)
+    await bench.start()
+
+    # Lane 0 carries 32767, -32768, 32767 in turn
+    edge = np.resize(np.array([32767, -32768, 32767]), GROUP_SC)
+    layer_re = np.zeros((GROUP_SC, NUM_LANE), dtype=np.int64)
+    layer_re[:, 0] = edge
+    bench.send(DL, 5, Answer(True, 0), samples=(layer_re, np.zeros_like(layer_re)))
+
+    # Antennas 0 and 1 sum to 32767, -32768 and 32768
+    ant_re = np.zeros((GROUP_SC, num_ant), dtype=np.int64)
+    ant_re[:, 0] = edge
+    ant_re[:, 1] = np.resize(np.array([0, 0, 1]), GROUP_SC)
+    bench.send(UL, 6, Answer(True, 0), samples=(ant_re, np.zeros_like(ant_re)))
+    await bench.wait_done()
+    bench.check_all()
+    assert sum(saturation_counts(bench.model[DL].outputs, bench.ports)) == 0
+    assert saturation_counts(bench.model[UL].outputs, NUM_LANE)[0] == GROUP_SC // 3
+
+
+@cocotb.test()
+async def mixed_layers(dut):
+    """Groups of 1, 7, 13 and 16 layers in one symbol, so the pass count changes
+    at every group boundary, paced at 3 cycles per subcarrier with backpressure."""
+    bench = ApplyBench(dut, seed=177, group_active=4)
+    counts = (1, 7, 13, 16)
+    for group, layers in enumerate(counts):
+        bench.fill_bank(1, [group], layers, dl_exp=(-1, -1), ul_exp=(-2, -2))
+    bench.ant_ready = [ReadyPattern(bench.random, 0.9) for _ in range(bench.ports)]
+    bench.layer_ready = ReadyPattern(bench.random, 0.9)
+    await bench.start()
+    bench.send(DL, 60, Answer(True, 1), hold=2)
+    bench.send(UL, 61, Answer(True, 1), hold=2)
+    await bench.wait_done()
+    bench.check_all()
+    assert len(bench.ws_reads) == 2 * sum(counts) * bench.quarters
+
+
+@cocotb.test()
+async def overlap_16(dut):
+    """Both streams at 16 layers and 4 cycles per subcarrier need 6 cycles of
+    array time per 4. The downlink keeps its pace and the uplink falls behind."""
+    bench = ApplyBench(dut, seed=179, group_active=4)
+    bench.fill_bank(0, range(4), 16)
+    await bench.start()
+    for index in range(3):
+        bench.send(DL, 40 + 2 * index, Answer(True, 0), hold=3)
+        bench.send(UL, 41 + 2 * index, Answer(True, 0), hold=3)
+    await bench.wait_done()
+    bench.check_all()
+    assert not bench.errors
+
+    # A downlink group waits at most for two uplink groups and its own load
+    bound = 3 * GROUP_SC * 3 + 200
+    length = GROUP_SC * bench.group_active
+    inputs = [bench.in_cycles[DL][length * (index + 1) - 1] for index in range(3)]
+    lag = [out - last for out, last in zip(bench.last_beats(DL), inputs)]
+    text = f"downlink last-beat latency {lag} cycles at 16 layers on both streams"
+    dut._log.info(text)
+    note("overlap: " + text)
+    assert max(lag) <= bound, text
 
 
 # ----------------------------------------------------------------------------
@@ -634,12 +712,12 @@ async def column_duty(dut):
 TESTS = {
     "full": ["random_traffic", "layer_maps", "port_mismatch", "exponent_edges",
              "random_faults", "downlink_priority", "rate_16", "rate_12", "rate_6",
-             "column_duty"],
+             "column_duty", "saturation_edge", "mixed_layers", "overlap_16"],
     "layout": ["random_traffic", "layer_maps", "zero_groups", "symbol_faults",
                "port_mismatch", "random_faults", "random_faults_short", "exponent_edges",
                "watchdog_boundary", "watchdog_truncated", "watchdog_backpressure",
                "group_active_limits", "reset_mid_symbol", "rate_zero", "downlink_priority",
-               "rate_4"],
+               "rate_4", "saturation_edge"],
 }
 
 

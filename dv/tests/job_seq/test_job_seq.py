@@ -18,7 +18,7 @@ import cocotb  # noqa: E402
 
 from common import packed  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
-from model.control import COMPLETE, DL, UL, slot_later  # noqa: E402
+from model.control import COMPLETE, DL, UL, WRITING, slot_later  # noqa: E402
 
 LAYOUT = {"num_group": 68, "num_layer": 4}
 FULL = {"num_group": 68, "num_layer": 16}
@@ -386,6 +386,180 @@ async def zero_count_symbol_after_release(dut):
 
 
 @cocotb.test()
+async def zero_count_older_slot(dut):
+    bench = await make_bench(dut)
+    n = 30
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=0, ul=1))
+    await bench.push(desc(n + 2, 0, 3, eos=True, dl=1, ul=1))
+
+    # the downlink passes n + 1 on a count of zero once its bank is released
+    await play(bench, [(UL, n + 1), (UL, n + 2)])
+    await bench.settle()
+    assert bench.model.streams[DL].zero_slot == n + 1
+
+    # slot n, older and never pushed, is late and leaves as zeros, not from the fallback
+    decision = (await play(bench, [(DL, n)]))[0]
+    assert decision.late and decision.excess and decision.zero
+    assert_served((await play(bench, [(DL, n + 2)]))[0], n + 2)
+    await bench.finish()
+
+
+@cocotb.test()
+async def record_window(dut):
+    bench = await make_bench(dut)
+
+    # slot 73 keeps the records of slot 10
+    await bench.push(desc(10, 0, 3, eos=True, dl=1, ul=2))
+    await bench.push(desc(73, 0, 3, eos=True, dl=1, ul=1))
+    decisions = await play(bench, [(DL, 10), (UL, 10), (DL, 73), (UL, 10), (UL, 73)])
+    for decision, slot in zip(decisions, (10, 10, 73, 10, 73)):
+        assert_served(decision, slot)
+    await bench.settle()
+    await bench.reset()
+    await bench.enable(True)
+
+    # slot 74 drops them, so the uplink begins slot 10 again and finds no bank
+    await bench.push(desc(10, 0, 3, eos=True, dl=1, ul=2))
+    await bench.push(desc(74, 0, 3, eos=True, dl=1, ul=1))
+    decisions = await play(bench, [(DL, 10), (UL, 10), (DL, 74), (UL, 10), (UL, 74)])
+    for index in (0, 1):
+        assert_served(decisions[index], 10)
+    assert_served(decisions[2], 74)
+    assert decisions[3].late and decisions[3].serving_slot != 10
+    assert_served(decisions[4], 74)
+    await bench.finish()
+
+
+@cocotb.test()
+async def skipped_slot_abandoned(dut):
+    bench = await make_bench(dut)
+    n = 40
+    await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    await play(bench, [(DL, n), (UL, n)])
+    bench.hold(n + 1)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    bank = bench.model.slot(n + 1).bank
+    assert bank is not None and bench.model.banks[bank].state != COMPLETE
+
+    # both streams pass n + 1 while its bank is still being written
+    decisions = await play(bench, [(DL, n + 2), (UL, n + 2)])
+    assert decisions[0].late
+    await bench.settle()
+    assert bench.model.slot(n + 1).bank is None, "bank of the skipped slot still held"
+
+    # the next slot gets that bank at once and swaps in on time
+    await bench.push(desc(n + 3, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.slot(n + 3).bank == bank
+    decisions = await play(bench, [(DL, n + 3), (UL, n + 3)])
+    for decision in decisions:
+        assert_served(decision, n + 3)
+    await bench.finish()
+
+
+@cocotb.test()
+async def normal_swap(dut):
+    bench = await make_bench(dut)
+
+    # every group is written, but the slot stays open until its end-of-slot descriptor
+    await bench.push(desc(1, 0, 3))
+    await bench.settle()
+    bank = bench.model.slot(1).bank
+    assert bench.model.banks[bank].state == WRITING
+    await bench.push(desc(1, 4, 7, eos=True, dl=2, ul=1))
+    await bench.settle()
+    assert bench.model.bank_states()[bank] == (COMPLETE, 1)
+
+    decisions = await play(bench, [(DL, 1), (UL, 1), (DL, 1), (UL, 1), (DL, 0)])
+    for decision in decisions[:3]:
+        assert_served(decision, 1)
+    assert decisions[0].swap and decisions[1].swap and not decisions[2].swap
+    assert decisions[3].excess and decisions[3].zero
+    assert decisions[4].stale and decisions[4].zero
+    await bench.finish()
+
+
+@cocotb.test()
+async def late_slot_holds_fallback(dut):
+    bench = await make_bench(dut)
+    await bench.push(desc(1, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    bank_a = bench.model.slot(1).bank
+    await play(bench, [(DL, 1), (UL, 1)])
+
+    # slot 2 is never written in time, slot 3 waits for a bank
+    bench.hold(2)
+    await bench.push(desc(2, 0, 3, eos=True, dl=1, ul=2))
+    await bench.push(desc(3, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    bank_b = bench.model.slot(2).bank
+    assert bank_b != bank_a and bench.model.banks[bank_b].state == WRITING
+
+    decision = (await play(bench, [(DL, 2)]))[0]
+    assert decision.late
+    assert_served(decision, 1)
+    await bench.settle()
+    assert bench.model.bank_states()[bank_b] == (COMPLETE, 3)
+
+    decisions = await play(bench, [(UL, 2), (DL, 3)])
+    assert_served(decisions[0], 1)
+    assert_served(decisions[1], 3)
+
+    # the uplink still owes a symbol of late slot 2 on bank A, so slot 4 waits
+    await bench.push(desc(4, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.slot(4).bank is None
+    assert bench.model.bank_states()[bank_a] == (COMPLETE, 1)
+    assert_served((await play(bench, [(UL, 2)]))[0], 1)
+    await bench.settle()
+    assert bench.model.slot(4).bank == bank_a
+    await bench.finish()
+
+
+@cocotb.test()
+async def idle_uplink_ages_out(dut):
+    """The uplink stops after slot 0. Its record leaves the window at slot 64,
+    and the downlink runs through the slot number wrap without a rejection."""
+    bench = await make_bench(dut)
+    for slot in range(300):
+        await bench.push(desc(slot, 0, 0, eos=True, dl=1, ul=int(slot == 0)))
+        await bench.settle()
+        directions = (DL, UL) if slot == 0 else (DL,)
+        for decision in await play(bench, [(direction, slot % 256) for direction in directions]):
+            assert_served(decision, slot % 256)
+    await bench.settle()
+    assert not bench.model.regs.log
+    await bench.finish()
+
+
+@cocotb.test()
+async def descriptor_gap_ages_out(dut):
+    """Software skips slots 10 to 149 while both streams run. Slot 9 serves as
+    fallback up to slot 72 and leaves the window at slot 73, and the last
+    accepted slot 9 no longer blocks slot 150."""
+    bench = await make_bench(dut)
+    for slot in range(170):
+        pushed = slot < 10 or slot >= 150
+        if pushed:
+            await bench.push(desc(slot, 0, 0, eos=True, dl=1, ul=1))
+            await bench.settle()
+        decisions = await play(bench, [(DL, slot % 256), (UL, slot % 256)])
+        for decision in decisions:
+            if pushed:
+                assert_served(decision, slot % 256)
+            elif slot <= 72:
+                assert_served(decision, 9)
+            else:
+                assert decision.zero, f"slot {slot}: {decision}"
+    await bench.settle()
+    codes = [event.code for event in bench.model.regs.log]
+    assert codes == [1] * 140, codes
+    await bench.finish()
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     bench = await make_bench(dut)
     for slot in range(3):
@@ -500,6 +674,8 @@ async def random_sequences(dut):
 CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "overlapping_streams",
          "late_slot_then_on_time", "late_slot_bookkeeping", "fallback_after_downlink_only_slot",
          "slot_without_symbols", "stale_and_excess_symbols", "zero_count_symbol_after_release",
+         "zero_count_older_slot", "record_window", "skipped_slot_abandoned", "normal_swap",
+         "late_slot_holds_fallback", "idle_uplink_ages_out", "descriptor_gap_ages_out",
          "reset_mid_traffic"]
 
 KNOWN_ISSUES = {}

@@ -3,6 +3,7 @@
 # Apply streams through ivm_top against the transaction models
 # ============================================================================
 
+import collections
 import pathlib
 import sys
 
@@ -18,14 +19,16 @@ from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
 
 from common import regmap, runner  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
-from common.packed import Array, Layout  # noqa: E402
+from common.packed import (BANK_CTRL, GAIN_SUM, SIDE_RD_REQ, SIDE_RD_RSP,  # noqa: E402
+                           WS_RD_REQ, unpack_pair)
 from common.env import Beat, IvmEnv, pack_iq, unpack_iq  # noqa: E402
 from model import numerics  # noqa: E402
 from model.apply import (DL, UL, GROUP_SC, NUM_LANE, SINR_NONE, SYMBOL_START,  # noqa: E402
-                         WS_ANT_WORD, Answer, BankImage, GroupEntry, InBeat, StreamModel,
+                         Answer, BankImage, GroupEntry, InBeat, StreamModel,
                          saturation_counts)
-from model.control import (COMPLETE, ERR_PORT_MISMATCH, ERR_STALE_SLOT,  # noqa: E402
-                           ERR_SYMBOL_LENGTH, ERR_WATCHDOG)
+from model.control import (COMPLETE, ERR_DESC_REJECT, ERR_GROUP_MALFORMED,  # noqa: E402
+                           ERR_LATE_JOB, ERR_PORT_MISMATCH, ERR_STALE_SLOT,
+                           ERR_SYMBOL_LENGTH, ERR_WATCHDOG, ControlModel, IngestModel)
 
 # Register reset values that the weights depend on
 PIVOT_FLOOR    = 0x100
@@ -40,21 +43,8 @@ TERM_MAX       = 0xFFFFFFFF
 
 WS_READ_LATENCY = 2
 
-WS_RD_REQ = Layout("ivm_ws_rd_req_t", [("valid", 1), ("bank", 1), ("dir", 1), ("group", 7),
-                                       ("layer", 4), ("quarter", 2)])
-SIDE_RD_REQ = Layout("ivm_side_rd_req_t", [("valid", 1), ("bank", 1), ("group", 7)])
-SIDE_RD_RSP = Layout("ivm_side_rd_rsp_t", [
-    ("valid",     1),
-    ("scheduled", 1),
-    ("muted",     1),
-    ("own_mask",  16),
-    ("layer_map", Array(4, 16)),
-    ("dl_exp",    8),
-    ("ul_exp",    8),
-    ("collapsed", 16),
-    ("rank",      4),
-])
-GAIN_SUM = Layout("ivm_gain_sum_t", [("gain_sum", Array(32, 16)), ("error_sum", Array(32, 16))])
+# Cycles after a bank clear in which the weight store may still select its RAMs
+CLEAR_CYCLES    = 80
 
 
 def signed(value, width):
@@ -69,9 +59,11 @@ def signed(value, width):
 class Slot:
     """Channel estimates, descriptor and expected bank image of one slot."""
 
-    def __init__(self, number, groups, own_mask, layer_map, rng, num_ant, row_exp=(-9, -7)):
+    def __init__(self, number, groups, own_mask, layer_map, rng, num_ant, row_exp=(-9, -7),
+                 muted=()):
         self.number = number
         self.groups = groups
+        self.muted = set(muted)
         self.own_mask = own_mask
         self.layer_map = layer_map
         self.users = [user for user in range(NUM_LANE) if own_mask >> user & 1]
@@ -99,6 +91,12 @@ class Slot:
                                             dict(zip(self.users, normalized)), group_exp,
                                             PIVOT_FLOOR, DL_POWER_LIMIT)
             result = weights.result
+            if group in self.muted:
+                zeros = np.zeros((layers, num_ant), dtype=np.int64)
+                self.image.groups[group] = GroupEntry(
+                    own_mask=own_mask, layer_map=list(layer_map), dl_exp=0, ul_exp=0,
+                    weights={DL: (zeros, zeros), UL: (zeros, zeros)}, muted=True)
+                continue
             self.image.groups[group] = GroupEntry(
                 own_mask=own_mask, layer_map=list(layer_map), dl_exp=weights.dl_exp,
                 ul_exp=weights.ul_exp,
@@ -116,6 +114,10 @@ class Slot:
                           layer_map=self.layer_map, num_dl_symbols=dl_symbols,
                           num_ul_symbols=ul_symbols)
 
+    def chan_corruption(self, group):
+        """A malformed group leaves out its first row (Interface Specification, section 5.4)."""
+        return {"missing_row": ("u", self.users[0])} if group in self.muted else None
+
     def chan_rows(self, group):
         rows = {}
         exponents = {}
@@ -131,13 +133,14 @@ class Slot:
 # ----------------------------------------------------------------------------
 
 class WeightTap:
-    """Records the weight words, side entries and gain sums that the apply array
-    reads from the weight store, at the ports of the unit inside the top."""
+    """Weight words, side entries and gain sums that the apply array reads from
+    the weight store, keyed by bank and by the slot that the model placed there."""
 
-    def __init__(self, dut, num_ant):
+    def __init__(self, dut, placed):
         self.dut = dut
         self.unit = next(child for child in dut if hasattr(child, "ws_rd_rsp_i"))
-        self.num_ant = num_ant
+        self.store = next(child for child in dut if hasattr(child, "ws_ram_read"))
+        self.placed = placed
         self.clear()
         cocotb.start_soon(self._monitor())
 
@@ -146,66 +149,68 @@ class WeightTap:
         self.sides = {}
         self.gains = {}
         self.changed = []
+        self.violations = []
         self.pending = {}
         self.cycle = 0
+        self.last_access = -CLEAR_CYCLES
+        self.selected = 0
 
     async def _monitor(self):
         unit = self.unit
         while True:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
-            for kind, key in self.pending.pop(self.cycle, []):
+            self._check_store()
+            due = self.pending.pop(self.cycle, [])
+            for kind, valid in (("ws", unit.ws_rd_rsp_i), ("side", unit.side_rd_rsp_i)):
+                expected = any(entry[0] == kind for entry in due)
+                if (int(valid.value) >> (len(valid) - 1)) != expected:
+                    self.violations.append(f"cycle {self.cycle}: {kind} response valid "
+                                           f"{int(not expected)}, expected {int(expected)}")
+            for kind, key in due:
                 if kind == "ws":
                     self._store(self.words, key, int(unit.ws_rd_rsp_i.value) & ((1 << 384) - 1))
                 else:
-                    self._store(self.sides, key, SIDE_RD_RSP.unpack(int(unit.side_rd_rsp_i.value)))
+                    response = SIDE_RD_RSP.unpack(int(unit.side_rd_rsp_i.value))
+                    self._store(self.sides, key, dict(response["side"],
+                                                      scheduled=response["scheduled"]))
             request = WS_RD_REQ.unpack(int(unit.ws_rd_req_o.value))
             if request["valid"]:
-                key = (request["bank"], request["dir"], request["group"], request["layer"],
-                       request["quarter"])
+                bank = request["bank"]
+                key = (bank, self.placed.get(bank), request["dir"], request["group"],
+                       request["layer"], request["quarter"])
                 self.pending.setdefault(self.cycle + WS_READ_LATENCY, []).append(("ws", key))
             request = SIDE_RD_REQ.unpack(int(unit.side_rd_req_o.value))
             if request["valid"]:
-                key = (request["bank"], request["group"])
+                bank = request["bank"]
+                key = (bank, self.placed.get(bank), request["group"])
                 self.pending.setdefault(self.cycle + WS_READ_LATENCY, []).append(("side", key))
                 pair = int(unit.gain_sum_i.value)
-                word = pair >> (GAIN_SUM.width * request["bank"]) & ((1 << GAIN_SUM.width) - 1)
-                self._store(self.gains, request["bank"], GAIN_SUM.unpack(word))
+                word = pair >> (GAIN_SUM.width * bank) & ((1 << GAIN_SUM.width) - 1)
+                self._store(self.gains, key[:2], GAIN_SUM.unpack(word))
+
+    def _check_store(self):
+        """The weight store selects its RAMs only around an access or a bank clear."""
+        store = self.store
+        access = any(int(port.value) >> (len(port) - 1)
+                     for port in (store.ws_wr_i, store.side_wr_i, store.ws_rd_req_i,
+                                  store.side_rd_req_i))
+        clears = [pair["clear"] for pair in unpack_pair(BANK_CTRL, int(store.bank_ctrl_i.value))]
+        if access:
+            self.last_access = max(self.last_access, self.cycle)
+        if any(clears):
+            self.last_access = max(self.last_access, self.cycle + CLEAR_CYCLES - WS_READ_LATENCY)
+        selected = any(int(signal.value) for signal in (store.ws_ram_read, store.ws_ram_write,
+                                                        store.side_ram_read, store.side_ram_write))
+        if selected:
+            self.selected += 1
+            if self.cycle > self.last_access + WS_READ_LATENCY:
+                self.violations.append(f"cycle {self.cycle}: weight store RAM selected while idle")
 
     def _store(self, table, key, value):
         if key in table and table[key] != value:
             self.changed.append(key)
         table[key] = value
-
-    def banks(self):
-        """Bank images as read by the array."""
-        images = [BankImage(), BankImage()]
-        quarters = self.num_ant // WS_ANT_WORD
-        for (bank, group), side in self.sides.items():
-            if not side["scheduled"]:
-                continue
-            layers = bin(side["own_mask"]).count("1")
-            weights = {}
-            for direction in (DL, UL):
-                re = np.zeros((layers, self.num_ant), dtype=np.int64)
-                im = np.zeros((layers, self.num_ant), dtype=np.int64)
-                for layer in range(layers):
-                    for quarter in range(quarters):
-                        word = self.words.get((bank, direction, group, layer, quarter))
-                        if word is None:
-                            continue
-                        for lane in range(WS_ANT_WORD):
-                            re[layer, WS_ANT_WORD * quarter + lane] = signed(word >> (24 * lane), 12)
-                            im[layer, WS_ANT_WORD * quarter + lane] = signed(word >> (24 * lane + 12), 12)
-                weights[direction] = (re, im)
-            images[bank].groups[group] = GroupEntry(
-                own_mask=side["own_mask"], layer_map=list(side["layer_map"]),
-                dl_exp=signed(side["dl_exp"], 8), ul_exp=signed(side["ul_exp"], 8),
-                weights=weights, muted=bool(side["muted"]))
-        for bank, sums in self.gains.items():
-            images[bank].gain_sum = list(sums["gain_sum"])
-            images[bank].error_sum = list(sums["error_sum"])
-        return images
 
 
 class TopApply:
@@ -219,14 +224,19 @@ class TopApply:
         self.watchdog = watchdog
         self.num_ant = self.env.num_ant
         self.ports = self.env.ports
-        self.tap = WeightTap(dut, self.num_ant)
+        self.placed = {}
+        self.tap = WeightTap(dut, self.placed)
         self.new_epoch()
 
     def new_epoch(self):
+        """Fresh models, as after a core reset."""
         self.inputs = {DL: [], UL: []}
-        self.slots = {}
-        self.expected_errors = []
+        self.control = ControlModel(num_layer=self.env.num_layer)
+        self.ingest = IngestModel(regs=self.control.regs)
+        self.images = {}
+        self.decisions = {DL: [], UL: []}
         self.streams = None
+        self.placed.clear()
         self.tap.clear()
 
     async def start(self):
@@ -237,14 +247,15 @@ class TopApply:
         await self.env.write("GROUP_ACTIVE", self.group_active)
         await self.env.write("WATCHDOG", self.watchdog)
         await self.env.write("CTRL", 1)
+        self.control.set_enable(True)
 
-    def slot(self, number, layers, row_exp=(-9, -7)):
+    def slot(self, number, layers, row_exp=(-9, -7), groups=None, muted=()):
         users = sorted(int(u) for u in self.rng.choice(self.env.num_layer, size=layers,
                                                        replace=False))
         own_mask = sum(1 << user for user in users)
         layer_map = [int(lane) for lane in self.rng.permutation(NUM_LANE)]
-        return Slot(number, list(range(self.group_active)), own_mask, layer_map, self.rng,
-                    self.num_ant, row_exp)
+        groups = list(range(self.group_active)) if groups is None else list(groups)
+        return Slot(number, groups, own_mask, layer_map, self.rng, self.num_ant, row_exp, muted)
 
     def aligned(self, direction, slot, position):
         """Full-scale samples in phase with the weights of one antenna (downlink) or
@@ -262,7 +273,7 @@ class TopApply:
         return values.real.astype(np.int64), values.imag.astype(np.int64)
 
     async def bank_of(self, number, timeout=300000):
-        """Bank that holds the slot once it is complete."""
+        """Bank that holds the slot once the design reports it complete."""
         for _ in range(timeout // 200):
             status = await self.env.read("STATUS")
             slots = await self.env.read("SLOT_STATUS")
@@ -274,21 +285,71 @@ class TopApply:
             await self.env.core_cycles(200)
         raise AssertionError(f"slot {number} never completed")
 
-    async def ready_slot(self, slot, dl_symbols, ul_symbols):
-        await self.env.push_descriptor(slot.descriptor(dl_symbols, ul_symbols))
+    def write_groups(self, slot):
+        """The groups of the slot arrive, and every dispatched group is written,
+        a muted one included."""
+        while True:
+            task = self.control.task_dispatched()
+            if task is None:
+                break
+            self.ingest.dispatch(task.slot, task.group)
+            self.control.group_done(task.bank, task.slot, task.group)
         for group in slot.groups:
-            rows, exponents = slot.chan_rows(group)
-            self.env.chan.send_group(slot.number, group, 0, slot.own_mask, rows=rows,
-                                     row_exp=exponents)
-        bank = await self.bank_of(slot.number)
-        self.slots[bank] = slot
+            self.ingest.arrive(slot.number, group, well_formed=group not in slot.muted)
+
+    async def ready_slot(self, slot, dl_symbols, ul_symbols, timeout=300000):
+        """Push the slot, send its estimates and wait until its bank is complete.
+        The bank is the control model's, and the design must agree."""
+        descriptor = slot.descriptor(dl_symbols, ul_symbols)
+        await self.env.push_descriptor(descriptor)
+        self.control.push(descriptor)
+        for group in slot.groups:
+            self.send_estimates(slot, group, slot.chan_corruption(group))
+        self.write_groups(slot)
+        bank = self.control.bank_holding(slot.number, COMPLETE)
+        assert bank is not None, f"slot {slot.number} never completes in the model"
+        seen = await self.bank_of(slot.number, timeout)
+        assert seen == bank, f"slot {slot.number} completed in bank {seen}, model bank {bank}"
+        self.images[(bank, slot.number)] = slot.image
+        self.placed[bank] = slot.number
         return bank
+
+    async def push_slot(self, slot, dl_symbols, ul_symbols):
+        """Push the slot without its estimates. Returns the model's writing bank."""
+        descriptor = slot.descriptor(dl_symbols, ul_symbols)
+        await self.env.push_descriptor(descriptor)
+        self.control.push(descriptor)
+        return self.control.slot(slot.number).bank
+
+    def send_estimates(self, slot, group, corrupt=None):
+        rows, exponents = slot.chan_rows(group)
+        return self.env.chan.send_group(slot.number, group, 0, slot.own_mask, rows=rows,
+                                        row_exp=exponents, corrupt=corrupt)
 
     # ---- symbols -----------------------------------------------------------
 
-    def symbol(self, direction, slot_number, answer, amplitude=9000, length=None,
+    def decide(self, direction, slot_number):
+        """Serving bank of a new symbol from the control model. The previous symbol
+        of the stream has ended by then, as the array asks only after that."""
+        control = self.control
+        if control.streams[direction].open_symbols:
+            control.sym_end(direction)
+        decision = control.sym_start(direction, slot_number)
+        self.decisions[direction].append(decision)
+        if decision.stale:
+            return Answer(bank_valid=False, stale=True)
+        if decision.bank is None:
+            return Answer(bank_valid=False)
+        return Answer(True, (decision.bank, decision.serving_slot))
+
+    def end_symbols(self):
+        for direction in (DL, UL):
+            while self.control.streams[direction].open_symbols:
+                self.control.sym_end(direction)
+
+    def symbol(self, direction, slot_number, amplitude=9000, length=None,
                last_at=None, mismatch=(), expire=False, aligned_to=None):
-        """Queue one symbol on its stream and keep it for the model.
+        """Queue one symbol on its stream and return the control model's decision.
 
         ``length`` beats are sent (default the symbol length), ``last_at`` puts
         tlast on that beat instead of the last one, ``mismatch`` lists beats whose
@@ -296,6 +357,7 @@ class TopApply:
         watchdog end the symbol after the last beat sent. With ``aligned_to`` (a
         Slot), every other subcarrier is phase-aligned to its weights.
         """
+        answer = self.decide(direction, slot_number)
         full = GROUP_SC * self.group_active
         length = full if length is None else length
         last_at = full - 1 if last_at is None else last_at
@@ -325,12 +387,30 @@ class TopApply:
             self.env.layer_source.send(per_port[0])
         else:
             self.env.ant_source.send(per_port)
+        return self.decisions[direction][-1]
+
+    def stray(self, slot_number, count, mismatch=False, start_on_last=False):
+        """Uplink beats outside any symbol, none with symbol_start on port 0."""
+        per_port = [[] for _ in range(self.ports)]
+        for _ in range(count):
+            re = self.rng.integers(-9000, 9001, size=self.num_ant)
+            im = self.rng.integers(-9000, 9001, size=self.num_ant)
+            users = [slot_number] * self.ports
+            if mismatch:
+                users[-1] ^= 1
+            if start_on_last:
+                users[-1] |= SYMBOL_START
+            self.inputs[UL].append(InBeat(re, im, users, [0] * self.ports))
+            for port in range(self.ports):
+                lanes = slice(8 * port, 8 * port + 8)
+                data = pack_iq([(int(a), int(b)) for a, b in zip(re[lanes], im[lanes])])
+                per_port[port].append(Beat(data, users[port], 0))
+        self.env.ant_source.send(per_port)
 
     def run_models(self):
-        """Both streams through the model, over the banks that the array read."""
-        assert not self.tap.changed, f"bank contents changed during the test: {self.tap.changed}"
-        banks = self.tap.banks()
-        self.streams = {direction: StreamModel(direction, self.num_ant, banks)
+        """Both streams through the apply model, over the bank images of the
+        numerics model and the serving banks of the control model."""
+        self.streams = {direction: StreamModel(direction, self.num_ant, self.images)
                         for direction in (DL, UL)}
         for direction in (DL, UL):
             for beat in self.inputs[direction]:
@@ -338,11 +418,10 @@ class TopApply:
                     self.streams[direction].expire()
                 else:
                     self.streams[direction].feed(beat, self.group_active)
-        return banks
 
     def expected_count(self, direction):
         """Beats the stream will produce: every opened symbol leaves whole."""
-        stream = StreamModel(direction, self.num_ant, [BankImage(), BankImage()])
+        stream = StreamModel(direction, self.num_ant, collections.defaultdict(BankImage))
         for beat in self.inputs[direction]:
             if beat is None:
                 stream.expire()
@@ -362,45 +441,69 @@ class TopApply:
                 f"timeout: downlink {[len(p) for p in self.env.ant_sink.beats]} of "
                 f"{counts[DL]}, uplink {len(self.env.layer_sink.beats)} of {counts[UL]}")
         await self.env.core_cycles(100)
+        self.end_symbols()
 
-    def check_banks(self, banks):
-        """What the array read from the weight store: side entries as the
-        descriptors wrote them, weights and sums as the numerics model forms them."""
-        for bank, slot in self.slots.items():
-            for group in slot.groups:
-                side = self.tap.sides.get((bank, group))
-                if side is None:
+    def check_reads(self, coverage=True):
+        """Extra check at the weight store ports: every word, side entry and sum
+        that the array read matches the model image of the slot in that bank,
+        and every group of every served symbol was read, including the groups
+        that a fault completed with zeros."""
+        tap = self.tap
+        assert not tap.changed, f"one read gave two values: {tap.changed}"
+        assert not tap.violations, "; ".join(tap.violations[:5])
+        for (bank, slot, direction, group, layer, quarter), word in tap.words.items():
+            where = f"bank {bank} slot {slot} group {group} direction {direction}"
+            image = self.images.get((bank, slot))
+            assert image is not None, f"{where}: weight read of a bank the model never served"
+            entry = image.entry(group)
+            assert entry is not None and entry.computed, f"{where}: read of an uncomputed group"
+            assert layer < len(entry.users), f"{where}: read of inactive layer {layer}"
+            want = entry.word(direction, layer, quarter)
+            assert word == want, \
+                f"{where} layer {layer} quarter {quarter}: {word:#x}, model {want:#x}"
+        for (bank, slot, group), side in tap.sides.items():
+            where = f"side entry of bank {bank} slot {slot} group {group}"
+            image = self.images.get((bank, slot))
+            assert image is not None, f"{where}: read of a bank the model never served"
+            entry = image.entry(group)
+            if entry is None:
+                assert not side["scheduled"], f"{where}: scheduled, model unscheduled"
+                continue
+            assert side["scheduled"] and bool(side["muted"]) == entry.muted, f"{where}: {side}"
+            if entry.muted:
+                continue
+            assert side["own_mask"] == entry.own_mask, \
+                f"{where}: own_mask {side['own_mask']:#x}, model {entry.own_mask:#x}"
+            assert list(side["layer_map"]) == list(entry.layer_map), \
+                f"{where}: layer_map {side['layer_map']}, model {entry.layer_map}"
+            for direction in (DL, UL):
+                exponent = signed(side[("dl_exp", "ul_exp")[direction]], 8)
+                assert exponent == entry.exponent(direction), \
+                    f"{where}: direction {direction} exponent {exponent}, model " \
+                    f"{entry.exponent(direction)}"
+        for (bank, slot), sums in tap.gains.items():
+            image = self.images.get((bank, slot))
+            if image is None:
+                continue
+            assert list(sums["gain_sum"]) == image.gain_sum, \
+                f"slot {slot}: gain sums {sums['gain_sum']}, model {image.gain_sum}"
+            assert list(sums["error_sum"]) == image.error_sum, \
+                f"slot {slot}: error sums {sums['error_sum']}, model {image.error_sum}"
+
+        if not coverage:
+            return
+        for direction in (DL, UL):
+            for record in self.streams[direction].symbols:
+                if not record.answer.served:
                     continue
-                where = f"slot {slot.number} group {group} (bank {bank})"
-                assert side["scheduled"] and not side["muted"], f"{where}: side entry {side}"
-                assert side["own_mask"] == slot.own_mask, \
-                    f"{where}: own_mask {side['own_mask']:#x}, expected {slot.own_mask:#x}"
-                assert list(side["layer_map"]) == slot.layer_map, \
-                    f"{where}: layer_map {side['layer_map']}, expected {slot.layer_map}"
-                entry = banks[bank].groups[group]
-                wanted = slot.image.groups[group]
-                for direction in (DL, UL):
-                    name = ("downlink", "uplink")[direction]
-                    assert entry.exponent(direction) == wanted.exponent(direction), \
-                        f"{where}: {name} exponent {entry.exponent(direction)}, expected " \
-                        f"{wanted.exponent(direction)}"
-                    keys = [(bank, direction, group, layer, quarter)
-                            for layer in range(len(entry.users))
-                            for quarter in range(self.num_ant // WS_ANT_WORD)]
-                    if not all(key in self.tap.words for key in keys):
-                        continue
-                    for part in (0, 1):
-                        assert np.array_equal(entry.weights[direction][part],
-                                              wanted.weights[direction][part]), \
-                            f"{where}: {name} weights differ from the numerics model"
-            if bank in self.tap.gains:
-                sums = self.tap.gains[bank]
-                assert list(sums["gain_sum"]) == slot.image.gain_sum, \
-                    f"slot {slot.number}: gain sums {sums['gain_sum']}, expected " \
-                    f"{slot.image.gain_sum}"
-                assert list(sums["error_sum"]) == slot.image.error_sum, \
-                    f"slot {slot.number}: error sums {sums['error_sum']}, expected " \
-                    f"{slot.image.error_sum}"
+                bank, slot = record.answer.bank
+                for _, group in record.side_reads:
+                    assert (bank, slot, group) in tap.sides, \
+                        f"side entry of slot {slot} group {group} never read"
+                for _, read_dir, group, layer, quarter in record.reads:
+                    assert (bank, slot, read_dir, group, layer, quarter) in tap.words, \
+                        f"slot {slot} group {group} layer {layer} quarter {quarter} " \
+                        f"direction {read_dir} never read"
 
     def check_outputs(self, prefix=False):
         expected = self.streams[DL].outputs
@@ -441,14 +544,14 @@ class TopApply:
                 f"{values}, expected {wanted}"
 
     def check(self, prefix=False):
-        banks = self.run_models()
-        self.check_banks(banks)
+        self.run_models()
         self.check_outputs(prefix)
+        self.check_reads(coverage=not prefix)
 
     def model_errors(self):
-        return sorted((e.code, e.slot, e.group)
-                      for d in (DL, UL) for e in self.streams[d].errors) \
-            + sorted(self.expected_errors)
+        return sorted([(e.code, e.slot, e.group)
+                       for d in (DL, UL) for e in self.streams[d].errors]
+                      + [(e.code, e.slot, e.group) for e in self.control.regs.log])
 
     async def check_error_log(self):
         """ERR_STATUS bits and ERR_COUNT against the error events of the models."""
@@ -489,6 +592,12 @@ class TopApply:
 # Tests
 # ----------------------------------------------------------------------------
 
+def served(decision, bank, slot):
+    assert decision.bank == bank and decision.serving_slot == slot, \
+        f"slot {decision.slot} served by bank {decision.bank} (slot {decision.serving_slot}) " \
+        f"in the model, the test meant bank {bank} (slot {slot})"
+
+
 @cocotb.test()
 async def interleaved_streams(dut):
     """Downlink and uplink symbols of one slot interleaved, with gaps, skew and
@@ -497,14 +606,13 @@ async def interleaved_streams(dut):
     bench = TopApply(dut, seed=21, group_active=2)
     await bench.start()
     bench.env.ant_source.skew = [bench.env.rng.randint(0, 4) for _ in range(bench.ports)]
-    # a weak channel makes uplink weights large enough to saturate
+    # A weak channel makes uplink weights large enough to saturate
     slot = bench.slot(40, layers=bench.env.num_layer, row_exp=(-12, -12))
     bank = await bench.ready_slot(slot, dl_symbols=3, ul_symbols=3)
-    answer = Answer(True, bank)
     for index in range(3):
         aligned = slot if index == 1 else None
-        bench.symbol(DL, 40, answer, aligned_to=aligned)
-        bench.symbol(UL, 40, answer, aligned_to=aligned)
+        served(bench.symbol(DL, 40, aligned_to=aligned), bank, 40)
+        served(bench.symbol(UL, 40, aligned_to=aligned), bank, 40)
     await bench.wait_outputs()
     bench.check()
     await bench.check_error_log()
@@ -526,13 +634,13 @@ async def lead_and_lag(dut):
     bank = await bench.ready_slot(current, dl_symbols=2, ul_symbols=2)
     other = await bench.ready_slot(following, dl_symbols=2, ul_symbols=1)
     assert bank != other
-    bench.symbol(DL, 44, Answer(True, bank))
-    bench.symbol(DL, 44, Answer(True, bank))
-    bench.symbol(UL, 44, Answer(True, bank))
-    bench.symbol(DL, 45, Answer(True, other))
-    bench.symbol(UL, 44, Answer(True, bank))
-    bench.symbol(DL, 45, Answer(True, other))
-    bench.symbol(UL, 45, Answer(True, other))
+    served(bench.symbol(DL, 44), bank, 44)
+    served(bench.symbol(DL, 44), bank, 44)
+    served(bench.symbol(UL, 44), bank, 44)
+    served(bench.symbol(DL, 45), other, 45)
+    served(bench.symbol(UL, 44), bank, 44)
+    served(bench.symbol(DL, 45), other, 45)
+    served(bench.symbol(UL, 45), other, 45)
     await bench.wait_outputs()
     bench.check()
     await bench.check_error_log()
@@ -547,17 +655,16 @@ async def truncated_downlink(dut):
     await bench.start()
     slot = bench.slot(50, layers=2)
     bank = await bench.ready_slot(slot, dl_symbols=2, ul_symbols=2)
-    answer = Answer(True, bank)
-    bench.symbol(DL, 50, answer, length=60, last_at=-1, expire=True)
+    served(bench.symbol(DL, 50, length=60, last_at=-1, expire=True), bank, 50)
     start = bench.env.cycle
-    bench.symbol(UL, 50, answer)
-    bench.symbol(UL, 50, answer)
+    served(bench.symbol(UL, 50), bank, 50)
+    served(bench.symbol(UL, 50), bank, 50)
     while len(bench.env.layer_sink.beats) < bench.expected_count(UL):
         await RisingEdge(dut.clk)
     assert bench.env.cycle - start < 2000, "the uplink waited for the downlink watchdog"
     await bench.wait_outputs()
     bench.check()
-    bench.symbol(DL, 50, answer)
+    served(bench.symbol(DL, 50), bank, 50)
     await bench.wait_outputs()
     bench.check()
     await bench.check_error_log()
@@ -575,11 +682,10 @@ async def symbol_length_faults(dut):
     await bench.start()
     slot = bench.slot(60, layers=3)
     bank = await bench.ready_slot(slot, dl_symbols=4, ul_symbols=4)
-    answer = Answer(True, bank)
-    bench.symbol(DL, 60, answer, length=30, last_at=29)
-    bench.symbol(DL, 60, answer)
-    bench.symbol(UL, 60, answer, length=GROUP_SC * 2 + 3, last_at=GROUP_SC * 2 + 2)
-    bench.symbol(UL, 60, answer, mismatch=(5, 70))
+    served(bench.symbol(DL, 60, length=30, last_at=29), bank, 60)
+    served(bench.symbol(DL, 60), bank, 60)
+    served(bench.symbol(UL, 60, length=GROUP_SC * 2 + 3, last_at=GROUP_SC * 2 + 2), bank, 60)
+    served(bench.symbol(UL, 60, mismatch=(5, 70)), bank, 60)
     await bench.wait_outputs()
     bench.check()
     await bench.check_error_log()
@@ -595,18 +701,18 @@ async def stale_slot(dut):
     await bench.start()
     first = bench.slot(70, layers=2)
     bank = await bench.ready_slot(first, dl_symbols=1, ul_symbols=1)
-    bench.symbol(DL, 70, Answer(True, bank))
-    bench.symbol(UL, 70, Answer(True, bank))
+    served(bench.symbol(DL, 70), bank, 70)
+    served(bench.symbol(UL, 70), bank, 70)
     await bench.wait_outputs()
     second = bench.slot(71, layers=2)
     other = await bench.ready_slot(second, dl_symbols=2, ul_symbols=0)
-    bench.symbol(DL, 71, Answer(True, other))
-    bench.symbol(DL, 70, Answer(bank_valid=False))
-    bench.symbol(DL, 71, Answer(True, other))
-    bench.expected_errors.append((ERR_STALE_SLOT, 70, 0))
+    served(bench.symbol(DL, 71), other, 71)
+    assert bench.symbol(DL, 70).stale
+    served(bench.symbol(DL, 71), other, 71)
     await bench.wait_outputs()
     bench.check()
     await bench.check_error_log()
+    assert (ERR_STALE_SLOT, 70, 0) in bench.model_errors()
 
 
 @cocotb.test()
@@ -616,9 +722,8 @@ async def reset_mid_symbol(dut):
     await bench.start()
     slot = bench.slot(80, layers=2)
     bank = await bench.ready_slot(slot, dl_symbols=2, ul_symbols=2)
-    answer = Answer(True, bank)
-    bench.symbol(DL, 80, answer)
-    bench.symbol(UL, 80, answer)
+    served(bench.symbol(DL, 80), bank, 80)
+    served(bench.symbol(UL, 80), bank, 80)
     while bench.env.layer_source.sent < 60 or min(bench.env.ant_source.sent) < 60:
         await RisingEdge(dut.clk)
     await bench.env.reset_core(offset_ps=900)
@@ -630,12 +735,134 @@ async def reset_mid_symbol(dut):
 
     slot = bench.slot(81, layers=3)
     bank = await bench.ready_slot(slot, dl_symbols=1, ul_symbols=1)
-    answer = Answer(True, bank)
-    bench.symbol(DL, 81, answer)
-    bench.symbol(UL, 81, answer)
+    served(bench.symbol(DL, 81), bank, 81)
+    served(bench.symbol(UL, 81), bank, 81)
     await bench.wait_outputs()
     bench.check()
     await bench.check_error_log()
+
+
+@cocotb.test()
+async def weight_store_rules(dut):
+    """The last groups of the carrier, one of them muted by a malformed estimate:
+    every word is read from its own address, the muted group reads no word and
+    leaves out of the sums, and a bank handed to a later slot starts cleared."""
+    bench = TopApply(dut, seed=30, group_active=68, watchdog=0)
+    await bench.start()
+    high = bench.slot(120, layers=4, groups=range(65, 68), muted=[66])
+    bank = await bench.ready_slot(high, dl_symbols=1, ul_symbols=1)
+    served(bench.symbol(DL, 120), bank, 120)
+    served(bench.symbol(UL, 120), bank, 120)
+    await bench.wait_outputs(timeout=400000)
+
+    low = bench.slot(121, layers=3, groups=range(0, 2))
+    other = await bench.ready_slot(low, dl_symbols=1, ul_symbols=1)
+    served(bench.symbol(DL, 121), other, 121)
+    served(bench.symbol(UL, 121), other, 121)
+    await bench.wait_outputs(timeout=400000)
+
+    # Slot 122 reuses the bank of slot 120, whose groups and sums must be gone
+    again = bench.slot(122, layers=2, groups=range(0, 1))
+    third = await bench.ready_slot(again, dl_symbols=1, ul_symbols=1)
+    assert third == bank
+    served(bench.symbol(DL, 122), third, 122)
+    served(bench.symbol(UL, 122), third, 122)
+    await bench.wait_outputs(timeout=400000)
+    bench.check()
+    await bench.check_error_log()
+    assert bench.model_errors() == [(ERR_GROUP_MALFORMED, 120, 66)]
+    assert not any(key[3] == 66 for key in bench.tap.words), "weight read of a muted group"
+    assert bench.tap.selected, "the weight store RAMs were never seen selected"
+
+
+@cocotb.test()
+async def beats_outside_symbols(dut):
+    """Mismatched uplink beats outside a symbol are dropped without an error,
+    and a mismatched beat that opens a symbol is taken in as zeros."""
+    bench = TopApply(dut, seed=27, group_active=2)
+    await bench.start()
+    slot = bench.slot(110, layers=2)
+    bank = await bench.ready_slot(slot, dl_symbols=0, ul_symbols=3)
+    served(bench.symbol(UL, 110, length=50, last_at=49), bank, 110)
+    bench.stray(110, 3, mismatch=True)
+    bench.stray(110, 1, start_on_last=True)
+    served(bench.symbol(UL, 110, mismatch=(0,)), bank, 110)
+    served(bench.symbol(UL, 110), bank, 110)
+    await bench.wait_outputs()
+    bench.check()
+    await bench.check_error_log()
+    assert sorted(bench.model_errors()) == [(ERR_SYMBOL_LENGTH, 110, 1),
+                                            (ERR_PORT_MISMATCH, 110, 0)]
+
+
+@cocotb.test()
+async def partial_group_of_late_slot(dut):
+    """A channel group without tlast is still arriving when its slot turns late.
+    It is drained without an error up to the next group_start, which opens the
+    first group of the next slot."""
+    bench = TopApply(dut, seed=28, group_active=2)
+    await bench.start()
+    first = bench.slot(100, layers=2)
+    bank = await bench.ready_slot(first, dl_symbols=1, ul_symbols=1)
+    served(bench.symbol(DL, 100), bank, 100)
+    served(bench.symbol(UL, 100), bank, 100)
+    await bench.wait_outputs()
+
+    late = bench.slot(101, layers=2)
+    await bench.push_slot(late, dl_symbols=1, ul_symbols=1)
+    bench.send_estimates(late, 0)
+    bench.send_estimates(late, 1, corrupt={"drop_tlast": True})
+    await bench.env.chan_source.wait_idle()
+    await bench.env.core_cycles(200)
+    decision = bench.symbol(DL, 101)
+    assert decision.late
+    served(decision, bank, 100)
+    served(bench.symbol(UL, 101), bank, 100)
+    await bench.wait_outputs()
+
+    following = bench.slot(102, layers=3)
+    other = await bench.ready_slot(following, dl_symbols=1, ul_symbols=1, timeout=60000)
+    served(bench.symbol(DL, 102), other, 102)
+    served(bench.symbol(UL, 102), other, 102)
+    await bench.wait_outputs()
+    bench.check()
+    await bench.check_error_log()
+    assert bench.model_errors() == [(ERR_LATE_JOB, 101, 0)]
+
+
+@cocotb.test()
+async def skipped_slot_abandoned(dut):
+    """Both streams skip a slot whose bank is still being written. The bank is
+    abandoned without an error and the next queued slot gets it at once."""
+    bench = TopApply(dut, seed=29, group_active=2)
+    await bench.start()
+    first = bench.slot(90, layers=2)
+    bank = await bench.ready_slot(first, dl_symbols=1, ul_symbols=1)
+    served(bench.symbol(DL, 90), bank, 90)
+    served(bench.symbol(UL, 90), bank, 90)
+    await bench.wait_outputs()
+
+    # Slot 91 never gets its estimates, and slot 92 waits for a bank
+    skipped = bench.slot(91, layers=2)
+    writing = await bench.push_slot(skipped, dl_symbols=1, ul_symbols=1)
+    assert writing is not None and writing != bank
+    await bench.push_slot(bench.slot(92, layers=2), dl_symbols=1, ul_symbols=1)
+    decision = bench.symbol(DL, 92)
+    assert decision.late
+    served(decision, bank, 90)
+    served(bench.symbol(UL, 92), bank, 90)
+    assert bench.control.slot(91).bank is None, "the model kept the bank of slot 91"
+    await bench.wait_outputs()
+
+    following = bench.slot(93, layers=3)
+    other = await bench.ready_slot(following, dl_symbols=1, ul_symbols=1, timeout=60000)
+    assert other == writing
+    served(bench.symbol(DL, 93), other, 93)
+    served(bench.symbol(UL, 93), other, 93)
+    await bench.wait_outputs()
+    bench.check()
+    await bench.check_error_log()
+    assert bench.model_errors() == [(ERR_LATE_JOB, 92, 0), (ERR_DESC_REJECT, 92, 0)]
 
 
 # ----------------------------------------------------------------------------
@@ -643,7 +870,11 @@ async def reset_mid_symbol(dut):
 # ----------------------------------------------------------------------------
 
 TESTS = ["interleaved_streams", "lead_and_lag", "truncated_downlink", "symbol_length_faults",
-         "stale_slot", "reset_mid_symbol"]
+         "stale_slot", "reset_mid_symbol", "weight_store_rules", "beats_outside_symbols",
+         "partial_group_of_late_slot", "skipped_slot_abandoned"]
+
+
+KNOWN_ISSUES = {}
 
 
 def run(tests, **options):
@@ -651,9 +882,16 @@ def run(tests, **options):
                build_name="vapp_top_layout", testcase=tests, **options)
 
 
-def test_top_apply():
-    run(TESTS)
+def cases(names):
+    return [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[name]))
+            if name in KNOWN_ISSUES else name for name in names]
 
 
-def test_top_apply_second_seed():
-    run(["stale_slot", "reset_mid_symbol"], seed=2)
+@pytest.mark.parametrize("case", cases(TESTS))
+def test_top_apply(case):
+    run([case])
+
+
+@pytest.mark.parametrize("case", cases(["stale_slot", "reset_mid_symbol"]))
+def test_top_apply_second_seed(case):
+    run([case], seed=2)

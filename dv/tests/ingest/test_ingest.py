@@ -1,6 +1,6 @@
 # ============================================================================
-# test_ingest_smoke.py
-# Channel ingest smoke tests
+# test_ingest.py
+# Unit tests of the channel ingest
 # ============================================================================
 
 import collections
@@ -14,10 +14,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-HERE = pathlib.Path(__file__).resolve().parent
-sys.path.insert(0, str(HERE.parents[1] / "common"))
+DV = pathlib.Path(__file__).resolve().parents[2]
+if str(DV) not in sys.path:
+    sys.path.insert(0, str(DV))
 
-import runner  # noqa: E402
+from common import packed, runner  # noqa: E402
 
 SOURCES = [
     "ivm_pkg.sv",
@@ -36,28 +37,6 @@ BUF_READ_LATENCY = 3
 # ----------------------------------------------------------------------------
 # Packing
 # ----------------------------------------------------------------------------
-
-TASK_FIELDS = [("slot", 8), ("group", 7), ("bank", 1), ("own_mask", 16),
-               ("null_mask", 8), ("dl_reg", 32), ("ul_noise", 32), ("layer_map", 64)]
-GROUP_FIELDS = [("valid", 1)] + TASK_FIELDS + [("muted", 1), ("buf_index", 2),
-                                               ("group_exp", 8)]
-STATUS_FIELDS = [("valid", 1), ("code", 4), ("slot", 8), ("group", 7), ("malformed", 1)]
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
-
 
 def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
@@ -174,7 +153,7 @@ class Bench:
 
     async def push_task(self, **task):
         dut = self.dut
-        dut.task_req_i.value = (1 << 168) | pack(TASK_FIELDS, task)
+        dut.task_req_i.value = packed.TASK_REQ.pack(valid=1, task_info=task)
         while True:
             await ReadOnly()
             taken = int(dut.task_rsp_o.value) & 1
@@ -184,7 +163,7 @@ class Bench:
         dut.task_req_i.value = 0
 
     async def abandon(self, slot):
-        self.dut.abandon_i.value = (1 << 8) | slot
+        self.dut.abandon_i.value = packed.ABANDON.pack(valid=1, slot=slot)
         await RisingEdge(self.dut.clk)
         self.dut.abandon_i.value = 0
 
@@ -217,16 +196,20 @@ class Bench:
                 kind, value = actions.popleft()
                 if kind == "read":
                     index, row, beat, _ = value
-                    request = 1 << 9 | index << 7 | row << 2 | beat
+                    request = packed.BUF_RD_REQ.pack(valid=1, buf_index=index, row=row,
+                                                     beat=beat)
                     in_flight.append((self.cycle + BUF_READ_LATENCY, value))
                 else:
-                    release = 1 << 2 | value
+                    release = packed.BUF_RELEASE.pack(valid=1, buf_index=value)
             dut.buf_rd_req_i.value = request
             dut.buf_release_i.value = release
             ready = self.engine_ready and self.rng.random() < self.ready_rate
             dut.group_rsp_i.value = int(ready)
             await ReadOnly()
-            group = unpack(GROUP_FIELDS, int(dut.group_req_o.value))
+            request = packed.GROUP_REQ.unpack(int(dut.group_req_o.value))
+            info = request["group_info"]
+            group = dict(info["task_info"], valid=request["valid"], muted=info["muted"],
+                         buf_index=info["buf_index"], group_exp=info["group_exp"])
             if group["valid"] and ready:
                 group["group_exp"] = signed(group["group_exp"], 8)
                 self.groups.append(group)
@@ -238,17 +221,18 @@ class Bench:
                             actions.append(("read", (group["buf_index"], row, beat,
                                                      (group["slot"], group["group"]))))
                     actions.append(("release", group["buf_index"]))
-            response = int(dut.buf_rd_rsp_o.value)
-            response_valid = response >> 512
+            response = packed.BUF_RD_RSP.unpack(int(dut.buf_rd_rsp_o.value))
+            response_valid = response["valid"]
             if in_flight and in_flight[0][0] == self.cycle:
                 assert response_valid, "read response missing at its latency"
                 _, (_, row, beat, key) = in_flight.popleft()
-                self.reads.append((key, row, beat, unpack_beat(response & ((1 << 512) - 1))))
+                self.reads.append((key, row, beat, unpack_beat(response["data"])))
             else:
                 assert not response_valid, "read response without a request"
-            status = unpack(STATUS_FIELDS, int(dut.status_o.value))
-            if status["valid"]:
-                self.errors.append((status["code"], status["slot"], status["group"]))
+            status = packed.INGEST_STATUS.unpack(int(dut.status_o.value))
+            error = status["err"]
+            if error["valid"]:
+                self.errors.append((error["code"], error["slot"], error["group"]))
             self.malformed += status["malformed"]
             await RisingEdge(dut.clk)
             self.cycle += 1
@@ -808,12 +792,12 @@ async def random_faults(dut):
 # ----------------------------------------------------------------------------
 
 @pytest.mark.parametrize("preset", ["layout", "full"])
-def test_ingest_smoke(preset):
+def test_ingest(preset):
     runner.run(
         "ivm_chan_ingest",
-        "test_ingest_smoke",
+        "test_ingest",
         SOURCES,
         preset=preset,
-        build_name=f"ingfix_smoke_{preset}",
+        build_name=f"ingest_{preset}",
         plusargs=[f"+preset={preset}"],
     )
