@@ -17,7 +17,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all ci lint test elab mutants formal tables clean
+.PHONY: all ci lint test test-long elab mutants formal tables clean
 
 all: ci
 
@@ -48,7 +48,11 @@ lint:
 # ----------------------------------------------------------------------------
 
 test:
-	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile dv/tests
+	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile -m "not long" dv/tests
+
+# Further random seeds, outside CI
+test-long:
+	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile -m long dv/tests
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design
