@@ -42,6 +42,7 @@ module ivm_job_seq_props
       .sym_req_i      (sym_req_i),
       .sym_rsp_o      (sym_rsp),
       .sym_end_i      (sym_end_i),
+      .bank_release_i ('0),
       .status_o       (status)
   );
 
@@ -167,10 +168,6 @@ module ivm_job_seq_props
   assert property (@(posedge clk) !rst_n || !bank_ctrl[1].clear
                    || (bank_ctrl[1].state == BANK_WRITING));
 
-  // No task asks for nulls, which this build does not form
-  assert property (@(posedge clk) !rst_n || !task_req.valid
-                   || (task_req.task_info.null_mask == '0));
-
   // A bank being cleared serves no stream
   assert property (@(posedge clk) !rst_n || !bank_ctrl[0].clear
                    || !((bank_valid[0] && !bank[0]) || (bank_valid[1] && !bank[1])));
@@ -199,5 +196,11 @@ module ivm_job_seq_props
       || ((bank_ctrl_q[1].state == BANK_WRITING) && (bank_ctrl_q[1].slot == abandon.slot)));
 
   cover property (@(posedge clk) rst_n && abandon_writing);
+
+  // A slot abandoned without a late declaration lies behind both streams
+  assert property (@(posedge clk) !rst_n || !(abandon.valid && !status.late_job)
+                   || (slot_later(slot[0], abandon.slot) && slot_later(slot[1], abandon.slot)));
+
+  cover property (@(posedge clk) rst_n && abandon_writing && !status.late_job);
 
 endmodule

@@ -3,6 +3,7 @@ ivm_num_pkg.sv
 ivm_apply_array.sv
 ivm_apply_buffer.sv
 ivm_apply_column.sv
+ivm_apply_delay_line.sv
 ivm_apply_dl_out.sv
 ivm_apply_front.sv
 ivm_apply_issue.sv
@@ -26,6 +27,7 @@ ivm_job_seq_bank.sv
 ivm_job_seq_dispatch.sv
 ivm_job_seq_err.sv
 ivm_job_seq_intake.sv
+ivm_job_seq_stream.sv
 ivm_job_seq_symbol.sv
 ivm_load.sv
 ivm_ram_1r1w.sv
