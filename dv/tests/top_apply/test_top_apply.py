@@ -160,6 +160,9 @@ class WeightTap:
         while True:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
+            if not int(self.dut.rst_n.value):
+                self.pending.clear()
+                continue
             self._check_store()
             due = self.pending.pop(self.cycle, [])
             for kind, valid in (("ws", unit.ws_rd_rsp_i), ("side", unit.side_rd_rsp_i)):
