@@ -882,7 +882,7 @@ KNOWN_ISSUES = {}
 
 def run(tests, **options):
     runner.run("ivm_top", "test_top_apply", ["ivm_top.f"], preset="layout",
-               build_name="vapp_top_layout", testcase=tests, **options)
+               build_name="vtop_layout", testcase=tests, **options)
 
 
 def cases(names):
