@@ -600,8 +600,7 @@ class ControlModel:
                 elif stream.zero_slot is not None and not slot_later(slot, stream.zero_slot):
                     # The stream has passed this slot on a declared count of zero
                     decision.late = True
-                    self._declare_late(record)
-                    stream.bank = None
+                    stream.bank = self._declare_late(record)
                     stream.passed = True
                 else:
                     decision.late = True
