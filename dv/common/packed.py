@@ -284,6 +284,16 @@ SIDE = Layout("ivm_side_t", [
     ("rank",      NULL_W + 1),
 ])
 
+SIDE_WR = Layout("ivm_side_wr_t", [
+    ("valid", 1),
+    ("bank",  1),
+    ("slot",  SLOT_W),
+    ("group", GROUP_W),
+    ("side",  SIDE),
+    ("gain",  Array(GAIN_W, MAX_LAYER)),
+    ("error", Array(GAIN_W, MAX_LAYER)),
+])
+
 WS_RD_REQ = Layout("ivm_ws_rd_req_t", [
     ("valid",   1),
     ("bank",    1),

@@ -128,8 +128,13 @@ async def random_frames(dut):
     await random_run(dut, seed, lag=True)
 
 
-@pytest.mark.parametrize("case,seed", [("random_slots", 5), ("random_slots", 23),
-                                       ("random_frames", 41), ("random_frames", 59)])
+# One seed of each runs in CI, the others in make test-long
+@pytest.mark.parametrize("case,seed", [
+    ("random_slots", 5),
+    pytest.param("random_slots", 23, marks=pytest.mark.long),
+    ("random_frames", 41),
+    pytest.param("random_frames", 59, marks=pytest.mark.long),
+])
 def test_top_random(case, seed):
     from common import runner
     os.environ["IVM_TOP_SEED"] = str(seed)

@@ -19,14 +19,14 @@ from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
 
 from common import regmap, runner  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
-from common.packed import (BANK_CTRL, GAIN_SUM, SIDE_RD_REQ, SIDE_RD_RSP,  # noqa: E402
-                           WS_RD_REQ, unpack_pair)
+from common.packed import (BANK_CTRL, GAIN_SUM, GROUP_DONE, SIDE_RD_REQ,  # noqa: E402
+                           SIDE_RD_RSP, SIDE_WR, WS_RD_REQ, unpack_pair)
 from common.env import Beat, IvmEnv, pack_iq, unpack_iq  # noqa: E402
 from model import numerics  # noqa: E402
 from model.apply import (DL, UL, GROUP_SC, NUM_LANE, SINR_NONE, SYMBOL_START,  # noqa: E402
                          Answer, BankImage, GroupEntry, InBeat, StreamModel,
                          saturation_counts)
-from model.control import (COMPLETE, ERR_DESC_REJECT, ERR_GROUP_MALFORMED,  # noqa: E402
+from model.control import (COMPLETE, WRITING, ERR_DESC_REJECT, ERR_GROUP_MALFORMED,  # noqa: E402
                            ERR_LATE_JOB, ERR_PORT_MISMATCH, ERR_STALE_SLOT,
                            ERR_SYMBOL_LENGTH, ERR_WATCHDOG, ControlModel, IngestModel)
 
@@ -154,6 +154,8 @@ class WeightTap:
         self.cycle = 0
         self.last_access = -CLEAR_CYCLES
         self.selected = 0
+        self.done_due = None
+        self.done_count = 0
 
     async def _monitor(self):
         unit = self.unit
@@ -162,6 +164,7 @@ class WeightTap:
             self.cycle += 1
             if not int(self.dut.rst_n.value):
                 self.pending.clear()
+                self.done_due = None
                 continue
             self._check_store()
             due = self.pending.pop(self.cycle, [])
@@ -198,11 +201,26 @@ class WeightTap:
         access = any(int(port.value) >> (len(port) - 1)
                      for port in (store.ws_wr_i, store.side_wr_i, store.ws_rd_req_i,
                                   store.side_rd_req_i))
-        clears = [pair["clear"] for pair in unpack_pair(BANK_CTRL, int(store.bank_ctrl_i.value))]
+        banks = unpack_pair(BANK_CTRL, int(store.bank_ctrl_i.value))
+        clears = [pair["clear"] for pair in banks]
         if access:
             self.last_access = max(self.last_access, self.cycle)
         if any(clears):
             self.last_access = max(self.last_access, self.cycle + CLEAR_CYCLES - WS_READ_LATENCY)
+        # A side write is acknowledged in the next cycle only when its bank is writing its slot
+        done = GROUP_DONE.unpack(int(store.group_done_o.value))
+        seen = (done["bank"], done["slot"], done["group"]) if done["valid"] else None
+        if seen != self.done_due:
+            self.violations.append(f"cycle {self.cycle}: group done {seen}, expected "
+                                   f"{self.done_due}")
+        self.done_count += seen is not None
+        write = SIDE_WR.unpack(int(store.side_wr_i.value))
+        self.done_due = None
+        if write["valid"]:
+            bank = banks[write["bank"]]
+            if bank["state"] == WRITING and bank["slot"] == write["slot"]:
+                self.done_due = (write["bank"], write["slot"], write["group"])
+
         selected = any(int(signal.value) for signal in (store.ws_ram_read, store.ws_ram_write,
                                                         store.side_ram_read, store.side_ram_write))
         if selected:
@@ -776,6 +794,7 @@ async def weight_store_rules(dut):
     assert bench.model_errors() == [(ERR_GROUP_MALFORMED, 120, 66)]
     assert not any(key[3] == 66 for key in bench.tap.words), "weight read of a muted group"
     assert bench.tap.selected, "the weight store RAMs were never seen selected"
+    assert bench.tap.done_count >= 6, f"{bench.tap.done_count} groups acknowledged"
 
 
 @cocotb.test()
@@ -895,6 +914,7 @@ def test_top_apply(case):
     run([case])
 
 
+@pytest.mark.long
 @pytest.mark.parametrize("case", cases(["stale_slot", "reset_mid_symbol"]))
 def test_top_apply_second_seed(case):
     run([case], seed=2)
