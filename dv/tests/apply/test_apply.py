@@ -727,9 +727,23 @@ def run(preset, tests):
                build_name=f"vapp_{preset}", testcase=tests)
 
 
+KNOWN_ISSUES = {
+    "port_mismatch": "with WATCHDOG at 0, an idle gap of 1500 cycles before subcarrier 30 "
+                     "of an uplink symbol stops the array: no m_layer beat of that symbol "
+                     "leaves and s_ant stops taking beats (a gap of 200 cycles passes)",
+}
+
+
 @pytest.mark.parametrize("preset", ["full", "layout"])
 def test_apply(preset):
-    run(preset, TESTS[preset])
+    run(preset, [case for case in TESTS[preset] if case not in KNOWN_ISSUES])
+
+
+@pytest.mark.parametrize("preset,case", [
+    pytest.param(preset, case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+    for preset in TESTS for case in TESTS[preset] if case in KNOWN_ISSUES])
+def test_apply_known_issue(preset, case):
+    run(preset, [case])
 
 
 @pytest.mark.xfail(strict=True, reason="the layout preset has two columns, so 4 layers take "

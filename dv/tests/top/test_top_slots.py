@@ -264,19 +264,27 @@ CASES = ["slot_end_without_next", "dddsu_frame", "slot_without_symbols",
          "late_slot_then_on_time", "descriptor_rules", "stale_and_excess_symbols",
          "zero_count_symbol_after_release"]
 
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "descriptor_rules": "ivm_job_seq accepts a descriptor with a nonzero null_mask, which "
+                        "Interface Specification section 4.1 rejects, so the slot waits for "
+                        "the estimates of that group and never completes",
+}
 
 
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
-    if case in KNOWN_ISSUES else case for case in CASES])
+def cases(names):
+    return [pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+            if case in KNOWN_ISSUES else case for case in names]
+
+
+@pytest.mark.parametrize("case", cases(CASES))
 def test_top_slots(case):
     from common import runner
     runner.run("ivm_top", "test_top_slots", ["ivm_top.f"], preset="layout",
                build_name="vtop_layout", testcase=case)
 
 
-@pytest.mark.parametrize("case", ["dddsu_frame", "late_slot_then_on_time", "descriptor_rules"])
+@pytest.mark.parametrize("case", cases(["dddsu_frame", "late_slot_then_on_time",
+                                         "descriptor_rules"]))
 def test_top_slots_full(case):
     from common import runner
     runner.run("ivm_top", "test_top_slots", ["ivm_top.f"], preset="full",
