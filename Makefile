@@ -16,7 +16,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all ci lint test test-full-slot elab mutants formal accuracy tables clean
+.PHONY: all ci lint test test-long test-full-slot elab mutants formal accuracy tables clean
 
 all: ci
 
@@ -48,7 +48,11 @@ lint:
 # ----------------------------------------------------------------------------
 
 test:
-	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile dv/tests
+	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile -m "not long" dv/tests
+
+# Further random seeds, outside CI
+test-long:
+	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile -m long dv/tests
 
 # Three slots of 68 groups with 8 nulls and both streams at the full-band
 # rate, outside CI because of its length

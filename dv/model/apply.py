@@ -230,6 +230,7 @@ class SymbolRecord:
     answer: Answer
     reads: list = field(default_factory=list)
     side_reads: list = field(default_factory=list)
+    visited: set = field(default_factory=set)
     sinr: list = None
 
 
@@ -370,6 +371,7 @@ class StreamModel:
         elif not self.open:
             return
         position = self.position
+        self.symbols[-1].visited.add(position // GROUP_SC)
         re, im, sat = self._compute(beat)
         if beat.mismatch:
             self._error(ERR_PORT_MISMATCH, position)

@@ -315,13 +315,7 @@ async def engine_rate(dut):
 CASES = ["null_depth", "empty_null_set", "collinear_neighbor", "rank_deficient_full_load",
          "dependent_neighbors", "extreme_exponents", "engine_rate"]
 
-KNOWN_ISSUES = {
-    ("layout", "null_depth"):
-        "group 1 (16 antennas, 4 layers, 1 null, stacked condition number 29): a backward "
-        "substitution update saturates at 18 bits, so the weights are 12.6 dB off float64 "
-        "and the null depth is 13.3 dB. The RTL matches the model bit for bit, so the solve "
-        "arithmetic of the Numerics Specification, section 7, is at fault",
-}
+KNOWN_ISSUES = {}
 
 
 def run_case(preset_name, case):
