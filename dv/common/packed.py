@@ -294,7 +294,7 @@ SIDE = Layout("ivm_side_t", [
     ("own_mask",  MAX_LAYER),
     ("layer_map", Array(LANE_W, MAX_LAYER)),
     ("dl_exp",    EXP_W),
-    ("ul_exp",    EXP_W),
+    ("ul_exp",    Array(EXP_W, MAX_LAYER)),
     ("collapsed", MAX_LAYER),
     ("rank",      NULL_W + 1),
 ])
@@ -427,16 +427,6 @@ VOP_RSP = Layout("ivm_vop_rsp_t", [
 VOP_NAMES = ["VOP_DOT", "VOP_UPDATE", "VOP_SCALE", "VOP_POWER", "VOP_WRITE", "VOP_READ",
              "VOP_COPY"]
 
-SIDE = Layout("ivm_side_t", [
-    ("muted",     1),
-    ("own_mask",  MAX_LAYER),
-    ("layer_map", Array(LANE_W, MAX_LAYER)),
-    ("dl_exp",    EXP_W),
-    ("ul_exp",    Array(EXP_W, MAX_LAYER)),
-    ("collapsed", MAX_LAYER),
-    ("rank",      NULL_W + 1),
-])
-
 WS_WR = Layout("ivm_ws_wr_t", [
     ("valid",   1),
     ("bank",    1),
@@ -446,16 +436,6 @@ WS_WR = Layout("ivm_ws_wr_t", [
     ("layer",   LAYER_W),
     ("quarter", 2),
     ("data",    WS_WORD_W),
-])
-
-SIDE_WR = Layout("ivm_side_wr_t", [
-    ("valid", 1),
-    ("bank",  1),
-    ("slot",  SLOT_W),
-    ("group", GROUP_W),
-    ("side",  SIDE),
-    ("gain",  Array(GAIN_W, MAX_LAYER)),
-    ("error", Array(GAIN_W, MAX_LAYER)),
 ])
 
 ENGINE_STATUS = Layout("ivm_engine_status_t", [

@@ -94,7 +94,7 @@ class Slot:
             if group in self.muted:
                 zeros = np.zeros((layers, num_ant), dtype=np.int64)
                 self.image.groups[group] = GroupEntry(
-                    own_mask=own_mask, layer_map=list(layer_map), dl_exp=0, ul_exp=0,
+                    own_mask=own_mask, layer_map=list(layer_map), dl_exp=0, ul_exp=[0] * 16,
                     weights={DL: (zeros, zeros), UL: (zeros, zeros)}, muted=True)
                 continue
             self.image.groups[group] = GroupEntry(
@@ -498,7 +498,11 @@ class TopApply:
             assert list(side["layer_map"]) == list(entry.layer_map), \
                 f"{where}: layer_map {side['layer_map']}, model {entry.layer_map}"
             for direction in (DL, UL):
-                exponent = signed(side[("dl_exp", "ul_exp")[direction]], 8)
+                if direction == DL:
+                    exponent = signed(side["dl_exp"], 8)
+                else:
+                    layers = len(entry.users)
+                    exponent = [signed(value, 8) for value in side["ul_exp"][:layers]]
                 assert exponent == entry.exponent(direction), \
                     f"{where}: direction {direction} exponent {exponent}, model " \
                     f"{entry.exponent(direction)}"
