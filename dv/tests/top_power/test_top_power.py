@@ -31,6 +31,12 @@ NUM_GROUPS = 8
 SCHEDULED  = (1, 6)
 LAYERS     = 4
 
+PM_FORCE_ON  = 0x1
+PM_FREEZE    = 0x2
+FORCE_AFTER  = 600
+FORCE_CYCLES = 1200
+FORCE_SETTLE = 4
+
 
 def handle(dut, path):
     for name in path.split("."):
@@ -131,6 +137,45 @@ async def weight_store_selects(dut):
 
 
 # ----------------------------------------------------------------------------
+# Forced enables
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def force_on_traffic(dut):
+    """PM_CTRL.FORCE_ON set and cleared while both streams run."""
+    signals, columns = enable_nets(dut)
+    bench = PowerBench(dut, seed=73, num_groups=NUM_GROUPS, scheduled=SCHEDULED,
+                       layers=LAYERS, signals=signals, traced=columns + ["unit"])
+    env = bench.env
+    await bench.start()
+    await bench.load_slot(40, dl_symbols=2, ul_symbols=2)
+
+    # Outputs are checked against the model inside stream
+    traffic = cocotb.start_soon(bench.stream(40, downlink=2, uplink=2))
+    await env.core_cycles(FORCE_AFTER)
+    outputs = len(env.layer_sink.beats) + len(env.ant_sink.beats[0])
+    assert outputs, f"no output beat {FORCE_AFTER} cycles into the traffic"
+    await env.write("PM_CTRL", PM_FORCE_ON | PM_FREEZE)
+    forced = env.cycle
+    await env.core_cycles(FORCE_CYCLES)
+    released = env.cycle
+    await env.write("PM_CTRL", PM_FREEZE)
+    assert not traffic.done(), "traffic ended before FORCE_ON was cleared"
+    await traffic
+
+    first, last = forced + FORCE_SETTLE, released
+    for name in columns + ["unit"]:
+        duty, cycles = bench.counter.duty(name, first, last)
+        dut._log.info("%s enable duty with FORCE_ON set: %s over %d cycles", name,
+                      percent(duty), cycles)
+        assert min(duty) == 1.0, f"{name} enable not held by FORCE_ON: {percent(duty)}"
+    assert not bench.counter.unknown, f"unknown enable values: {bench.counter.unknown[:3]}"
+    dut._log.info("FORCE_ON set in cycle %d and cleared after cycle %d, %d downlink and %d "
+                  "uplink beats checked against the model", forced, released, bench.dl_out,
+                  bench.ul_out)
+
+
+# ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
 
@@ -142,3 +187,7 @@ def run_preset(name, tests):
 
 def test_top_power_full():
     run_preset("full", ["column_duty", "weight_store_selects"])
+
+
+def test_top_power_force_on():
+    run_preset("full", ["force_on_traffic"])
