@@ -329,8 +329,10 @@ scratch runs named here are not part of the committed test suite.
      - The budget is restated per burst. The write-out of consecutive groups
        overlaps, and 8 outstanding bursts keep the engine rate for write
        latencies up to 600 cycles (section 8.9). The depth is unchanged.
-     - Not measured at 600 cycles. The scratch throughput case runs at 50
-       to 200 cycles.
+     - Scratch throughput run at the full preset, 16 groups with no nulls
+       and records aligned to 1 KB, write latency 550 to 650 cycles: 1,065
+       cycles per group in steady state, the engine's own rate. Unaligned
+       records and 8 nulls were not run.
    * - 8
      - The interconnect is not reset with ``rst_n``. A core reset in the
        middle of a burst leaves the slave waiting for beats or responses
