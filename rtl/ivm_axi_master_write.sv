@@ -346,6 +346,7 @@ module ivm_axi_master_write
     record_start_bank             = '0;
     record_start_bank[order_head] = start_status_bank;
   end
+
   assign entry_pop_o = skip_entry || (start_group && (next_group == entry_last_i));
 
   always_comb begin
