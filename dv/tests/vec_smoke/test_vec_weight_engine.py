@@ -28,6 +28,7 @@ from vec_model import signed  # noqa: E402
 RTL_SOURCES = [
     "ivm_pkg.sv",
     "ivm_fifo.sv",
+    "ivm_ram_pkg.sv",
     "ivm_ram_1r1w.sv",
     "ivm_clock_gate.sv",
     "ivm_rsqrt_table.sv",
