@@ -389,3 +389,13 @@ scratch runs named here are not part of the committed test suite.
      - low
      - Each is now stated in sections 8.1 to 8.6, as the RTL behaves.
      - Read of the RTL. Not run.
+   * - 10
+     - The slot record window moves only when a stream begins a slot, which
+       never happens in this build. After a pause of 128 or more slots a new
+       descriptor looks older than the last accepted one and every
+       descriptor is rejected.
+     - high
+     - The last accepted slot is forgotten when its status record has been
+       answered and no later descriptor has been accepted (section 8.6).
+     - Scratch run of the weights-only bench, case
+       ``slot_gap_after_record``, which failed before the fix.

@@ -535,7 +535,8 @@ counts (in a bank, as a late slot or as the current slot of a stream).
 Otherwise it has no effect beyond its error.
 
 The slot of the last accepted descriptor is forgotten when it leaves the slot
-record window (section 5.2). The next descriptor is then not compared with it.
+record window (section 5.2), and in the weights-only build also as section 8.6
+states. The next descriptor is then not compared with it.
 
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
@@ -1680,6 +1681,14 @@ write response of its slot's status record has returned, and it is then
 handed to the next slot as in section 5.1. In this build no symbol ever
 starts, so no slot is declared late and ``STALE_SLOT``, ``SYMBOL_COUNT``,
 ``LATE_JOB``, ``IRQ_STATUS[2]`` and ``IRQ_STATUS[3]`` never occur.
+
+No stream ever begins a slot either, so the slot record window of section 5.2
+never moves. The slot of the last accepted descriptor is instead forgotten in
+the cycle in which the write response of that slot's status record returns,
+unless a descriptor of a later slot has been accepted by then. The next
+descriptor is then not compared with it, so a slot of any number is accepted
+after a pause of any length, and a descriptor that names the forgotten slot
+again opens it as a new slot.
 
 An error response on a write of slot ``s`` aborts the slot. ``AXI`` is logged
 with slot ``s`` and the group of the failed burst. Bursts already issued

@@ -458,6 +458,13 @@ module ivm_job_seq
       open_valid_d = 1'b0;
     end
 
+    // No stream moves the window in the weights-only build, so the last
+    // accepted slot is forgotten once its status record has been answered.
+    if (WEIGHTS_ONLY && bank_release_i.valid && last_valid_q
+        && (bank_q[bank_release_i.bank].slot == last_slot_q)) begin
+      last_valid_d = 1'b0;
+    end
+
     if (head_commit) begin
       open_valid_d = !head.desc.end_of_slot;
       open_slot_d  = head.desc.slot;
