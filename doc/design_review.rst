@@ -398,4 +398,8 @@ scratch runs named here are not part of the committed test suite.
      - The last accepted slot is forgotten when its status record has been
        answered and no later descriptor has been accepted (section 8.6).
      - Scratch run of the weights-only bench, case
-       ``slot_gap_after_record``, which failed before the fix.
+       ``slot_gap_after_record``. Before the fix the slot was rejected. After
+       it the slot is accepted and dispatched, but the task-order assertion
+       of ``ivm_chan_ingest`` then fails, because it compares the new task
+       with the previous one 130 slots back. That assertion is not yet
+       fixed, so the case does not pass.
