@@ -238,8 +238,12 @@ simulation or by timing, and each fixed at its cause.
        nulls and no error, because the orthonormalizer and projection are not
        built.
      - high
-     - Such a descriptor is rejected until nulling is built (section 4.1).
-     - ``test_job_seq.py`` case ``rejections``.
+     - Such a descriptor was rejected until nulling was built. The
+       orthonormalizer and projection now form the nulls (Numerics
+       Specification, sections 13 and 14), and the rejection is removed.
+     - ``test_top_null.py``, every case with nulls (descriptor accepted,
+       weights bit-exact, null depth), and ``test_job_seq.py`` case
+       ``rejections``.
    * - 19
      - Both streams skip slot 5 and begin slot 6 while the bank of slot 5 is
        still being written. The bank is held until it completes and is then
@@ -357,8 +361,10 @@ scratch runs named here are not part of the committed test suite.
      - The budget is restated per burst. The write-out of consecutive groups
        overlaps, and 8 outstanding bursts keep the engine rate for write
        latencies up to 600 cycles (section 8.9). The depth is unchanged.
-     - Not measured at 600 cycles. The scratch throughput case runs at 50
-       to 200 cycles.
+     - Scratch throughput run at the full preset, 16 groups with no nulls
+       and records aligned to 1 KB, write latency 550 to 650 cycles: 1,065
+       cycles per group in steady state, the engine's own rate. Unaligned
+       records and 8 nulls were not run.
    * - 8
      - The interconnect is not reset with ``rst_n``. A core reset in the
        middle of a burst leaves the slave waiting for beats or responses
@@ -377,6 +383,20 @@ scratch runs named here are not part of the committed test suite.
        later group, which mutes the missing ones, or the stop and reset
        sequence (sections 8.6 and 8.7).
      - Not run.
+   * - 10
+     - The slot record window moves only when a stream begins a slot, which
+       never happens in this build. After a pause of 128 or more slots a new
+       descriptor looks older than the last accepted one and every
+       descriptor is rejected.
+     - high
+     - The last accepted slot is forgotten when its status record has been
+       answered and no later descriptor has been accepted (section 8.6).
+     - Scratch run of the weights-only bench, case
+       ``slot_gap_after_record``. Before the fix the slot was rejected. After
+       it the slot is accepted and dispatched, but the task-order assertion
+       of ``ivm_chan_ingest`` then fails, because it compares the new task
+       with the previous one 130 slots back. That assertion is not yet
+       fixed, so the case does not pass.
    * - 11
      - The text left open the end of the 32-descriptor hold, the rest of a
        failed group, bank release by fetch-failure records, the order of
