@@ -316,14 +316,14 @@ class ApplyBench:
                 elif kind == "early":
                     beat.last = [1] * len(beat.last)
                     beat.user[other] ^= 1 << self.random.randrange(8)
-            hold = max(self.pending_hold[direction], hold)
+            idle = max(self.pending_hold[direction], hold)
             self.pending_hold[direction] = 0
             if stall is not None and position == stall[0]:
-                hold = max(hold, stall[1])
-            if self.watchdog and hold >= self.watchdog:
+                idle = max(idle, stall[1])
+            if self.watchdog and idle >= self.watchdog:
                 stream.expire()
             stream.feed(beat, self.group_active)
-            self.queues[direction].append(self._item(direction, beat, hold))
+            self.queues[direction].append(self._item(direction, beat, idle))
         if truncate is not None:
             self.pending_hold[direction] = self.watchdog + 24
 

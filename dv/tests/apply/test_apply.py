@@ -240,6 +240,10 @@ async def port_mismatch(dut):
     bench.check_all(slots=slot_sets([30, 32, 34, 36, 38], [31, 33, 35, 37, 39, 41]))
     assert len(bench.errors) == 50, f"{len(bench.errors)} error events"
 
+    # The stall delays one subcarrier only, never the rest of its symbol
+    long_gaps = [gap for gap in np.diff(bench.in_cycles[UL]) if gap > 1500]
+    assert len(long_gaps) == 1, f"uplink input gaps above 1500 cycles: {long_gaps}"
+
 
 @cocotb.test()
 async def watchdog_boundary(dut):
@@ -731,23 +735,9 @@ def run(preset, tests):
                build_name=f"vapp_{preset}", testcase=tests)
 
 
-KNOWN_ISSUES = {
-    "port_mismatch": "with WATCHDOG at 0, an idle gap of 1500 cycles before subcarrier 30 "
-                     "of an uplink symbol stops the array: no m_layer beat of that symbol "
-                     "leaves and s_ant stops taking beats (a gap of 200 cycles passes)",
-}
-
-
 @pytest.mark.parametrize("preset", ["full", "layout"])
 def test_apply(preset):
-    run(preset, [case for case in TESTS[preset] if case not in KNOWN_ISSUES])
-
-
-@pytest.mark.parametrize("preset,case", [
-    pytest.param(preset, case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
-    for preset in TESTS for case in TESTS[preset] if case in KNOWN_ISSUES])
-def test_apply_known_issue(preset, case):
-    run(preset, [case])
+    run(preset, TESTS[preset])
 
 
 @pytest.mark.xfail(strict=True, reason="the layout preset has two columns, so 4 layers take "
