@@ -1311,10 +1311,12 @@ idle column are not written.
 7.10.2 Weight store selects
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A weight macro is selected, for a write or a read, only for a word of an
-active layer (``k < K``) of a scheduled, unmuted group of its bank. The
-engine writes no weight word for a muted group, and the array reads weight
-words only after the side entry of the group (section 7.6). A side macro is
+A weight macro is selected for a write only for a word that the engine
+writes. The engine writes words of active layers (``k < K``) of unmuted
+groups only, and the side entry that marks the group scheduled follows its
+words. A weight macro is selected for a read only for a word of an active
+layer of a scheduled, unmuted group of its bank, because the array reads
+weight words only after the side entry of the group (section 7.6). A side macro is
 read only for a scheduled group. The side read of an unscheduled group is
 answered from the scheduled map with ``scheduled = 0`` and an all-zero
 entry, and selects no macro. A bank clear resets the scheduled map and the

@@ -349,7 +349,10 @@ The updates of one step may be issued in any order, because they write
 different rows. ``ivm_solve`` interleaves the operations of the two sets and
 issues the measurements of sections 8 and 9 as soon as their rows are final.
 The results equal those of the order given here, because every row sees its
-own operations in this order and the sums of a power sweep are exact.
+own operations in this order and the sums of a power sweep are exact. The
+power accumulators of section 3 are shared, so the downlink sweep of section 8
+runs from its ``first`` to its ``last`` request with no other ``VOP_POWER``
+request between them, and each uplink request of section 9 stands alone.
 
 8. Downlink Weights
 ===================
