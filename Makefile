@@ -15,8 +15,10 @@ PRESETS     := FULL LAYOUT
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
+VERIBLE     ?= verible-verilog-format
+RTL_SOURCES  = $(wildcard rtl/*.sv)
 
-.PHONY: all ci lint test test-long test-full-slot elab mutants formal accuracy tables clean
+.PHONY: all ci lint format test test-long test-full-slot elab mutants formal accuracy tables clean
 
 all: ci
 
@@ -42,6 +44,17 @@ lint:
 	  grep -q "0 errors, 0 warnings" $${log}_slang.log \
 	    || { cat $${log}_slang.log; exit 1; }; \
 	done; done
+	@echo "lint: verible format"
+	@command -v $(VERIBLE) > /dev/null || { echo "lint: $(VERIBLE) not found"; exit 1; }
+	@unformatted=""; for file in $(RTL_SOURCES); do \
+	  $(VERIBLE) --flagfile=verible.flags --verify $$file > /dev/null 2>&1 \
+	    || unformatted="$$unformatted $$file"; \
+	done; \
+	if [ -n "$$unformatted" ]; then echo "lint: run make format on:$$unformatted"; exit 1; fi
+
+# The flags keep the aligned columns of the house style
+format:
+	$(VERIBLE) --flagfile=verible.flags --inplace $(RTL_SOURCES)
 
 # ----------------------------------------------------------------------------
 # Tests: cocotb on Verilator
@@ -111,6 +124,7 @@ formal:
 tables:
 	$(PYTHON) rtl/gen/gen_rsqrt_table.py > rtl/ivm_rsqrt_table.sv
 	$(PYTHON) rtl/gen/ivm_apply_log_table.py
+	$(VERIBLE) --flagfile=verible.flags --inplace rtl/ivm_rsqrt_table.sv rtl/ivm_apply_log_table.sv
 
 clean:
 	rm -rf $(BUILD)
