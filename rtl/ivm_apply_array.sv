@@ -138,8 +138,8 @@ module ivm_apply_array
   ivm_err_evt_t [             1:0]              err_event;
 
   ivm_apply_front #(
-      .CFG   (CFG),
-      .DATA_W(LAYER_DATA_W),
+      .CFG       (CFG),
+      .DATA_W    (LAYER_DATA_W),
       .BEAT_DEPTH(IN_DEPTH)
   ) u_dl_front (
       .clk           (clk),
@@ -170,8 +170,8 @@ module ivm_apply_array
   );
 
   ivm_apply_front #(
-      .CFG   (CFG),
-      .DATA_W(ANT_W),
+      .CFG       (CFG),
+      .DATA_W    (ANT_W),
       .BEAT_DEPTH(IN_DEPTH)
   ) u_ul_front (
       .clk           (clk),

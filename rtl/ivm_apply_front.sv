@@ -201,10 +201,10 @@ module ivm_apply_front
   end
 
   // A symbol start in the idle state opens the symbol at position zero
-  assign pos_sc = (state_q == ST_IDLE) ? '0 : sc_q;
-  assign pos_group = (state_q == ST_IDLE) ? '0 : group_q;
+  assign pos_sc         = (state_q == ST_IDLE) ? '0 : sc_q;
+  assign pos_group      = (state_q == ST_IDLE) ? '0 : group_q;
   assign pos_group_last = (state_q == ST_IDLE) ? num_group_clamped - 1'b1 : group_last_q;
-  assign pos_group_end = (pos_sc == SC_LAST);
+  assign pos_group_end  = (pos_sc == SC_LAST);
   assign pos_symbol_end = pos_group_end && (pos_group == pos_group_last);
 
   // The limit compare is registered a cycle ahead, from the count that the
@@ -219,10 +219,10 @@ module ivm_apply_front
   // Beat acceptance
   // --------------------------------------------------------------------------
 
-  logic accept;
-  logic take_beat;
-  logic fill_beat;
-  logic overrun;
+  logic              accept;
+  logic              take_beat;
+  logic              fill_beat;
+  logic              overrun;
   logic [SLOT_W-1:0] event_slot;
 
   always_comb begin
@@ -238,9 +238,9 @@ module ivm_apply_front
     endcase
   end
 
-  assign accept    = in_valid && in_ready;
-  assign take_beat = accept && ((state_q == ST_OPEN) || in_start);
-  assign fill_beat = (state_q == ST_FILL) && room;
+  assign accept     = in_valid && in_ready;
+  assign take_beat  = accept && ((state_q == ST_OPEN) || in_start);
+  assign fill_beat  = (state_q == ST_FILL) && room;
 
   assign event_slot = (state_q == ST_IDLE) ? in_user[SLOT_W-1:0] : slot_q;
 
@@ -338,7 +338,7 @@ module ivm_apply_front
       end
 
       if (advance) begin
-        sc_q <= pos_group_end ? '0 : pos_sc + 1'b1;
+        sc_q    <= pos_group_end ? '0 : pos_sc + 1'b1;
         group_q <= pos_group_end ? pos_group + 1'b1 : pos_group;
       end
 
@@ -402,9 +402,11 @@ module ivm_apply_front
   assert property (@(posedge clk) disable iff (!rst_n) (state_q != ST_IDLE) |-> (sc_q <= SC_LAST));
 
   // The early compare agrees with the count against the limit of the cycle before
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   watchdog_due_q == (($past(watchdog_limit) != '0)
-                                      && (watchdog_q >= $past(watchdog_limit))));
+  assert property (@(posedge clk) disable iff (!rst_n) watchdog_due_q == (($past(
+      watchdog_limit
+  ) != '0) && (watchdog_q >= $past(
+      watchdog_limit
+  ))));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -51,11 +51,11 @@ module ivm_apply_sinr
   // Layer sequencing
   // --------------------------------------------------------------------------
 
-  logic running_q;
-  layer_t layer_q;
-  logic none_q;
-  logic [STAGES-1:0] valid_q;
-  layer_t layer_pipe_q[STAGES];
+  logic                running_q;
+  layer_t              layer_q;
+  logic                none_q;
+  logic   [STAGES-1:0] valid_q;
+  layer_t              layer_pipe_q[STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

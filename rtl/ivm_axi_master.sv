@@ -125,14 +125,14 @@ module ivm_axi_master
   // also kept here. The sequencer reports no acceptance, so a take is seen as
   // a queue level that falls short of the pushes, and it was a rejection when
   // the reject pulse comes with it. Both appear one cycle after the take.
-  entry_t entry_q[DESC_TRACK_DEPTH];
-  ptr_t push_ptr_q;
-  ptr_t take_ptr_q;
-  ptr_t out_ptr_q;
-  logic entry_pop;
-  logic push_prev_q;
-  logic [DESC_LEVEL_W-1:0] level_prev_q;
-  logic take_seen;
+  entry_t                    entry_q      [DESC_TRACK_DEPTH];
+  ptr_t                      push_ptr_q;
+  ptr_t                      take_ptr_q;
+  ptr_t                      out_ptr_q;
+  logic                      entry_pop;
+  logic                      push_prev_q;
+  logic   [DESC_LEVEL_W-1:0] level_prev_q;
+  logic                      take_seen;
 
   assign take_seen = (DESC_LEVEL_W'(level_prev_q + DESC_LEVEL_W'(push_prev_q))
                       != desc_push_rsp_i.level);

@@ -151,15 +151,15 @@ module ivm_axi_master_pack
     beat_words = '0;
     case (beat_i.kind)
       BEAT_SIDE: begin
-        beat_words[0][7:0]   = slot_i;
-        beat_words[0][14:8]  = group_i;
-        beat_words[0][16]    = side_rd_rsp_i.side.muted;
-        beat_words[0][28:24] = side_layers;
-        beat_words[1][15:0]  = side_rd_rsp_i.side.own_mask;
-        beat_words[1][31:16] = side_rd_rsp_i.side.collapsed;
+        beat_words[0][7:0]             = slot_i;
+        beat_words[0][14:8]            = group_i;
+        beat_words[0][16]              = side_rd_rsp_i.side.muted;
+        beat_words[0][28:24]           = side_layers;
+        beat_words[1][15:0]            = side_rd_rsp_i.side.own_mask;
+        beat_words[1][31:16]           = side_rd_rsp_i.side.collapsed;
         {beat_words[3], beat_words[2]} = side_rd_rsp_i.side.layer_map;
-        beat_words[4][7:0]   = side_rd_rsp_i.side.dl_exp;
-        beat_words[4][19:16] = 4'(side_rd_rsp_i.side.rank);
+        beat_words[4][7:0]             = side_rd_rsp_i.side.dl_exp;
+        beat_words[4][19:16]           = 4'(side_rd_rsp_i.side.rank);
         for (int layer = 0; layer < MAX_LAYER; layer++) begin
           beat_words[SIDE_UL_EXP_WORD+layer/4][8*(layer%4)+:8] = side_rd_rsp_i.side.ul_exp[layer];
         end

@@ -350,7 +350,7 @@ module ivm_axi_master_write
   assign entry_pop_o = skip_entry || (start_group && (next_group == entry_last_i));
 
   always_comb begin
-    use_group = '0;
+    use_group             = '0;
     use_group[entry_bank] = start_group;
   end
 

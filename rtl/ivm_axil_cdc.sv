@@ -46,14 +46,14 @@ module ivm_axil_cdc
     input  reg_rsp_t reg_rsp_i
 );
 
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Cycles the core half waits after the link reset before it adopts the
   // request toggle, so that the toggle synchronizer has flushed
   localparam int SYNC_STAGES = 2;
-  localparam int SETTLE      = SYNC_STAGES + 2;
-  localparam int SETTLE_W    = $clog2(SETTLE + 1);
+  localparam int SETTLE = SYNC_STAGES + 2;
+  localparam int SETTLE_W = $clog2(SETTLE + 1);
 
   // --------------------------------------------------------------------------
   // Resets
@@ -250,12 +250,12 @@ module ivm_axil_cdc
 
   // The channel is idle once the core has answered the last toggle
   assign write_pending = aw_valid_q && w_valid_q && !write_issued_q && !bvalid_q;
-  assign read_pending  = ar_valid_q && !read_issued_q && !rvalid_q;
-  assign channel_idle  = link_up && !in_flight_q && (ack_bus == request_toggle_q);
+  assign read_pending = ar_valid_q && !read_issued_q && !rvalid_q;
+  assign channel_idle = link_up && !in_flight_q && (ack_bus == request_toggle_q);
   assign issue_write   = channel_idle && write_pending && !write_failed_q &&
                          (!read_pending || !last_write_q);
-  assign issue_read    = channel_idle && read_pending && !issue_write;
-  assign complete      = link_up && in_flight_q && (ack_bus == request_toggle_q);
+  assign issue_read = channel_idle && read_pending && !issue_write;
+  assign complete = link_up && in_flight_q && (ack_bus == request_toggle_q);
 
   always_ff @(posedge s_axil_aclk or negedge bus_rst_n) begin
     if (!bus_rst_n) begin

@@ -6,31 +6,31 @@
 module ivm_basis_coef
   import ivm_pkg::*;
 #(
-    parameter type tag_t   = logic,
-    localparam int COEF_W  = 18,
-    localparam int LATENCY = 4
+    parameter  type tag_t   = logic,
+    localparam int  COEF_W  = 18,
+    localparam int  LATENCY = 4
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           in_valid_i,
-    input  logic signed [   VEC_DOT_W-1:0] in_re_i,
-    input  logic signed [   VEC_DOT_W-1:0] in_im_i,
-    input  tag_t                           in_tag_i,
-    output logic                           out_valid_o,
-    output logic signed [      COEF_W-1:0] out_re_o,
-    output logic signed [      COEF_W-1:0] out_im_o,
-    output logic        [ VEC_SHIFT_W-1:0] out_shift_o,
-    output tag_t                           out_tag_o
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          in_valid_i,
+    input  logic signed [  VEC_DOT_W-1:0] in_re_i,
+    input  logic signed [  VEC_DOT_W-1:0] in_im_i,
+    input  tag_t                          in_tag_i,
+    output logic                          out_valid_o,
+    output logic signed [     COEF_W-1:0] out_re_o,
+    output logic signed [     COEF_W-1:0] out_im_o,
+    output logic        [VEC_SHIFT_W-1:0] out_shift_o,
+    output tag_t                          out_tag_o
 );
 
   // --------------------------------------------------------------------------
   // Formats
   // --------------------------------------------------------------------------
 
-  localparam int KEEP_W  = COEF_W - 2;
-  localparam int E_W     = $clog2(VEC_DOT_W + 1);
-  localparam int HALF_W  = COEF_W + 1;
-  localparam int WIDE_W  = VEC_DOT_W + 1;
+  localparam int KEEP_W = COEF_W - 2;
+  localparam int E_W = $clog2(VEC_DOT_W + 1);
+  localparam int HALF_W = COEF_W + 1;
+  localparam int WIDE_W = VEC_DOT_W + 1;
   localparam int UNITY_W = 32;
 
   typedef logic signed [VEC_DOT_W-1:0] dot_t;
@@ -42,7 +42,7 @@ module ivm_basis_coef
   // --------------------------------------------------------------------------
 
   logic [LATENCY-1:0] valid_q;
-  tag_t               tag_q[LATENCY];
+  tag_t               tag_q   [LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,10 +69,9 @@ module ivm_basis_coef
   mag_t s1_mag_q;
 
   always_ff @(posedge clk) begin
-    s1_re_q  <= in_re_i;
-    s1_im_q  <= in_im_i;
-    s1_mag_q <= mag_t'(in_re_i < 0 ? -in_re_i : in_re_i)
-              | mag_t'(in_im_i < 0 ? -in_im_i : in_im_i);
+    s1_re_q <= in_re_i;
+    s1_im_q <= in_im_i;
+    s1_mag_q <= mag_t'(in_re_i < 0 ? -in_re_i : in_re_i) | mag_t'(in_im_i < 0 ? -in_im_i : in_im_i);
   end
 
   // --------------------------------------------------------------------------
@@ -112,7 +111,7 @@ module ivm_basis_coef
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [HALF_W-1:0] s3_re_q;
   logic signed [HALF_W-1:0] s3_im_q;
-  logic        [E_W-1:0]    s3_e_q;
+  logic        [   E_W-1:0] s3_e_q;
 
   assign wide_re = $signed({s2_re_q, 1'b0}) >>> s2_e_q;
   assign wide_im = $signed({s2_im_q, 1'b0}) >>> s2_e_q;
@@ -160,8 +159,7 @@ module ivm_basis_coef
                                   && (s3_im_q <= HALF_W'(1 << (KEEP_W + 1)))
                                   && (s3_im_q >= -HALF_W'(1 << (KEEP_W + 1))));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   valid_q[1] |-> (32'(s2_e_q) <= UNITY_W));
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q[1] |-> (32'(s2_e_q) <= UNITY_W));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -44,12 +44,12 @@ module ivm_chan_ingest
   // Sizes and types
   // --------------------------------------------------------------------------
 
-  localparam int NUM_ENTRY        = 4;
-  localparam int BEATS_PER_ROW    = CFG.NUM_ANT / CHAN_ANT_BEAT;
-  localparam int NUM_COMPONENT    = 2 * CHAN_ANT_BEAT;
-  localparam int ROW_MASK_W       = MAX_NULL + MAX_LAYER;
-  localparam int BEAT_FIFO_DEPTH  = 2;
-  localparam int TASK_FIFO_DEPTH  = 4;
+  localparam int NUM_ENTRY = 4;
+  localparam int BEATS_PER_ROW = CFG.NUM_ANT / CHAN_ANT_BEAT;
+  localparam int NUM_COMPONENT = 2 * CHAN_ANT_BEAT;
+  localparam int ROW_MASK_W = MAX_NULL + MAX_LAYER;
+  localparam int BEAT_FIFO_DEPTH = 2;
+  localparam int TASK_FIFO_DEPTH = 4;
   localparam int GROUP_FIFO_DEPTH = 8;
 
   typedef struct packed {
@@ -347,7 +347,9 @@ module ivm_chan_ingest
   assign offered_group = group_req_o.group_info;
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   group_req_o.valid && !group_rsp_i.ready |=> $stable(offered_group));
+                   group_req_o.valid && !group_rsp_i.ready |=> $stable(
+      offered_group
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n) !running_q |-> !s_chan_tready);
 
@@ -422,8 +424,8 @@ module ivm_chan_ingest
   task_key_t left_q;
 
   function automatic logic task_after(logic [SLOT_W-1:0] later_slot,
-                                      logic [GROUP_W-1:0] later_group,
-                                      logic [SLOT_W-1:0] slot, logic [GROUP_W-1:0] group);
+                                      logic [GROUP_W-1:0] later_group, logic [SLOT_W-1:0] slot,
+                                      logic [GROUP_W-1:0] group);
     return slot_later(later_slot, slot) || ((later_slot == slot) && (later_group > group));
   endfunction
 
@@ -448,16 +450,17 @@ module ivm_chan_ingest
   logic task_in_order;
   logic group_out_order;
 
-  assign task_in_order   = task_after(task_req_i.task_info.slot, task_req_i.task_info.group,
-                                      accepted_q.slot, accepted_q.group);
-  assign group_out_order = task_after(group_out.task_info.slot, group_out.task_info.group,
-                                      left_q.slot, left_q.group);
+  assign task_in_order = task_after(
+      task_req_i.task_info.slot, task_req_i.task_info.group, accepted_q.slot, accepted_q.group
+  );
+  assign group_out_order = task_after(
+      group_out.task_info.slot, group_out.task_info.group, left_q.slot, left_q.group
+  );
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    task_req_i.valid && task_rsp_o.ready && accepted_valid_q |-> task_in_order);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   handoff && left_valid_q |-> group_out_order);
+  assert property (@(posedge clk) disable iff (!rst_n) handoff && left_valid_q |-> group_out_order);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

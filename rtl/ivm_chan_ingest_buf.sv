@@ -33,21 +33,21 @@ module ivm_chan_ingest_buf
   // Sizes
   // --------------------------------------------------------------------------
 
-  localparam int NUM_ENTRY     = 4;
+  localparam int NUM_ENTRY = 4;
   localparam int BEATS_PER_ROW = CFG.NUM_ANT / CHAN_ANT_BEAT;
-  localparam int NUM_BUF_ROW   = MAX_NULL + CFG.NUM_LAYER;
-  localparam int RAM_DEPTH     = NUM_BUF_ROW * BEATS_PER_ROW;
-  localparam int RAM_AW        = $clog2(RAM_DEPTH);
-  localparam int ROW_INDEX_W   = $clog2(NUM_BUF_ROW);
+  localparam int NUM_BUF_ROW = MAX_NULL + CFG.NUM_LAYER;
+  localparam int RAM_DEPTH = NUM_BUF_ROW * BEATS_PER_ROW;
+  localparam int RAM_AW = $clog2(RAM_DEPTH);
+  localparam int ROW_INDEX_W = $clog2(NUM_BUF_ROW);
   localparam int NUM_COMPONENT = 2 * CHAN_ANT_BEAT;
-  localparam int SHIFT_W       = 6;
-  localparam int WIDE_W        = SAMPLE_W + 1;
+  localparam int SHIFT_W = 6;
+  localparam int WIDE_W = SAMPLE_W + 1;
 
-  typedef logic [RAM_AW-1:0]         addr_t;
-  typedef logic [ROW_INDEX_W-1:0]    row_index_t;
+  typedef logic [RAM_AW-1:0] addr_t;
+  typedef logic [ROW_INDEX_W-1:0] row_index_t;
   typedef logic signed [SHIFT_W-1:0] shift_t;
-  typedef logic signed [EXP_W:0]     diff_t;
-  typedef logic signed [WIDE_W-1:0]  wide_t;
+  typedef logic signed [EXP_W:0] diff_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
 
   // Net shifts beyond these limits only ever meet zero rows or give zero
   localparam shift_t SHIFT_MIN = shift_t'(-16);
@@ -137,7 +137,7 @@ module ivm_chan_ingest_buf
   diff_t      shift_diff;
   shift_t     shift_clamped;
 
-  assign rd_row     = rd_valid ? row_index_t'(buf_rd_req_i.row) : '0;
+  assign rd_row = rd_valid ? row_index_t'(buf_rd_req_i.row) : '0;
   assign shift_diff = diff_t'(row_exp_q[buf_rd_req_i.buf_index][rd_row])
       - diff_t'(group_exp_q[buf_rd_req_i.buf_index]);
 

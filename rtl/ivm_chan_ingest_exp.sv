@@ -24,9 +24,9 @@ module ivm_chan_ingest_exp
   // --------------------------------------------------------------------------
 
   localparam int NUM_COMPONENT = 2 * CHAN_ANT_BEAT;
-  localparam int MAG_W         = SAMPLE_W - 1;
-  localparam int MSB_W         = $clog2(MAG_W);
-  localparam int TARGET_MSB    = SAMPLE_W - 2;
+  localparam int MAG_W = SAMPLE_W - 1;
+  localparam int MSB_W = $clog2(MAG_W);
+  localparam int TARGET_MSB = SAMPLE_W - 2;
 
   typedef logic signed [EXP_W-1:0] exp_t;
 

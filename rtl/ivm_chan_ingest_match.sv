@@ -39,9 +39,9 @@ module ivm_chan_ingest_match
   // Sizes and types
   // --------------------------------------------------------------------------
 
-  localparam int BEATS_PER_ROW  = CFG.NUM_ANT / CHAN_ANT_BEAT;
-  localparam int ROW_MASK_W     = MAX_NULL + MAX_LAYER;
-  localparam int NUM_ABANDON    = 4;
+  localparam int BEATS_PER_ROW = CFG.NUM_ANT / CHAN_ANT_BEAT;
+  localparam int ROW_MASK_W = MAX_NULL + MAX_LAYER;
+  localparam int NUM_ABANDON = 4;
   localparam int SLOT_AGE_LIMIT = 64;
 
   typedef logic [ROW_MASK_W-1:0] row_mask_t;
@@ -191,11 +191,13 @@ module ivm_chan_ingest_match
   logic head_live;
   logic arrival_dead;
 
-  assign head_dead    = head_valid_i && slot_abandoned(head_i.slot, abandon_live, abandon_slot_q,
-                                                       abandon_i.valid, abandon_i.slot);
-  assign head_live    = head_valid_i && !head_dead;
-  assign arrival_dead = slot_abandoned(user.slot, abandon_live, abandon_slot_q, abandon_i.valid,
-                                       abandon_i.slot);
+  assign head_dead = head_valid_i && slot_abandoned(
+      head_i.slot, abandon_live, abandon_slot_q, abandon_i.valid, abandon_i.slot
+  );
+  assign head_live = head_valid_i && !head_dead;
+  assign arrival_dead = slot_abandoned(
+      user.slot, abandon_live, abandon_slot_q, abandon_i.valid, abandon_i.slot
+  );
 
   // --------------------------------------------------------------------------
   // Row checks
@@ -222,11 +224,11 @@ module ivm_chan_ingest_match
   logic                     row_ok;
   logic                     beat_ok;
 
-  assign at_start    = (state_q == ST_IDLE);
-  assign check_slot  = at_start ? head_i.slot : current_q.slot;
-  assign check_group = at_start ? head_i.group : current_q.group;
-  assign check_rows  = at_start ? task_rows(head_i.null_mask, head_i.own_mask) : remaining_q;
-  assign check_beat  = at_start ? 2'd0 : beat_count_q;
+  assign at_start     = (state_q == ST_IDLE);
+  assign check_slot   = at_start ? head_i.slot : current_q.slot;
+  assign check_group  = at_start ? head_i.group : current_q.group;
+  assign check_rows   = at_start ? task_rows(head_i.null_mask, head_i.own_mask) : remaining_q;
+  assign check_beat   = at_start ? 2'd0 : beat_count_q;
 
   assign expected_row = lowest_row(check_rows);
   assign beat_row     = user.neighbor ? row_t'(user.row[2:0]) : row_t'(MAX_NULL) + row_t'(user.row);
@@ -235,7 +237,7 @@ module ivm_chan_ingest_match
   assign last_of_row  = (32'(check_beat) == BEATS_PER_ROW - 1);
   assign final_beat   = last_of_row && (rest_rows == '0);
 
-  assign ids_ok = (user.slot == check_slot) && (user.group == check_group);
+  assign ids_ok       = (user.slot == check_slot) && (user.group == check_group);
 
   always_comb begin
     if (first_of_row) begin
@@ -457,8 +459,9 @@ module ivm_chan_ingest_match
   // A group of an abandoned slot is never completed
   logic commit_abandoned;
 
-  assign commit_abandoned = slot_abandoned(push_task_o.slot, abandon_live, abandon_slot_q,
-                                           abandon_i.valid, abandon_i.slot);
+  assign commit_abandoned = slot_abandoned(
+      push_task_o.slot, abandon_live, abandon_slot_q, abandon_i.valid, abandon_i.slot
+  );
 
   assert property (@(posedge clk) disable iff (!rst_n) commit_o |-> !commit_abandoned);
 

@@ -7,60 +7,60 @@ module ivm_chol
   import ivm_pkg::*;
   import ivm_num_pkg::*;
 #(
-    parameter ivm_cfg_t CFG          = CFG_FULL,
-    parameter type      ctrl_t       = ivm_pkg::ivm_ctrl_t,
-    parameter type      chol_info_t  = ivm_num_pkg::chol_info_t,
-    localparam int      TRI          = tri_size(CFG.NUM_LAYER),
-    localparam int      TRI_AW       = $clog2(TRI),
-    localparam int      GRAM_WORD_W  = 2 * GRAM_W
+    parameter  ivm_cfg_t CFG         = CFG_FULL,
+    parameter  type      ctrl_t      = ivm_pkg::ivm_ctrl_t,
+    parameter  type      chol_info_t = ivm_num_pkg::chol_info_t,
+    localparam int       TRI         = tri_size(CFG.NUM_LAYER),
+    localparam int       TRI_AW      = $clog2(TRI),
+    localparam int       GRAM_WORD_W = 2 * GRAM_W
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // Only the pivot floor is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctrl_t                  ctrl_i,
+    input  ctrl_t                        ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   gram_valid_i,
-    input  gram_meta_t             gram_meta_i,
-    output logic                   gram_release_o,
-    output logic                   gram_read_o,
-    output logic [TRI_AW-1:0]      gram_addr_o,
-    input  logic [GRAM_WORD_W-1:0] gram_data_i,
-    output logic                   fac_valid_o,
-    output chol_info_t             fac_info_o,
-    input  logic                   fac_release_i,
-    input  logic                   fac_read_i,
-    input  logic [TRI_AW-1:0]      fac_addr_i,
-    output l_word_t                fac_data_o,
-    output logic                   active_o
+    input  logic                         gram_valid_i,
+    input  gram_meta_t                   gram_meta_i,
+    output logic                         gram_release_o,
+    output logic                         gram_read_o,
+    output logic       [     TRI_AW-1:0] gram_addr_o,
+    input  logic       [GRAM_WORD_W-1:0] gram_data_i,
+    output logic                         fac_valid_o,
+    output chol_info_t                   fac_info_o,
+    input  logic                         fac_release_i,
+    input  logic                         fac_read_i,
+    input  logic       [     TRI_AW-1:0] fac_addr_i,
+    output l_word_t                      fac_data_o,
+    output logic                         active_o
 );
 
   // --------------------------------------------------------------------------
   // Formats
   // --------------------------------------------------------------------------
 
-  localparam int NL        = CFG.NUM_LAYER;
-  localparam int TERM_W    = $clog2(NL);
-  localparam int A_W       = GRAM_W + 1;
-  localparam int AN_W      = 36;
-  localparam int PROD_W    = 2 * L_W;
-  localparam int SUM_W     = PROD_W + 1;
-  localparam int ACC_W     = 42;
-  localparam int PIVOT_W   = 34;
-  localparam int SCALED_W  = L_W + RSQRT_Y_W + 1;
-  localparam int A_WORD_W  = GRAM_WORD_W;
+  localparam int NL = CFG.NUM_LAYER;
+  localparam int TERM_W = $clog2(NL);
+  localparam int A_W = GRAM_W + 1;
+  localparam int AN_W = 36;
+  localparam int PROD_W = 2 * L_W;
+  localparam int SUM_W = PROD_W + 1;
+  localparam int ACC_W = 42;
+  localparam int PIVOT_W = 34;
+  localparam int SCALED_W = L_W + RSQRT_Y_W + 1;
+  localparam int A_WORD_W = GRAM_WORD_W;
 
-  typedef logic [TRI_AW-1:0]           tri_addr_t;
-  typedef logic [LAYER_W-1:0]          layer_t;
-  typedef logic signed [A_W-1:0]       a_value_t;
-  typedef logic signed [AN_W-1:0]      an_value_t;
-  typedef logic signed [PROD_W-1:0]    prod_t;
-  typedef logic signed [SUM_W-1:0]     sum_t;
-  typedef logic signed [ACC_W-1:0]     acc_t;
-  typedef logic signed [L_W-1:0]       l_value_t;
-  typedef logic signed [SCALED_W-1:0]  scaled_t;
-  typedef logic [RSQRT_Y_W-1:0]        y_t;
-  typedef logic [RSQRT_K_W-1:0]        k_t;
+  typedef logic [TRI_AW-1:0] tri_addr_t;
+  typedef logic [LAYER_W-1:0] layer_t;
+  typedef logic signed [A_W-1:0] a_value_t;
+  typedef logic signed [AN_W-1:0] an_value_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [L_W-1:0] l_value_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic [RSQRT_Y_W-1:0] y_t;
+  typedef logic [RSQRT_K_W-1:0] k_t;
   typedef logic signed [SHIFT_SH_W-1:0] sh_t;
 
   typedef struct packed {
@@ -69,8 +69,8 @@ module ivm_chol
   } acc_pair_t;
 
   typedef struct packed {
-    layer_t                   row;
-    acc_pair_t [NUM_SET-1:0]  value;
+    layer_t                  row;
+    acc_pair_t [NUM_SET-1:0] value;
   } column_value_t;
 
   localparam l_value_t L_MAX = l_value_t'((1 << (L_W - 1)) - 1);
@@ -113,10 +113,10 @@ module ivm_chol
   endfunction
 
   // Gram slot of the group being factored
-  logic                chol_finish;
-  logic                a_read;
-  tri_addr_t           a_read_addr;
-  logic [A_WORD_W-1:0] a_read_data;
+  logic                     chol_finish;
+  logic                     a_read;
+  tri_addr_t                a_read_addr;
+  logic      [A_WORD_W-1:0] a_read_data;
 
   assign gram_release_o = chol_finish;
   assign gram_read_o    = a_read;
@@ -134,22 +134,22 @@ module ivm_chol
     FAC_RUN   = 2'd3
   } fac_state_e;
 
-  fac_state_e                    state_q;
-  logic                          out_slot_q;
-  logic                          read_slot_q;
-  logic [1:0]                    out_full_q;
-  chol_info_t [1:0]              out_info_q;
-  gram_meta_t                    meta_q;
-  logic [NUM_SET-1:0][A_W-1:0]   diag_max_q;
-  sh_t [NUM_SET-1:0]             sh_q;
-  k_t [NUM_SET-1:0]              kmin_q;
-  k_t [NUM_SET-1:0]              kmin_next;
-  logic [NUM_SET-1:0][LAYER_W:0] hits_q;
-  layer_t                        last_row_q;
-  logic                          column_done;
-  logic                          last_column;
-  layer_t                        col_q;
-  logic                          start;
+  fac_state_e                          state_q;
+  logic                                out_slot_q;
+  logic                                read_slot_q;
+  logic       [        1:0]            out_full_q;
+  chol_info_t [        1:0]            out_info_q;
+  gram_meta_t                          meta_q;
+  logic       [NUM_SET-1:0][  A_W-1:0] diag_max_q;
+  sh_t        [NUM_SET-1:0]            sh_q;
+  k_t         [NUM_SET-1:0]            kmin_q;
+  k_t         [NUM_SET-1:0]            kmin_next;
+  logic       [NUM_SET-1:0][LAYER_W:0] hits_q;
+  layer_t                              last_row_q;
+  logic                                column_done;
+  logic                                last_column;
+  layer_t                              col_q;
+  logic                                start;
 
   assign start       = (state_q == FAC_IDLE) && gram_valid_i && !out_full_q[out_slot_q];
   assign last_column = (col_q == last_row_q);
@@ -169,15 +169,15 @@ module ivm_chol
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= FAC_IDLE;
-      out_slot_q     <= 1'b0;
-      read_slot_q    <= 1'b0;
-      out_full_q     <= '0;
-      out_info_q     <= '0;
-      meta_q         <= '0;
-      diag_max_q     <= '0;
-      sh_q           <= '0;
-      last_row_q     <= '0;
+      state_q     <= FAC_IDLE;
+      out_slot_q  <= 1'b0;
+      read_slot_q <= 1'b0;
+      out_full_q  <= '0;
+      out_info_q  <= '0;
+      meta_q      <= '0;
+      diag_max_q  <= '0;
+      sh_q        <= '0;
+      last_row_q  <= '0;
     end else begin
       unique case (state_q)
         FAC_IDLE: begin
@@ -200,11 +200,11 @@ module ivm_chol
         end
         FAC_RUN: begin
           if (chol_finish) begin
-            state_q                            <= FAC_IDLE;
-            out_slot_q                         <= !out_slot_q;
-            out_full_q[out_slot_q]             <= 1'b1;
-            out_info_q[out_slot_q].num_layer   <= meta_q.num_layer;
-            out_info_q[out_slot_q].collapsed   <= meta_q.collapsed;
+            state_q                          <= FAC_IDLE;
+            out_slot_q                       <= !out_slot_q;
+            out_full_q[out_slot_q]           <= 1'b1;
+            out_info_q[out_slot_q].num_layer <= meta_q.num_layer;
+            out_info_q[out_slot_q].collapsed <= meta_q.collapsed;
             for (int set = 0; set < NUM_SET; set++) begin
               out_info_q[out_slot_q].set[set].sh   <= sh_q[set];
               out_info_q[out_slot_q].set[set].kmin <= kmin_next[set];
@@ -226,7 +226,7 @@ module ivm_chol
   assign fac_info_o  = out_info_q[read_slot_q];
 
   // Every register and RAM of the unit is idle outside these cycles
-  assign active_o = (state_q != FAC_IDLE) || start || fac_read_i || fac_release_i;
+  assign active_o    = (state_q != FAC_IDLE) || start || fac_read_i || fac_release_i;
 
   // --------------------------------------------------------------------------
   // Column issue
@@ -293,13 +293,13 @@ module ivm_chol
   // Multiply and accumulate
   // --------------------------------------------------------------------------
 
-  logic              p1_valid_q;
-  logic              p1_first_q;
-  logic              p1_last_q;
-  logic              p1_pivot_q;
-  logic              p1_has_term_q;
-  layer_t            p1_row_q;
-  logic [TERM_W-1:0] p1_term_q;
+  logic                p1_valid_q;
+  logic                p1_first_q;
+  logic                p1_last_q;
+  logic                p1_pivot_q;
+  logic                p1_has_term_q;
+  layer_t              p1_row_q;
+  logic   [TERM_W-1:0] p1_term_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,8 +318,8 @@ module ivm_chol
     p1_term_q     <= TERM_W'(term_q);
   end
 
-  l_word_t                     pivot_row_q [NL];
-  l_word_t                     other;
+  l_word_t pivot_row_q[NL];
+  l_word_t other;
 
   assign other = p1_pivot_q ? l_read_data : pivot_row_q[p1_term_q];
 
@@ -332,15 +332,15 @@ module ivm_chol
   // Register the RAM outputs and the selected operand before the products.
   // At the full preset the factor RAM is a macro with no output register, and
   // its read path has no room left for the operand mux and a multiply.
-  l_word_t             p2_l_q;
-  l_word_t             p2_other_q;
-  logic [A_WORD_W-1:0] p2_a_word_q;
-  logic                p2_valid_q;
-  logic                p2_first_q;
-  logic                p2_last_q;
-  logic                p2_pivot_q;
-  logic                p2_has_term_q;
-  layer_t              p2_row_q;
+  l_word_t                p2_l_q;
+  l_word_t                p2_other_q;
+  logic    [A_WORD_W-1:0] p2_a_word_q;
+  logic                   p2_valid_q;
+  logic                   p2_first_q;
+  logic                   p2_last_q;
+  logic                   p2_pivot_q;
+  logic                   p2_has_term_q;
+  layer_t                 p2_row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,18 +362,18 @@ module ivm_chol
   end
 
   // L[i][m] conj(L[j][m]), four real products per set
-  prod_t [NUM_SET-1:0][3:0]    p3_prod_q;
-  a_value_t [NUM_SET-1:0]      p3_a_re_q;
-  a_value_t [NUM_SET-1:0]      p3_a_im_q;
-  logic                        p3_valid_q;
-  logic                        p3_first_q;
-  logic                        p3_last_q;
-  logic                        p3_pivot_q;
-  logic                        p3_has_term_q;
-  layer_t                      p3_row_q;
-  logic [NUM_SET-1:0][A_W-1:0] reg_term;
-  logic signed [GRAM_W-1:0]    a_re;
-  logic signed [GRAM_W-1:0]    a_im;
+  prod_t       [NUM_SET-1:0][    3:0] p3_prod_q;
+  a_value_t    [NUM_SET-1:0]          p3_a_re_q;
+  a_value_t    [NUM_SET-1:0]          p3_a_im_q;
+  logic                               p3_valid_q;
+  logic                               p3_first_q;
+  logic                               p3_last_q;
+  logic                               p3_pivot_q;
+  logic                               p3_has_term_q;
+  layer_t                             p3_row_q;
+  logic        [NUM_SET-1:0][A_W-1:0] reg_term;
+  logic signed [ GRAM_W-1:0]          a_re;
+  logic signed [ GRAM_W-1:0]          a_im;
 
   assign reg_term[SET_DL] = A_W'(meta_q.dl_reg);
   assign reg_term[SET_UL] = A_W'(meta_q.ul_noise);
@@ -409,8 +409,8 @@ module ivm_chol
     end
   end
 
-  sum_t [NUM_SET-1:0]      p4_sum_re_q;
-  sum_t [NUM_SET-1:0]      p4_sum_im_q;
+  sum_t      [NUM_SET-1:0] p4_sum_re_q;
+  sum_t      [NUM_SET-1:0] p4_sum_im_q;
   an_value_t [NUM_SET-1:0] p4_an_re_q;
   an_value_t [NUM_SET-1:0] p4_an_im_q;
   logic                    p4_valid_q;
@@ -490,12 +490,12 @@ module ivm_chol
   // --------------------------------------------------------------------------
 
   logic                            pivot_valid;
-  logic [31:0]                     floor_value;
+  logic [       31:0]              floor_value;
   logic [NUM_SET-1:0]              floor_hit;
   logic [NUM_SET-1:0][PIVOT_W-1:0] pivot;
   logic [NUM_SET-1:0]              rsqrt_valid;
-  y_t [NUM_SET-1:0]                rsqrt_y;
-  k_t [NUM_SET-1:0]                rsqrt_k;
+  y_t   [NUM_SET-1:0]              rsqrt_y;
+  k_t   [NUM_SET-1:0]              rsqrt_k;
   // The column is known here, so the tag carries nothing
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SET-1:0]              rsqrt_tag;
@@ -524,9 +524,9 @@ module ivm_chol
     );
   end
 
-  logic             y_ready_q;
-  y_t [NUM_SET-1:0] col_y_q;
-  k_t [NUM_SET-1:0] col_k_q;
+  logic               y_ready_q;
+  y_t   [NUM_SET-1:0] col_y_q;
+  k_t   [NUM_SET-1:0] col_k_q;
 
   always_comb begin
     kmin_next = kmin_q;
@@ -570,13 +570,13 @@ module ivm_chol
   // Column scaling
   // --------------------------------------------------------------------------
 
-  logic                    column_in_ready;
-  logic                    column_out_valid;
-  column_value_t           column_out;
-  logic                    column_pop;
+  logic                             column_in_ready;
+  logic                             column_out_valid;
+  column_value_t                    column_out;
+  logic                             column_pop;
   // A column never holds more than the rows below its pivot
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(NL+1)-1:0] column_level;
+  logic          [$clog2(NL+1)-1:0] column_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign column_pop = y_ready_q && column_out_valid;
@@ -597,15 +597,15 @@ module ivm_chol
   );
 
   // s' = sats(rnd(s, k), 18), then L = sats(rnd(s' y, 16), 18)
-  logic                             sc1_valid_q;
-  layer_t                           sc1_row_q;
-  l_value_t [NUM_SET-1:0][1:0]      sc1_value_q;
-  logic                             sc2_valid_q;
-  layer_t                           sc2_row_q;
-  scaled_t [NUM_SET-1:0][1:0]       sc2_prod_q;
-  logic                             sc3_valid_q;
-  layer_t                           sc3_row_q;
-  l_word_t                          sc3_l_q;
+  logic                        sc1_valid_q;
+  layer_t                      sc1_row_q;
+  l_value_t [NUM_SET-1:0][1:0] sc1_value_q;
+  logic                        sc2_valid_q;
+  layer_t                      sc2_row_q;
+  scaled_t  [NUM_SET-1:0][1:0] sc2_prod_q;
+  logic                        sc3_valid_q;
+  layer_t                      sc3_row_q;
+  l_word_t                     sc3_l_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -638,22 +638,25 @@ module ivm_chol
   // Factor storage and column completion
   // --------------------------------------------------------------------------
 
-  logic       diag_written_q;
-  layer_t     scaled_count_q;
-  logic       l_write;
-  tri_addr_t  l_write_addr;
-  l_word_t    l_write_data;
-  l_word_t    diag_word;
+  logic      diag_written_q;
+  layer_t    scaled_count_q;
+  logic      l_write;
+  tri_addr_t l_write_addr;
+  l_word_t   l_write_data;
+  l_word_t   diag_word;
 
   for (genvar set = 0; set < NUM_SET; set++) begin : g_diag_word
     assign diag_word[set] = l_entry_t'(l_diag_t'{zero: '0, k: rsqrt_k[set], y: rsqrt_y[set]});
   end
 
-  assign l_write      = (state_q == FAC_RUN) && (rsqrt_valid[SET_DL] || sc3_valid_q);
-  assign l_write_addr = rsqrt_valid[SET_DL] ? lower_index(col_q, col_q)
-                                            : lower_index(sc3_row_q, col_q);
+  assign l_write = (state_q == FAC_RUN) && (rsqrt_valid[SET_DL] || sc3_valid_q);
+  assign l_write_addr = rsqrt_valid[SET_DL] ? lower_index(
+      col_q, col_q
+  ) : lower_index(
+      sc3_row_q, col_q
+  );
   assign l_write_data = rsqrt_valid[SET_DL] ? diag_word : sc3_l_q;
-  assign column_done  = diag_written_q && (scaled_count_q == last_row_q - col_q);
+  assign column_done = diag_written_q && (scaled_count_q == last_row_q - col_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -676,9 +679,9 @@ module ivm_chol
 
   // One macro per output slot, so solve reads one while the next group
   // is factored into the other
-  logic [1:0] chol_owns;
-  l_word_t    slot_data [2];
-  logic       solve_slot_q;
+  logic    [1:0] chol_owns;
+  l_word_t       slot_data    [2];
+  logic          solve_slot_q;
 
   assign chol_owns[0] = (state_q == FAC_RUN) && (out_slot_q == 1'b0);
   assign chol_owns[1] = (state_q == FAC_RUN) && (out_slot_q == 1'b1);
@@ -714,22 +717,18 @@ module ivm_chol
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fac_release_i |-> fac_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) fac_release_i |-> fac_valid_o);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fac_read_i |-> fac_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) fac_read_i |-> fac_valid_o);
 
   // The column buffer holds at most the rows below one pivot
   assert property (@(posedge clk) disable iff (!rst_n)
                    result_valid_q && !result_pivot_q |-> column_in_ready);
 
   // The pivot write and the scaled writes never meet
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(rsqrt_valid[SET_DL] && sc3_valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rsqrt_valid[SET_DL] && sc3_valid_q));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rsqrt_valid[SET_DL] == rsqrt_valid[SET_UL]);
+  assert property (@(posedge clk) disable iff (!rst_n) rsqrt_valid[SET_DL] == rsqrt_valid[SET_UL]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    start |-> (gram_meta_i.num_layer != '0) && (int'(gram_meta_i.num_layer) <= NL));

@@ -26,34 +26,34 @@ module ivm_fifo #(
   // The head entry lives in the output register and the rest in a ring of
   // DEPTH-1 entries. The ring keeps one entry when DEPTH is 1 and never uses it.
   localparam int RING_DEPTH = (DEPTH > 1) ? DEPTH - 1 : 1;
-  localparam int PTR_W      = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
+  localparam int PTR_W = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [LEVEL_W-1:0] level_t;
 
-  localparam ptr_t PTR_LAST    = ptr_t'(RING_DEPTH - 1);
+  localparam ptr_t PTR_LAST = ptr_t'(RING_DEPTH - 1);
   localparam level_t LEVEL_MAX = level_t'(DEPTH);
 
-  data_t ring_q[RING_DEPTH];
-  ptr_t write_ptr_q;
-  ptr_t read_ptr_q;
+  data_t  ring_q          [RING_DEPTH];
+  ptr_t   write_ptr_q;
+  ptr_t   read_ptr_q;
   level_t ring_level_q;
   level_t level_q;
-  logic head_valid_q;
-  data_t head_q;
-  logic full_q;
+  logic   head_valid_q;
+  data_t  head_q;
+  logic   full_q;
 
   // --------------------------------------------------------------------------
   // Handshakes
   // --------------------------------------------------------------------------
 
-  logic push;
-  logic pop;
-  logic head_free;
-  logic ring_empty;
-  logic head_from_ring;
-  logic head_from_input;
-  logic ring_push;
+  logic   push;
+  logic   pop;
+  logic   head_free;
+  logic   ring_empty;
+  logic   head_from_ring;
+  logic   head_from_input;
+  logic   ring_push;
 
   assign push            = in_valid && in_ready;
   assign pop             = out_valid && out_ready;

@@ -64,20 +64,20 @@ module ivm_gram
   // Job start
   // --------------------------------------------------------------------------
 
-  logic                job_accept;
-  user_mask_t          job_users;
-  layer_count_t        job_layers;
+  logic          job_accept;
+  user_mask_t    job_users;
+  layer_count_t  job_layers;
 
-  logic                active_q;
-  logic                issuing_q;
-  logic                done_q;
-  logic                copy_q;
-  user_mask_t          k_left_q;
-  user_mask_t          j_left_q;
-  layer_t              k_index_q;
-  layer_t              j_index_q;
-  layer_t              last_layer_q;
-  ivm_gram_hdr_t       hdr_q;
+  logic          active_q;
+  logic          issuing_q;
+  logic          done_q;
+  logic          copy_q;
+  user_mask_t    k_left_q;
+  user_mask_t    j_left_q;
+  layer_t        k_index_q;
+  layer_t        j_index_q;
+  layer_t        last_layer_q;
+  ivm_gram_hdr_t hdr_q;
 
   assign job_ready_o = !active_q && !done_q && factor_ready_i;
   assign job_accept  = job_i.valid && job_ready_o;
@@ -96,7 +96,7 @@ module ivm_gram
 
   // Programmed in squared s_chan units with 16 fraction bits, the terms
   // follow G into the normalized units by r = -2E - 16, which may be negative
-  localparam int REG_FRAC_W  = 16;
+  localparam int REG_FRAC_W = 16;
   localparam int REG_SHIFT_W = EXP_W + 2;
   localparam int TERM_WIDE_W = GRAM_W + REG_TERM_W;
   localparam logic [GRAM_W-1:0] TERM_LIMIT = {1'b0, {(GRAM_W - 1) {1'b1}}};
@@ -107,8 +107,7 @@ module ivm_gram
 
   assign reg_shift = -(reg_shift_t'(job_i.group_info.group_exp) <<< 1) - reg_shift_t'(REG_FRAC_W);
 
-  function automatic logic [GRAM_W-1:0] scale_term(logic [REG_TERM_W-1:0] term,
-                                                   reg_shift_t shift);
+  function automatic logic [GRAM_W-1:0] scale_term(logic [REG_TERM_W-1:0] term, reg_shift_t shift);
     logic [TERM_WIDE_W-1:0] wide;
     logic [REG_SHIFT_W-1:0] right;
     wide  = TERM_WIDE_W'(term);
@@ -166,14 +165,14 @@ module ivm_gram
         j_index_q <= '0;
       end else if (issue) begin
         vop_req_o.valid <= 1'b1;
-        vop_req_o.op    <= VOP_DOT;
+        vop_req_o.op <= VOP_DOT;
         vop_req_o.row_a <= (copy_q ? VEC_ROW_W'(ROW_OWN1) : VEC_ROW_W'(ROW_OWN0))
                          + VEC_ROW_W'(k_user);
         vop_req_o.row_b <= (copy_q ? VEC_ROW_W'(ROW_OWN1) : VEC_ROW_W'(ROW_OWN0))
                          + VEC_ROW_W'(j_user);
         vop_req_o.first <= 1'b1;
-        vop_req_o.last  <= 1'b1;
-        vop_req_o.tag   <= VEC_TAG_W'(entry_tag_t'{row: k_index_q, col: j_index_q});
+        vop_req_o.last <= 1'b1;
+        vop_req_o.tag <= VEC_TAG_W'(entry_tag_t'{row: k_index_q, col: j_index_q});
 
         if (row_end) begin
           k_left_q  <= k_next;
@@ -214,12 +213,12 @@ module ivm_gram
       gram_o.valid <= result_valid;
 
       if (job_accept) begin
-        active_q           <= 1'b1;
-        copy_q             <= job_i.copy;
-        last_layer_q       <= layer_t'(job_layers - 1'b1);
-        hdr_q.num_layer    <= job_layers;
-        hdr_q.dl_reg       <= scale_term(job_i.group_info.task_info.dl_reg, reg_shift);
-        hdr_q.ul_noise     <= scale_term(job_i.group_info.task_info.ul_noise, reg_shift);
+        active_q        <= 1'b1;
+        copy_q          <= job_i.copy;
+        last_layer_q    <= layer_t'(job_layers - 1'b1);
+        hdr_q.num_layer <= job_layers;
+        hdr_q.dl_reg    <= scale_term(job_i.group_info.task_info.dl_reg, reg_shift);
+        hdr_q.ul_noise  <= scale_term(job_i.group_info.task_info.ul_noise, reg_shift);
       end
 
       if (result_valid) begin
@@ -252,13 +251,13 @@ module ivm_gram
                    job_accept |-> (job_users != '0) && !job_i.group_info.muted);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(vop_req_o));
+                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(
+      vop_req_o
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_rsp_i.valid |-> active_q);
+  assert property (@(posedge clk) disable iff (!rst_n) vop_rsp_i.valid |-> active_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   issuing_q |-> active_q);
+  assert property (@(posedge clk) disable iff (!rst_n) issuing_q |-> active_q);
 
   // Diagonal dot products are real
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -109,24 +109,24 @@ module ivm_job_seq
   // State
   // --------------------------------------------------------------------------
 
-  bank_t     [NUM_BANK-1:0]              bank_q;
-  stream_t   [ NUM_DIR-1:0]              stream_q;
-  late_t     [NUM_LATE-1:0]              late_q;
-  inflight_t [ NUM_DIR-1:0][NUM_BANK-1:0] inflight;
+  bank_t      [NUM_BANK-1:0]               bank_q;
+  stream_t    [ NUM_DIR-1:0]               stream_q;
+  late_t      [NUM_LATE-1:0]               late_q;
+  inflight_t  [ NUM_DIR-1:0][NUM_BANK-1:0] inflight;
 
-  logic                open_valid_q;
-  logic                open_valid_d;
-  logic [ SLOT_W-1:0]  open_slot_q;
-  logic [ SLOT_W-1:0]  open_slot_d;
-  logic                open_bank_q;
-  logic                open_bank_d;
-  logic [GROUP_W-1:0]  open_last_q;
-  logic [GROUP_W-1:0]  open_last_d;
+  logic                                    open_valid_q;
+  logic                                    open_valid_d;
+  logic       [  SLOT_W-1:0]               open_slot_q;
+  logic       [  SLOT_W-1:0]               open_slot_d;
+  logic                                    open_bank_q;
+  logic                                    open_bank_d;
+  logic       [ GROUP_W-1:0]               open_last_q;
+  logic       [ GROUP_W-1:0]               open_last_d;
 
-  logic                last_valid_q;
-  logic                last_valid_d;
-  logic [ SLOT_W-1:0]  last_slot_q;
-  logic [ SLOT_W-1:0]  last_slot_d;
+  logic                                    last_valid_q;
+  logic                                    last_valid_d;
+  logic       [  SLOT_W-1:0]               last_slot_q;
+  logic       [  SLOT_W-1:0]               last_slot_d;
 
   // --------------------------------------------------------------------------
   // Descriptor intake
@@ -240,20 +240,20 @@ module ivm_job_seq
   // Head decision
   // --------------------------------------------------------------------------
 
-  logic head_same_open;
-  logic head_held;
-  logic head_order_ok;
-  logic head_range_ok;
-  logic head_started;
-  logic head_accept;
-  logic head_go;
-  logic head_close;
-  logic head_reject;
-  logic head_commit;
-  logic head_alloc;
-  logic head_bank;
-  logic free_valid;
-  logic free_bank;
+  logic    head_same_open;
+  logic    head_held;
+  logic    head_order_ok;
+  logic    head_range_ok;
+  logic    head_started;
+  logic    head_accept;
+  logic    head_go;
+  logic    head_close;
+  logic    head_reject;
+  logic    head_commit;
+  logic    head_alloc;
+  logic    head_bank;
+  logic    free_valid;
+  logic    free_bank;
 
   counts_t head_counts;
 
@@ -262,10 +262,10 @@ module ivm_job_seq
 
   always_comb begin
     head_same_open = open_valid_q && (head.desc.slot == open_slot_q);
-    head_order_ok = !last_valid_q || slot_later(head.desc.slot, last_slot_q) || head_same_open;
+    head_order_ok  = !last_valid_q || slot_later(head.desc.slot, last_slot_q) || head_same_open;
 
     // A bank can still hold the slot number only after the numbers wrap.
-    head_held = 1'b0;
+    head_held      = 1'b0;
     for (int b = 0; b < NUM_BANK; b++) begin
       head_held |= (bank_q[b].state != BANK_FREE) && (bank_q[b].slot == head.desc.slot);
     end
@@ -310,37 +310,37 @@ module ivm_job_seq
   // Stream slots and symbol decision
   // --------------------------------------------------------------------------
 
-  logic [NUM_BANK-1:0]              release_bank;
-  logic [NUM_BANK-1:0][NUM_DIR-1:0] bank_unreached;
-  logic [NUM_BANK-1:0]              bank_passed;
-  logic                             passed_go;
-  logic                             passed_bank;
-  logic                             abandon;
-  logic [SLOT_W-1:0]                abandon_slot;
-  logic                             slot_ready;
-  ivm_dir_e                         req_dir;
-  logic [SLOT_W-1:0]                req_slot;
-  logic              swap;
-  logic              declare;
-  logic              excess;
-  logic              recent_valid;
-  logic              recent_bank;
-  logic              newest_valid_q;
-  logic [SLOT_W-1:0] newest_slot_q;
-  logic              newest_valid_d;
-  logic [SLOT_W-1:0] newest_slot_d;
+  logic     [NUM_BANK-1:0]              release_bank;
+  logic     [NUM_BANK-1:0][NUM_DIR-1:0] bank_unreached;
+  logic     [NUM_BANK-1:0]              bank_passed;
+  logic                                 passed_go;
+  logic                                 passed_bank;
+  logic                                 abandon;
+  logic     [  SLOT_W-1:0]              abandon_slot;
+  logic                                 slot_ready;
+  ivm_dir_e                             req_dir;
+  logic     [  SLOT_W-1:0]              req_slot;
+  logic                                 swap;
+  logic                                 declare;
+  logic                                 excess;
+  logic                                 recent_valid;
+  logic                                 recent_bank;
+  logic                                 newest_valid_q;
+  logic     [  SLOT_W-1:0]              newest_slot_q;
+  logic                                 newest_valid_d;
+  logic     [  SLOT_W-1:0]              newest_slot_d;
 
   assign req_dir  = req_q.dir;
   assign req_slot = req_q.slot;
 
   ivm_job_seq_stream #(
-      .NUM_BANK (NUM_BANK),
-      .NUM_DIR  (NUM_DIR),
-      .NUM_LATE (NUM_LATE),
-      .bank_t   (bank_t),
-      .stream_t (stream_t),
-      .late_t   (late_t),
-      .counts_t (counts_t)
+      .NUM_BANK(NUM_BANK),
+      .NUM_DIR (NUM_DIR),
+      .NUM_LATE(NUM_LATE),
+      .bank_t  (bank_t),
+      .stream_t(stream_t),
+      .late_t  (late_t),
+      .counts_t(counts_t)
   ) u_stream (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -434,8 +434,8 @@ module ivm_job_seq
   assign abandon      = declare || passed_go;
   assign abandon_slot = declare ? req_slot : bank_q[passed_bank].slot;
 
-  assign kill.valid = abandon;
-  assign kill.slot  = abandon_slot;
+  assign kill.valid   = abandon;
+  assign kill.slot    = abandon_slot;
 
   // --------------------------------------------------------------------------
   // Open slot and last accepted slot
@@ -506,7 +506,7 @@ module ivm_job_seq
   ivm_err_evt_t [NUM_EVT-1:0] evt;
 
   always_comb begin
-    evt = '0;
+    evt                   = '0;
 
     evt[EVT_LATE].valid   = declare;
     evt[EVT_LATE].code    = ERR_LATE_JOB;
@@ -621,8 +621,11 @@ module ivm_job_seq
 
   // The last accepted slot is forgotten as it leaves the window
   assert property (@(posedge clk) disable iff (!rst_n)
-                   newest_valid_q && last_valid_q && slot_outside(newest_slot_q, last_slot_q)
-                   |=> !last_valid_q || (last_slot_q != $past(last_slot_q)));
+                   newest_valid_q && last_valid_q && slot_outside(
+      newest_slot_q, last_slot_q
+  ) |=> !last_valid_q || (last_slot_q != $past(
+      last_slot_q
+  )));
 
   // Tasks go only into the writing bank of their slot
   assert property (@(posedge clk) disable iff (!rst_n)

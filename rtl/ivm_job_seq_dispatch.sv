@@ -10,28 +10,28 @@ module ivm_job_seq_dispatch
     parameter type task_rsp_t = ivm_pkg::ivm_task_rsp_t,
     parameter type abandon_t  = ivm_pkg::ivm_abandon_t
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  task_req_t                load_i,
-    input  logic       [GROUP_W-1:0] load_last_group_i,
-    output logic                     load_ready_o,
-    input  abandon_t                 kill_i,
-    output task_req_t                task_req_o,
-    input  task_rsp_t                task_rsp_i,
-    output logic                     issue_o,
-    output logic                     busy_o,
-    output logic                     busy_bank_o
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  task_req_t               load_i,
+    input  logic      [GROUP_W-1:0] load_last_group_i,
+    output logic                    load_ready_o,
+    input  abandon_t                kill_i,
+    output task_req_t               task_req_o,
+    input  task_rsp_t               task_rsp_i,
+    output logic                    issue_o,
+    output logic                    busy_o,
+    output logic                    busy_bank_o
 );
 
-  task_req_t          task_q;
-  logic [GROUP_W-1:0] last_group_q;
-  logic               issue;
-  logic               final_issue;
-  logic               kill;
+  task_req_t               task_q;
+  logic      [GROUP_W-1:0] last_group_q;
+  logic                    issue;
+  logic                    final_issue;
+  logic                    kill;
 
-  assign issue       = task_q.valid && task_rsp_i.ready;
-  assign final_issue = issue && (task_q.task_info.group == last_group_q);
-  assign kill        = kill_i.valid && task_q.valid && (task_q.task_info.slot == kill_i.slot);
+  assign issue        = task_q.valid && task_rsp_i.ready;
+  assign final_issue  = issue && (task_q.task_info.group == last_group_q);
+  assign kill         = kill_i.valid && task_q.valid && (task_q.task_info.slot == kill_i.slot);
 
   assign load_ready_o = !task_q.valid || final_issue;
 
@@ -75,7 +75,9 @@ module ivm_job_seq_dispatch
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    task_req_o.valid && !task_rsp_i.ready && !kill_i.valid |=>
-                   task_req_o.valid && $stable(task_req_o.task_info));
+                   task_req_o.valid && $stable(
+      task_req_o.task_info
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

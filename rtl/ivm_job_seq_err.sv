@@ -24,10 +24,10 @@ module ivm_job_seq_err
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
 
-  err_evt_t [DEPTH-1:0] entry_q;
-  ptr_t                 write_ptr_q;
-  ptr_t                 read_ptr_q;
-  count_t               count_q;
+  err_evt_t [     DEPTH-1:0] entry_q;
+  ptr_t                      write_ptr_q;
+  ptr_t                      read_ptr_q;
+  count_t                    count_q;
 
   // --------------------------------------------------------------------------
   // Multi-entry push
@@ -35,9 +35,9 @@ module ivm_job_seq_err
 
   // Events of one cycle enter in source order, which is ascending code order,
   // so the register file records the lowest code first.
-  ptr_t   [NUM_SOURCE-1:0] offset;
-  count_t                  num_push;
-  logic                    pop;
+  ptr_t     [NUM_SOURCE-1:0] offset;
+  count_t                    num_push;
+  logic                      pop;
 
   always_comb begin
     num_push = '0;

@@ -48,12 +48,12 @@ module ivm_job_seq_intake
   // Push side
   // --------------------------------------------------------------------------
 
-  logic [DESC_LEVEL_W-1:0] level_q;
-  logic [DESC_LEVEL_W-1:0] level_d;
-  logic                    push_ready_q;
-  logic                    push;
-  logic                    fifo_in_ready;
-  entry_t                  push_entry;
+  logic   [DESC_LEVEL_W-1:0] level_q;
+  logic   [DESC_LEVEL_W-1:0] level_d;
+  logic                      push_ready_q;
+  logic                      push;
+  logic                      fifo_in_ready;
+  entry_t                    push_entry;
 
   always_comb begin
     push_entry                = '0;
@@ -95,10 +95,10 @@ module ivm_job_seq_intake
   // Queue
   // --------------------------------------------------------------------------
 
-  logic                    fifo_out_valid;
-  logic                    fifo_out_ready;
-  entry_t                  fifo_out_data;
-  logic [FIFO_LEVEL_W-1:0] fifo_level;
+  logic                      fifo_out_valid;
+  logic                      fifo_out_ready;
+  entry_t                    fifo_out_data;
+  logic   [FIFO_LEVEL_W-1:0] fifo_level;
 
   ivm_fifo #(
       .data_t(entry_t),
@@ -139,7 +139,9 @@ module ivm_job_seq_intake
       || (fifo_out_data.last_group >= GROUP_LIMIT)
       || (fifo_out_data.own_mask == '0)
       || ((fifo_out_data.own_mask & ~LAYER_LIMIT) != '0)
-      || lane_clash(fifo_out_data.own_mask, fifo_out_data.layer_map);
+      || lane_clash(
+      fifo_out_data.own_mask, fifo_out_data.layer_map
+  );
 
   // --------------------------------------------------------------------------
   // Head register
@@ -215,8 +217,7 @@ module ivm_job_seq_intake
   assert property (@(posedge clk) disable iff (!rst_n)
                    level_q == DESC_LEVEL_W'(fifo_level) + DESC_LEVEL_W'(head_valid_q));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   level_q <= DESC_LEVEL_W'(DESC_QUEUE_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) level_q <= DESC_LEVEL_W'(DESC_QUEUE_DEPTH));
 
   assert property (@(posedge clk) disable iff (!rst_n) head_take_i |-> head_valid_q);
   /* verilator lint_on SYNCASYNCNET */

@@ -14,33 +14,33 @@ module ivm_job_seq_stream
     parameter type late_t   = logic,
     parameter type counts_t = logic
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  ivm_dir_e                              req_dir_i,
-    input  logic     [  SLOT_W-1:0]               req_slot_i,
-    input  logic                                  fire_i,
-    input  logic     [ NUM_DIR-1:0]               end_i,
-    input  logic     [ NUM_DIR-1:0][ SLOT_W-1:0]  end_slot_i,
-    input  bank_t    [NUM_BANK-1:0]               bank_i,
-    input  logic     [NUM_BANK-1:0]               release_i,
-    input  logic     [NUM_BANK-1:0][NUM_DIR-1:0]  unreached_i,
-    input  logic                                  late_end_i,
-    input  logic     [  SLOT_W-1:0]               late_end_slot_i,
-    input  counts_t                               late_end_counts_i,
-    output stream_t  [ NUM_DIR-1:0]               stream_o,
-    output late_t    [NUM_LATE-1:0]               late_o,
-    output logic                                  recent_valid_o,
-    output logic                                  recent_bank_o,
-    output logic                                  newest_valid_o,
-    output logic     [  SLOT_W-1:0]               newest_slot_o,
-    output logic                                  newest_valid_next_o,
-    output logic     [  SLOT_W-1:0]               newest_slot_next_o,
-    output logic                                  swap_o,
-    output logic                                  declare_o,
-    output logic                                  stale_o,
-    output logic                                  excess_o,
-    output logic                                  answer_bank_valid_o,
-    output logic                                  answer_bank_o
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  ivm_dir_e                             req_dir_i,
+    input  logic     [  SLOT_W-1:0]              req_slot_i,
+    input  logic                                 fire_i,
+    input  logic     [ NUM_DIR-1:0]              end_i,
+    input  logic     [ NUM_DIR-1:0][ SLOT_W-1:0] end_slot_i,
+    input  bank_t    [NUM_BANK-1:0]              bank_i,
+    input  logic     [NUM_BANK-1:0]              release_i,
+    input  logic     [NUM_BANK-1:0][NUM_DIR-1:0] unreached_i,
+    input  logic                                 late_end_i,
+    input  logic     [  SLOT_W-1:0]              late_end_slot_i,
+    input  counts_t                              late_end_counts_i,
+    output stream_t  [ NUM_DIR-1:0]              stream_o,
+    output late_t    [NUM_LATE-1:0]              late_o,
+    output logic                                 recent_valid_o,
+    output logic                                 recent_bank_o,
+    output logic                                 newest_valid_o,
+    output logic     [  SLOT_W-1:0]              newest_slot_o,
+    output logic                                 newest_valid_next_o,
+    output logic     [  SLOT_W-1:0]              newest_slot_next_o,
+    output logic                                 swap_o,
+    output logic                                 declare_o,
+    output logic                                 stale_o,
+    output logic                                 excess_o,
+    output logic                                 answer_bank_valid_o,
+    output logic                                 answer_bank_o
 );
 
   typedef logic [SYMBOL_CNT_W-1:0] symbols_t;
@@ -66,56 +66,56 @@ module ivm_job_seq_stream
   // State
   // --------------------------------------------------------------------------
 
-  stream_t [ NUM_DIR-1:0]             stream_q;
-  stream_t [ NUM_DIR-1:0]             stream_d;
-  late_t   [NUM_LATE-1:0]             late_q;
-  late_t   [NUM_LATE-1:0]             late_d;
+  stream_t  [ NUM_DIR-1:0]             stream_q;
+  stream_t  [ NUM_DIR-1:0]             stream_d;
+  late_t    [NUM_LATE-1:0]             late_q;
+  late_t    [NUM_LATE-1:0]             late_d;
 
-  logic                               recent_valid_q;
-  logic                               recent_valid_d;
-  logic                               recent_bank_q;
-  logic                               recent_bank_d;
-  logic    [  SLOT_W-1:0]             recent_slot_q;
-  logic    [  SLOT_W-1:0]             recent_slot_d;
+  logic                                recent_valid_q;
+  logic                                recent_valid_d;
+  logic                                recent_bank_q;
+  logic                                recent_bank_d;
+  logic     [  SLOT_W-1:0]             recent_slot_q;
+  logic     [  SLOT_W-1:0]             recent_slot_d;
 
-  logic                               newest_valid_q;
-  logic                               newest_valid_d;
-  logic    [  SLOT_W-1:0]             newest_slot_q;
-  logic    [  SLOT_W-1:0]             newest_slot_d;
+  logic                                newest_valid_q;
+  logic                                newest_valid_d;
+  logic     [  SLOT_W-1:0]             newest_slot_q;
+  logic     [  SLOT_W-1:0]             newest_slot_d;
 
   // Slot that a stream finished on a declared count of zero without starting it
-  logic    [ NUM_DIR-1:0]             skipped_valid_q;
-  logic    [ NUM_DIR-1:0]             skipped_valid_d;
-  logic    [ NUM_DIR-1:0][SLOT_W-1:0] skipped_slot_q;
-  logic    [ NUM_DIR-1:0][SLOT_W-1:0] skipped_slot_d;
+  logic     [ NUM_DIR-1:0]             skipped_valid_q;
+  logic     [ NUM_DIR-1:0]             skipped_valid_d;
+  logic     [ NUM_DIR-1:0][SLOT_W-1:0] skipped_slot_q;
+  logic     [ NUM_DIR-1:0][SLOT_W-1:0] skipped_slot_d;
 
   // --------------------------------------------------------------------------
   // Symbol decision
   // --------------------------------------------------------------------------
 
-  ivm_dir_e                req_dir;
-  logic     [  SLOT_W-1:0] req_slot;
-  logic                    req_new;
-  logic                    req_stale;
-  logic     [NUM_BANK-1:0] complete_hit;
-  logic     [NUM_BANK-1:0] writing_hit;
-  logic     [NUM_LATE-1:0] late_hit;
-  logic                    swap;
-  logic                    join_late;
-  logic                    declare;
-  logic                    late_alloc;
-  logic                    late_index;
-  logic                    skip_hit;
+  ivm_dir_e                            req_dir;
+  logic     [  SLOT_W-1:0]             req_slot;
+  logic                                req_new;
+  logic                                req_stale;
+  logic     [NUM_BANK-1:0]             complete_hit;
+  logic     [NUM_BANK-1:0]             writing_hit;
+  logic     [NUM_LATE-1:0]             late_hit;
+  logic                                swap;
+  logic                                join_late;
+  logic                                declare;
+  logic                                late_alloc;
+  logic                                late_index;
+  logic                                skip_hit;
 
-  logic                    recent_kept;
-  logic     [NUM_LATE-1:0] late_kept;
-  logic     [ NUM_DIR-1:0] skipped_kept;
+  logic                                recent_kept;
+  logic     [NUM_LATE-1:0]             late_kept;
+  logic     [ NUM_DIR-1:0]             skipped_kept;
 
   always_comb begin
-    req_dir   = req_dir_i;
-    req_slot  = req_slot_i;
-    req_new   = !stream_q[req_dir].valid || slot_later(req_slot, stream_q[req_dir].slot);
-    req_stale = stream_q[req_dir].valid && slot_later(stream_q[req_dir].slot, req_slot);
+    req_dir        = req_dir_i;
+    req_slot       = req_slot_i;
+    req_new        = !stream_q[req_dir].valid || slot_later(req_slot, stream_q[req_dir].slot);
+    req_stale      = stream_q[req_dir].valid && slot_later(stream_q[req_dir].slot, req_slot);
 
     // Newest slot begun on either stream
     newest_valid_d = newest_valid_q;
@@ -146,13 +146,12 @@ module ivm_job_seq_stream
       late_hit[i] = late_kept[i] && (late_q[i].slot == req_slot);
     end
 
-    swap      = fire_i && req_new && (complete_hit != '0);
-    join_late = fire_i && req_new && (complete_hit == '0) && (late_hit != '0);
-    declare   = fire_i && req_new && (complete_hit == '0) && (late_hit == '0);
+    swap       = fire_i && req_new && (complete_hit != '0);
+    join_late  = fire_i && req_new && (complete_hit == '0) && (late_hit != '0);
+    declare    = fire_i && req_new && (complete_hit == '0) && (late_hit == '0);
 
     // The stream has passed the slot, so its symbols carry nothing
-    skip_hit  = declare && skipped_kept[req_dir]
-        && !slot_later(req_slot, skipped_slot_q[req_dir]);
+    skip_hit   = declare && skipped_kept[req_dir] && !slot_later(req_slot, skipped_slot_q[req_dir]);
 
     // Only a stream that has yet to reach the late slot needs its entry.
     late_alloc = declare && !reached(stream_q[!req_dir].valid, stream_q[!req_dir].slot, req_slot);
@@ -204,8 +203,9 @@ module ivm_job_seq_stream
     // counted as excess.
     for (int b = 0; b < NUM_BANK; b++) begin
       for (int d = 0; d < NUM_DIR; d++) begin
-        if (release_i[b] && unreached_i[b][d]
-            && (!skipped_valid_d[d] || slot_later(bank_i[b].slot, skipped_slot_d[d]))) begin
+        if (release_i[b] && unreached_i[b][d] && (!skipped_valid_d[d] || slot_later(
+                bank_i[b].slot, skipped_slot_d[d]
+            ))) begin
           skipped_valid_d[d] = 1'b1;
           skipped_slot_d[d]  = bank_i[b].slot;
         end
@@ -269,7 +269,9 @@ module ivm_job_seq_stream
       stream_d[req_dir].bank        = complete_hit[1];
       stream_d[req_dir].count_known = bank_i[complete_hit[1]].count_known;
       stream_d[req_dir].count       = bank_i[complete_hit[1]].count[req_dir];
-      if ((!recent_kept || slot_later(req_slot, recent_slot_q)) && !release_i[complete_hit[1]]) begin
+      if ((!recent_kept || slot_later(
+              req_slot, recent_slot_q
+          )) && !release_i[complete_hit[1]]) begin
         recent_valid_d = 1'b1;
         recent_bank_d  = complete_hit[1];
         recent_slot_d  = req_slot;
@@ -280,10 +282,10 @@ module ivm_job_seq_stream
       fallback_ok = late_q[late_hit[1]].fallback_valid &&
           (bank_i[late_q[late_hit[1]].fallback_bank].state == BANK_COMPLETE) &&
           (bank_i[late_q[late_hit[1]].fallback_bank].slot == late_q[late_hit[1]].fallback_slot);
-      stream_d[req_dir].bank_valid  = fallback_ok;
-      stream_d[req_dir].bank        = late_q[late_hit[1]].fallback_bank;
+      stream_d[req_dir].bank_valid = fallback_ok;
+      stream_d[req_dir].bank = late_q[late_hit[1]].fallback_bank;
       stream_d[req_dir].count_known = late_q[late_hit[1]].count_known;
-      stream_d[req_dir].count       = late_q[late_hit[1]].count[req_dir];
+      stream_d[req_dir].count = late_q[late_hit[1]].count[req_dir];
     end
 
     if (declare) begin
@@ -389,28 +391,41 @@ module ivm_job_seq_stream
     // No stream is past the newest slot
     assert property (@(posedge clk) disable iff (!rst_n)
                      stream_q[d].valid
-                     |-> newest_valid_q && !slot_later(stream_q[d].slot, newest_slot_q));
+                     |-> newest_valid_q && !slot_later(
+        stream_q[d].slot, newest_slot_q
+    ));
 
     // Records outside the window last one cycle at most
     assert property (@(posedge clk) disable iff (!rst_n)
                      newest_valid_q && stream_q[d].valid
-                     && slot_outside(newest_slot_q, stream_q[d].slot)
-                     |=> !stream_q[d].valid || (stream_q[d].slot != $past(stream_q[d].slot)));
+                     && slot_outside(
+        newest_slot_q, stream_q[d].slot
+    ) |=> !stream_q[d].valid || (stream_q[d].slot != $past(
+        stream_q[d].slot
+    )));
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      newest_valid_q && skipped_valid_q[d]
-                     && slot_outside(newest_slot_q, skipped_slot_q[d])
-                     |=> !skipped_valid_q[d] || (skipped_slot_q[d] != $past(skipped_slot_q[d])));
+                     && slot_outside(
+        newest_slot_q, skipped_slot_q[d]
+    ) |=> !skipped_valid_q[d] || (skipped_slot_q[d] != $past(
+        skipped_slot_q[d]
+    )));
 
     // The serving bank never changes inside a slot, and a lost bank stays lost
     assert property (@(posedge clk) disable iff (!rst_n)
                      stream_q[d].valid && stream_q[d].bank_valid
-                     |=> !stream_q[d].valid || (stream_q[d].slot != $past(stream_q[d].slot))
-                     || !stream_q[d].bank_valid || (stream_q[d].bank == $past(stream_q[d].bank)));
+                     |=> !stream_q[d].valid || (stream_q[d].slot != $past(
+        stream_q[d].slot
+    )) || !stream_q[d].bank_valid || (stream_q[d].bank == $past(
+        stream_q[d].bank
+    )));
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      stream_q[d].valid && !stream_q[d].bank_valid
-                     |=> (stream_q[d].slot != $past(stream_q[d].slot)) || !stream_q[d].bank_valid);
+                     |=> (stream_q[d].slot != $past(
+        stream_q[d].slot
+    )) || !stream_q[d].bank_valid);
   end
 
   // The latest started complete slot stays in its bank
@@ -421,13 +436,19 @@ module ivm_job_seq_stream
   for (genvar i = 0; i < NUM_LATE; i++) begin : g_late_assert
     assert property (@(posedge clk) disable iff (!rst_n)
                      newest_valid_q && late_q[i].valid
-                     && slot_outside(newest_slot_q, late_q[i].slot)
-                     |=> !late_q[i].valid || (late_q[i].slot != $past(late_q[i].slot)));
+                     && slot_outside(
+        newest_slot_q, late_q[i].slot
+    ) |=> !late_q[i].valid || (late_q[i].slot != $past(
+        late_q[i].slot
+    )));
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   newest_valid_q && recent_valid_q && slot_outside(newest_slot_q, recent_slot_q)
-                   |=> !recent_valid_q || (recent_slot_q != $past(recent_slot_q)));
+                   newest_valid_q && recent_valid_q && slot_outside(
+      newest_slot_q, recent_slot_q
+  ) |=> !recent_valid_q || (recent_slot_q != $past(
+      recent_slot_q
+  )));
 
   // A symbol is given only a complete bank that stays for it
   assert property (@(posedge clk) disable iff (!rst_n)

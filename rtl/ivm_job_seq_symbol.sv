@@ -6,28 +6,28 @@
 module ivm_job_seq_symbol
   import ivm_pkg::*;
 #(
-    parameter type sym_req_t  = ivm_pkg::ivm_sym_req_t,
-    parameter type sym_rsp_t  = ivm_pkg::ivm_sym_rsp_t,
-    parameter type sym_end_t  = ivm_pkg::ivm_sym_end_t,
-    parameter int  NUM_BANK   = 2,
-    parameter int  NUM_DIR    = 2,
-    parameter int  TAG_DEPTH  = 4,
-    localparam int INFLIGHT_W = $clog2(TAG_DEPTH + 1)
+    parameter  type sym_req_t  = ivm_pkg::ivm_sym_req_t,
+    parameter  type sym_rsp_t  = ivm_pkg::ivm_sym_rsp_t,
+    parameter  type sym_end_t  = ivm_pkg::ivm_sym_end_t,
+    parameter  int  NUM_BANK   = 2,
+    parameter  int  NUM_DIR    = 2,
+    parameter  int  TAG_DEPTH  = 4,
+    localparam int  INFLIGHT_W = $clog2(TAG_DEPTH + 1)
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  sym_req_t                                            sym_req_i,
-    output sym_rsp_t                                            sym_rsp_o,
-    input  sym_end_t                                            sym_end_i,
-    input  logic                                                room_i,
-    output sym_req_t                                            req_o,
-    output logic                                                fire_o,
-    input  logic                                                answer_bank_valid_i,
-    input  logic                                                answer_bank_i,
-    input  logic                                                answer_stale_i,
-    output logic    [NUM_DIR-1:0]                               end_o,
-    output logic    [NUM_DIR-1:0][SLOT_W-1:0]                   end_slot_o,
-    output logic    [NUM_DIR-1:0][NUM_BANK-1:0][INFLIGHT_W-1:0] inflight_o
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  sym_req_t                                             sym_req_i,
+    output sym_rsp_t                                             sym_rsp_o,
+    input  sym_end_t                                             sym_end_i,
+    input  logic                                                 room_i,
+    output sym_req_t                                             req_o,
+    output logic                                                 fire_o,
+    input  logic                                                 answer_bank_valid_i,
+    input  logic                                                 answer_bank_i,
+    input  logic                                                 answer_stale_i,
+    output logic     [NUM_DIR-1:0]                               end_o,
+    output logic     [NUM_DIR-1:0][  SLOT_W-1:0]                 end_slot_o,
+    output logic     [NUM_DIR-1:0][NUM_BANK-1:0][INFLIGHT_W-1:0] inflight_o
 );
 
   typedef struct packed {
@@ -42,17 +42,17 @@ module ivm_job_seq_symbol
   // Request register
   // --------------------------------------------------------------------------
 
-  sym_req_t req_q;
-  logic     fire;
-  logic     take;
+  sym_req_t                               req_q;
+  logic                                   fire;
+  logic                                   take;
 
-  logic [NUM_DIR-1:0]                 tag_push;
-  logic [NUM_DIR-1:0]                 tag_ready;
-  logic [NUM_DIR-1:0]                 tag_valid;
-  logic [NUM_DIR-1:0]                 tag_pop;
-  tag_t [NUM_DIR-1:0]                 tag_out;
-  tag_t                               tag_in;
-  logic [NUM_DIR-1:0][INFLIGHT_W-1:0] tag_level;
+  logic     [NUM_DIR-1:0]                 tag_push;
+  logic     [NUM_DIR-1:0]                 tag_ready;
+  logic     [NUM_DIR-1:0]                 tag_valid;
+  logic     [NUM_DIR-1:0]                 tag_pop;
+  tag_t     [NUM_DIR-1:0]                 tag_out;
+  tag_t                                   tag_in;
+  logic     [NUM_DIR-1:0][INFLIGHT_W-1:0] tag_level;
 
   assign fire = req_q.valid && tag_ready[req_q.dir] && room_i;
   assign take = sym_req_i.valid && (!req_q.valid || fire);
@@ -66,8 +66,8 @@ module ivm_job_seq_symbol
     end
   end
 
-  assign req_o  = req_q;
-  assign fire_o = fire;
+  assign req_o             = req_q;
+  assign fire_o            = fire;
 
   // --------------------------------------------------------------------------
   // Open symbols, one tag each
@@ -169,7 +169,9 @@ module ivm_job_seq_symbol
 
   // The apply array holds a request until it is taken
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sym_req_i.valid && !sym_rsp_o.ready |=> $stable(sym_req_i));
+                   sym_req_i.valid && !sym_rsp_o.ready |=> $stable(
+      sym_req_i
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -33,25 +33,25 @@ module ivm_load
   // Sizes
   // --------------------------------------------------------------------------
 
-  localparam int BEATS      = chan_beats_per_row(CFG);
-  localparam int BEAT_W     = 2;
-  localparam int LATENCY    = BUF_READ_LATENCY;
+  localparam int BEATS = chan_beats_per_row(CFG);
+  localparam int BEAT_W = 2;
+  localparam int LATENCY = BUF_READ_LATENCY;
   localparam int FIFO_DEPTH = LATENCY + 3;
-  localparam int LEVEL_W    = $clog2(FIFO_DEPTH + 1);
-  localparam int COUNT_W    = $clog2(LATENCY + FIFO_DEPTH + 2);
+  localparam int LEVEL_W = $clog2(FIFO_DEPTH + 1);
+  localparam int COUNT_W = $clog2(LATENCY + FIFO_DEPTH + 2);
 
   typedef logic [CHAN_ROWS-1:0] row_mask_t;
   typedef logic [COUNT_W-1:0] count_t;
 
   localparam row_mask_t NULL_ROWS = row_mask_t'((1 << CFG.NUM_NULL) - 1);
-  localparam row_mask_t OWN_ROWS  = row_mask_t'(((1 << CFG.NUM_LAYER) - 1) << MAX_NULL);
+  localparam row_mask_t OWN_ROWS = row_mask_t'(((1 << CFG.NUM_LAYER) - 1) << MAX_NULL);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
 
   // One row beat on its way to the row file
   typedef struct packed {
-    logic [VEC_ROW_W-1:0]   row;
-    logic [1:0]             quarter;
-    logic                   last;
+    logic [VEC_ROW_W-1:0] row;
+    logic [1:0]           quarter;
+    logic                 last;
   } beat_tag_t;
 
   typedef struct packed {
@@ -63,22 +63,22 @@ module ivm_load
   // Job state
   // --------------------------------------------------------------------------
 
-  logic                  active_q;
-  logic                  done_q;
-  row_mask_t             rows_left_q;
-  logic [BEAT_W-1:0]     beat_q;
-  logic [1:0]            buf_index_q;
-  logic                  copy_q;
+  logic                   active_q;
+  logic                   done_q;
+  row_mask_t              rows_left_q;
+  logic      [BEAT_W-1:0] beat_q;
+  logic      [       1:0] buf_index_q;
+  logic                   copy_q;
 
-  logic                  job_accept;
-  logic                  job_empty;
-  row_mask_t             job_rows;
+  logic                   job_accept;
+  logic                   job_empty;
+  row_mask_t              job_rows;
 
   assign job_ready_o = !active_q && !done_q;
-  assign job_accept  = job_i.valid && job_ready_o;
+  assign job_accept = job_i.valid && job_ready_o;
   assign job_rows    = ({job_i.group_info.task_info.own_mask, job_i.group_info.task_info.null_mask}
                         & (OWN_ROWS | NULL_ROWS));
-  assign job_empty   = job_i.group_info.muted || (job_rows == '0);
+  assign job_empty = job_i.group_info.muted || (job_rows == '0);
 
   // --------------------------------------------------------------------------
   // Row walk
@@ -93,18 +93,18 @@ module ivm_load
     end
   endfunction
 
-  logic [CHAN_ROW_W-1:0] row;
-  row_mask_t             row_bit;
-  logic                  last_beat;
-  logic                  last_read;
-  logic [VEC_ROW_W-1:0]  target_row;
-  logic [VEC_ROW_W-1:0]  own_base;
+  logic      [CHAN_ROW_W-1:0] row;
+  row_mask_t                  row_bit;
+  logic                       last_beat;
+  logic                       last_read;
+  logic      [ VEC_ROW_W-1:0] target_row;
+  logic      [ VEC_ROW_W-1:0] own_base;
 
-  assign row        = lowest_row(rows_left_q);
-  assign row_bit    = row_mask_t'(1) << row;
-  assign last_beat  = (beat_q == LAST_BEAT);
-  assign last_read  = last_beat && ((rows_left_q & ~row_bit) == '0);
-  assign own_base   = copy_q ? VEC_ROW_W'(ROW_OWN1) : VEC_ROW_W'(ROW_OWN0);
+  assign row = lowest_row(rows_left_q);
+  assign row_bit = row_mask_t'(1) << row;
+  assign last_beat = (beat_q == LAST_BEAT);
+  assign last_read = last_beat && ((rows_left_q & ~row_bit) == '0);
+  assign own_base = copy_q ? VEC_ROW_W'(ROW_OWN1) : VEC_ROW_W'(ROW_OWN0);
   assign target_row = (row < CHAN_ROW_W'(MAX_NULL))
                     ? VEC_ROW_W'(ROW_BASIS) + VEC_ROW_W'(row)
                     : own_base + VEC_ROW_W'(row - CHAN_ROW_W'(MAX_NULL));
@@ -116,8 +116,8 @@ module ivm_load
   // Reads are issued only while the beats already in flight and queued leave
   // room in the FIFO, because the buffer response cannot be held off.
   logic                    issue;
-  logic      [LATENCY:0]   flight_valid_q;
-  beat_tag_t [LATENCY:0]   flight_tag_q;
+  logic      [  LATENCY:0] flight_valid_q;
+  beat_tag_t [  LATENCY:0] flight_tag_q;
   logic      [LEVEL_W-1:0] fifo_level;
   count_t                  outstanding;
 
@@ -144,11 +144,10 @@ module ivm_load
       end
 
       flight_valid_q <= {flight_valid_q[LATENCY-1:0], issue};
-      flight_tag_q   <= {flight_tag_q[LATENCY-1:0], beat_tag_t'{
-        row:     target_row,
-        quarter: beat_q,
-        last:    last_read
-      }};
+      flight_tag_q <= {
+        flight_tag_q[LATENCY-1:0],
+        beat_tag_t'{row: target_row, quarter: beat_q, last: last_read}
+      };
     end
   end
 
@@ -217,7 +216,7 @@ module ivm_load
   assign pending_next = pending_q + PENDING_W'(write_accept) - PENDING_W'(vop_rsp_i.valid);
   assign finish       = (last_sent_q || (write_accept && write_last)) && (pending_next == '0);
 
-  assign done_o = done_q;
+  assign done_o       = done_q;
 
   // --------------------------------------------------------------------------
   // Response FIFO
@@ -290,8 +289,7 @@ module ivm_load
   /* verilator lint_off SYNCASYNCNET */
 
   // Buffer responses arrive on schedule and always find room
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   flight_valid_q[LATENCY] |-> fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) flight_valid_q[LATENCY] |-> fifo_in_ready);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    flight_valid_q[LATENCY] |-> buf_rd_rsp_i.valid);
@@ -300,22 +298,20 @@ module ivm_load
                    buf_rd_rsp_i.valid |-> flight_valid_q[LATENCY]);
 
   // No new job while one is running
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   job_accept |-> !active_q);
+  assert property (@(posedge clk) disable iff (!rst_n) job_accept |-> !active_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_rsp_i.valid |-> (pending_q != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) vop_rsp_i.valid |-> (pending_q != '0));
 
   // Writes only for a running job
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_req_o.valid |-> active_q);
+  assert property (@(posedge clk) disable iff (!rst_n) vop_req_o.valid |-> active_q);
 
   // Held write stays stable until accepted
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(vop_req_o));
+                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(
+      vop_req_o
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   buf_release_o.valid |-> !buf_rd_req_o.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) buf_release_o.valid |-> !buf_rd_req_o.valid);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -11,15 +11,15 @@ package ivm_num_pkg;
   // Widths
   // --------------------------------------------------------------------------
 
-  localparam int L_W          = 18;
-  localparam int L_IQ_W       = 2 * L_W;
-  localparam int RSQRT_Y_W    = 17;
-  localparam int RSQRT_K_W    = 5;
-  localparam int SHIFT_SH_W   = 7;
-  localparam int HITS_W       = 6;
-  localparam int NUM_SET      = 2;
-  localparam int SET_DL       = 0;
-  localparam int SET_UL       = 1;
+  localparam int L_W = 18;
+  localparam int L_IQ_W = 2 * L_W;
+  localparam int RSQRT_Y_W = 17;
+  localparam int RSQRT_K_W = 5;
+  localparam int SHIFT_SH_W = 7;
+  localparam int HITS_W = 6;
+  localparam int NUM_SET = 2;
+  localparam int SET_DL = 0;
+  localparam int SET_UL = 1;
 
   // --------------------------------------------------------------------------
   // Factor storage
@@ -48,18 +48,18 @@ package ivm_num_pkg;
   } set_info_t;
 
   typedef struct packed {
-    logic [LAYER_W:0]                 num_layer;
-    logic [MAX_LAYER-1:0]             collapsed;
-    set_info_t [NUM_SET-1:0]          set;
+    logic [LAYER_W:0]        num_layer;
+    logic [MAX_LAYER-1:0]    collapsed;
+    set_info_t [NUM_SET-1:0] set;
   } chol_info_t;
 
   // What the factorization needs of a buffered Gram matrix besides its entries
   typedef struct packed {
-    logic [LAYER_W:0]      num_layer;
-    logic [GRAM_W-1:0]     dl_reg;
-    logic [GRAM_W-1:0]     ul_noise;
-    logic [GRAM_W-1:0]     max_diag;
-    logic [MAX_LAYER-1:0]  collapsed;
+    logic [LAYER_W:0]     num_layer;
+    logic [GRAM_W-1:0]    dl_reg;
+    logic [GRAM_W-1:0]    ul_noise;
+    logic [GRAM_W-1:0]    max_diag;
+    logic [MAX_LAYER-1:0] collapsed;
   } gram_meta_t;
 
   // --------------------------------------------------------------------------
@@ -75,16 +75,16 @@ package ivm_num_pkg;
   } result_kind_e;
 
   typedef struct packed {
-    logic                 read;
-    result_kind_e         kind;
-    logic [LAYER_W-1:0]   layer;
+    logic               read;
+    result_kind_e       kind;
+    logic [LAYER_W-1:0] layer;
   } result_tag_t;
 
   typedef struct packed {
-    logic                 read;
-    ivm_dir_e             dir;
-    logic [LAYER_W-1:0]   layer;
-    logic [1:0]           quarter;
+    logic               read;
+    ivm_dir_e           dir;
+    logic [LAYER_W-1:0] layer;
+    logic [1:0]         quarter;
   } read_tag_t;
 
   // Shifts of one set, fixed for the group

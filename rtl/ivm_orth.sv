@@ -12,23 +12,23 @@ module ivm_orth
     parameter type      vop_req_t    = ivm_pkg::ivm_vop_req_t,
     parameter type      vop_rsp_t    = ivm_pkg::ivm_vop_rsp_t
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Only the rank threshold is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctrl_t               ctrl_i,
-    input  engine_job_t         job_i,
+    input  ctrl_t                      ctrl_i,
+    input  engine_job_t                job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                job_ready_o,
-    output logic                done_o,
-    output logic [MAX_NULL-1:0] basis_o,
-    output logic [  NULL_W:0]   rank_o,
-    output logic [  NULL_W:0]   drops_o,
-    output logic                busy_o,
-    output vop_req_t            vop_req_o,
+    output logic                       job_ready_o,
+    output logic                       done_o,
+    output logic        [MAX_NULL-1:0] basis_o,
+    output logic        [    NULL_W:0] rank_o,
+    output logic        [    NULL_W:0] drops_o,
+    output logic                       busy_o,
+    output vop_req_t                   vop_req_o,
     // Dot results and the response count are used, the rest is not
     /* verilator lint_off UNUSEDSIGNAL */
-    input  vop_rsp_t            vop_rsp_i
+    input  vop_rsp_t                   vop_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -36,11 +36,11 @@ module ivm_orth
   // Types
   // --------------------------------------------------------------------------
 
-  localparam int POWER_W    = 42;
-  localparam int COEF_W     = 18;
-  localparam int Y_W        = 17;
-  localparam int K_W        = 5;
-  localparam int FLIGHT_W   = 5;
+  localparam int POWER_W = 42;
+  localparam int COEF_W = 18;
+  localparam int Y_W = 17;
+  localparam int K_W = 5;
+  localparam int FLIGHT_W = 5;
 
   typedef logic [MAX_NULL-1:0] null_mask_t;
   typedef logic [NULL_W-1:0] null_t;
@@ -63,10 +63,10 @@ module ivm_orth
   localparam int TAG_BITS = $bits(orth_tag_t);
 
   typedef struct packed {
-    null_t                       row;
-    logic signed [COEF_W-1:0]    re;
-    logic signed [COEF_W-1:0]    im;
-    logic [VEC_SHIFT_W-1:0]      shift;
+    null_t                    row;
+    logic signed [COEF_W-1:0] re;
+    logic signed [COEF_W-1:0] im;
+    logic [VEC_SHIFT_W-1:0]   shift;
   } coef_entry_t;
 
   typedef enum logic [2:0] {
@@ -113,22 +113,22 @@ module ivm_orth
   // State
   // --------------------------------------------------------------------------
 
-  state_e                      state_q;
-  logic                        second_q;
-  null_mask_t                  rows_q;
-  null_mask_t                  kept_q;
-  null_mask_t                  left_q;
-  null_t                       j_q;
-  null_count_t                 updates_left_q;
-  logic [POWER_W-1:0]          power_q[MAX_NULL];
-  logic [Y_W-1:0]              y_q;
-  logic [K_W-1:0]              k_q;
-  logic                        drop_q;
-  logic                        done_q;
-  logic [FLIGHT_W-1:0]         flight_q;
+  state_e                     state_q;
+  logic                       second_q;
+  null_mask_t                 rows_q;
+  null_mask_t                 kept_q;
+  null_mask_t                 left_q;
+  null_t                      j_q;
+  null_count_t                updates_left_q;
+  logic        [ POWER_W-1:0] power_q        [MAX_NULL];
+  logic        [     Y_W-1:0] y_q;
+  logic        [     K_W-1:0] k_q;
+  logic                       drop_q;
+  logic                       done_q;
+  logic        [FLIGHT_W-1:0] flight_q;
 
-  logic                        job_accept;
-  null_mask_t                  job_rows;
+  logic                       job_accept;
+  null_mask_t                 job_rows;
 
   assign job_ready_o = (state_q == ST_IDLE) && !done_q;
   assign job_accept  = job_i.valid && job_ready_o;
@@ -139,10 +139,10 @@ module ivm_orth
   // Response side
   // --------------------------------------------------------------------------
 
-  orth_tag_t          rsp_tag;
-  logic               rsp_dot;
-  logic               diag_valid;
-  logic [POWER_W-1:0] rsp_power;
+  orth_tag_t               rsp_tag;
+  logic                    rsp_dot;
+  logic                    diag_valid;
+  logic      [POWER_W-1:0] rsp_power;
 
   assign rsp_tag    = orth_tag_t'(vop_rsp_i.tag[TAG_BITS-1:0]);
   assign rsp_dot    = vop_rsp_i.valid && (vop_rsp_i.op == VOP_DOT);
@@ -201,18 +201,18 @@ module ivm_orth
   );
 
   // Removal coefficients, queued in dot order
-  logic                     coef_valid;
-  logic signed [COEF_W-1:0] coef_re;
-  logic signed [COEF_W-1:0] coef_im;
-  logic [VEC_SHIFT_W-1:0]   coef_shift;
-  null_t                    coef_row;
-  coef_entry_t              queue_in;
-  coef_entry_t              queue_out;
-  logic                     queue_in_ready;
-  logic                     queue_out_valid;
-  logic                     queue_pop;
+  logic                                 coef_valid;
+  logic signed [            COEF_W-1:0] coef_re;
+  logic signed [            COEF_W-1:0] coef_im;
+  logic        [       VEC_SHIFT_W-1:0] coef_shift;
+  null_t                                coef_row;
+  coef_entry_t                          queue_in;
+  coef_entry_t                          queue_out;
+  logic                                 queue_in_ready;
+  logic                                 queue_out_valid;
+  logic                                 queue_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(MAX_NULL+1)-1:0] queue_level;
+  logic        [$clog2(MAX_NULL+1)-1:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ivm_basis_coef #(
@@ -285,11 +285,11 @@ module ivm_orth
   // Issue
   // --------------------------------------------------------------------------
 
-  logic      issue_free;
-  logic      accepted;
-  null_t     left_row;
+  logic       issue_free;
+  logic       accepted;
+  null_t      left_row;
   null_mask_t left_next;
-  orth_tag_t issue_tag;
+  orth_tag_t  issue_tag;
 
   assign issue_free = !vop_req_o.valid || vop_rsp_i.ready;
   assign accepted   = vop_req_o.valid && vop_rsp_i.ready;
@@ -302,7 +302,7 @@ module ivm_orth
     unique case (state_q)
       ST_POWER: issue_tag = '{kind: (left_row == j_q) ? TAG_BOTH : TAG_POWER, row: left_row};
       ST_DIAG:  issue_tag = '{kind: TAG_DIAG, row: j_q};
-      default: ;
+      default:  ;
     endcase
   end
 
@@ -483,17 +483,16 @@ module ivm_orth
   // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   job_accept |-> (job_rows != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) job_accept |-> (job_rows != '0));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(vop_req_o));
+                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(
+      vop_req_o
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_rsp_i.valid |-> (flight_q != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) vop_rsp_i.valid |-> (flight_q != '0));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   coef_valid |-> queue_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) coef_valid |-> queue_in_ready);
 
   // Powers and diagonals are real and fit the compare
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -502,15 +501,13 @@ module ivm_orth
                                   && (vop_rsp_i.dot_im == '0));
 
   // One diagonal at a time, answered while the sequencer waits for it
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   root_valid |-> (state_q == ST_WAIT));
+  assert property (@(posedge clk) disable iff (!rst_n) root_valid |-> (state_q == ST_WAIT));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state_q == ST_UPDATES) |-> (updates_left_q != '0));
 
   // A kept row is never dropped in the second pass
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   second_q |-> ((kept_q & ~rows_q) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) second_q |-> ((kept_q & ~rows_q) == '0));
 
   cover property (@(posedge clk) disable iff (!rst_n)
                   (state_q == ST_WAIT) && root_valid && !second_q && drop_q);

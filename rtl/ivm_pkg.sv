@@ -19,23 +19,23 @@ package ivm_pkg;
   } ivm_cfg_t;
 
   localparam ivm_cfg_t CFG_FULL = '{
-    NUM_ANT:           64,
-    NUM_LAYER:         16,
-    NUM_NULL:          8,
-    NUM_GROUP:         68,
-    NUM_COLUMN:        6,
-    GROUP_SUBCARRIERS: 48
+      NUM_ANT: 64,
+      NUM_LAYER: 16,
+      NUM_NULL: 8,
+      NUM_GROUP: 68,
+      NUM_COLUMN: 6,
+      GROUP_SUBCARRIERS: 48
   };
 
   // Selected by the layout flow and the tests, never inside the RTL
   /* verilator lint_off UNUSEDPARAM */
   localparam ivm_cfg_t CFG_LAYOUT = '{
-    NUM_ANT:           16,
-    NUM_LAYER:         4,
-    NUM_NULL:          8,
-    NUM_GROUP:         68,
-    NUM_COLUMN:        2,
-    GROUP_SUBCARRIERS: 48
+      NUM_ANT: 16,
+      NUM_LAYER: 4,
+      NUM_NULL: 8,
+      NUM_GROUP: 68,
+      NUM_COLUMN: 2,
+      GROUP_SUBCARRIERS: 48
   };
   /* verilator lint_on UNUSEDPARAM */
 
@@ -44,65 +44,65 @@ package ivm_pkg;
   // --------------------------------------------------------------------------
 
   // Upper bounds over every preset, so that field types stay preset-free
-  localparam int MAX_LAYER      = 16;
-  localparam int MAX_NULL       = 8;
-  localparam int MAX_ANT_PORT   = 8;
+  localparam int MAX_LAYER = 16;
+  localparam int MAX_NULL = 8;
+  localparam int MAX_ANT_PORT = 8;
 
-  localparam int SLOT_W         = 8;
-  localparam int GROUP_W        = 7;
-  localparam int LAYER_W        = 4;
-  localparam int LANE_W         = 4;
-  localparam int NUM_LANE       = 16;
-  localparam int NULL_W         = 3;
-  localparam int SYMBOL_CNT_W   = 8;
+  localparam int SLOT_W = 8;
+  localparam int GROUP_W = 7;
+  localparam int LAYER_W = 4;
+  localparam int LANE_W = 4;
+  localparam int NUM_LANE = 16;
+  localparam int NULL_W = 3;
+  localparam int SYMBOL_CNT_W = 8;
 
-  localparam int SAMPLE_W       = 16;
-  localparam int IQ_W           = 2 * SAMPLE_W;
-  localparam int WEIGHT_W       = 12;
-  localparam int WEIGHT_IQ_W    = 2 * WEIGHT_W;
-  localparam int EXP_W          = 8;
-  localparam int ROW_EXP_W      = 6;
-  localparam int REG_TERM_W     = 32;
-  localparam int GAIN_W         = 24;
-  localparam int GAIN_SUM_W     = 32;
-  localparam int SINR_W         = 8;
+  localparam int SAMPLE_W = 16;
+  localparam int IQ_W = 2 * SAMPLE_W;
+  localparam int WEIGHT_W = 12;
+  localparam int WEIGHT_IQ_W = 2 * WEIGHT_W;
+  localparam int EXP_W = 8;
+  localparam int ROW_EXP_W = 6;
+  localparam int REG_TERM_W = 32;
+  localparam int GAIN_W = 24;
+  localparam int GAIN_SUM_W = 32;
+  localparam int SINR_W = 8;
 
   // Stream beats
-  localparam int CHAN_DATA_W    = 512;
-  localparam int CHAN_USER_W    = 32;
-  localparam int CHAN_ANT_BEAT  = CHAN_DATA_W / IQ_W;
+  localparam int CHAN_DATA_W = 512;
+  localparam int CHAN_USER_W = 32;
+  localparam int CHAN_ANT_BEAT = CHAN_DATA_W / IQ_W;
   // The weights-only build has no sample streams and leaves some unused
   /* verilator lint_off UNUSEDPARAM */
-  localparam int LAYER_DATA_W   = 512;
-  localparam int LAYER_USER_W   = 16;
-  localparam int MLAYER_USER_W  = LAYER_USER_W + NUM_LANE * SINR_W;
-  localparam int ANT_DATA_W     = 256;
-  localparam int ANT_USER_W     = 16;
+  localparam int LAYER_DATA_W = 512;
+  localparam int LAYER_USER_W = 16;
+  localparam int MLAYER_USER_W = LAYER_USER_W + NUM_LANE * SINR_W;
+  localparam int ANT_DATA_W = 256;
+  localparam int ANT_USER_W = 16;
   /* verilator lint_on UNUSEDPARAM */
-  localparam int ANT_PER_PORT   = ANT_DATA_W / IQ_W;
+  localparam int ANT_PER_PORT = ANT_DATA_W / IQ_W;
 
   // Weight store word: one layer, sixteen antennas
-  localparam int WS_ANT_WORD    = 16;
-  localparam int WS_WORD_W      = WS_ANT_WORD * WEIGHT_IQ_W;
-  localparam int WS_QUARTER_W   = 2;
+  localparam int WS_ANT_WORD = 16;
+  localparam int WS_WORD_W = WS_ANT_WORD * WEIGHT_IQ_W;
+  localparam int WS_QUARTER_W = 2;
 
   // Channel rows held per group: neighbor rows first, then own rows
-  localparam int CHAN_ROWS      = MAX_NULL + MAX_LAYER;
-  localparam int CHAN_ROW_W     = 5;
+  localparam int CHAN_ROWS = MAX_NULL + MAX_LAYER;
+  localparam int CHAN_ROW_W = 5;
 
   // Fixed read latencies, in cycles from request to response
-  localparam int WS_READ_LATENCY   = 2;
-  localparam int BUF_READ_LATENCY  = 3;
+  localparam int WS_READ_LATENCY = 2;
+  localparam int BUF_READ_LATENCY = 3;
 
   // AXI4-Lite
-  localparam int AXIL_ADDR_W    = 12;
-  localparam int AXIL_DATA_W    = 32;
+  localparam int AXIL_ADDR_W = 12;
+  localparam int AXIL_DATA_W = 32;
 
   // Descriptor
-  localparam int DESC_W         = 512;
-  localparam int DESC_WORDS     = DESC_W / 32;
+  localparam int DESC_W = 512;
+  localparam int DESC_WORDS = DESC_W / 32;
   localparam int DESC_QUEUE_DEPTH = 16;
-  localparam int DESC_LEVEL_W   = 5;
+  localparam int DESC_LEVEL_W = 5;
 
   // --------------------------------------------------------------------------
   // Derived sizes
@@ -157,43 +157,43 @@ package ivm_pkg;
   localparam int NUM_ERR_CODE = 12;
 
   typedef struct packed {
-    logic                 valid;
-    ivm_err_code_e        code;
-    logic [SLOT_W-1:0]    slot;
-    logic [GROUP_W-1:0]   group;
+    logic               valid;
+    ivm_err_code_e      code;
+    logic [SLOT_W-1:0]  slot;
+    logic [GROUP_W-1:0] group;
   } ivm_err_evt_t;
 
   // Interrupt sources
-  localparam int IRQ_ERROR      = 0;
+  localparam int IRQ_ERROR = 0;
   localparam int IRQ_SLOT_READY = 1;
-  localparam int IRQ_DL_SWAP    = 2;
-  localparam int IRQ_UL_SWAP    = 3;
-  localparam int NUM_IRQ        = 4;
+  localparam int IRQ_DL_SWAP = 2;
+  localparam int IRQ_UL_SWAP = 3;
+  localparam int NUM_IRQ = 4;
 
   // --------------------------------------------------------------------------
   // Descriptor, one 512-bit word as pushed through the register window
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [191:0]                         reserved_hi;
-    logic [63:0]                          dest_addr;
-    logic [31:0]                          reserved_w7;
-    logic [15:0]                          reserved_w6;
-    logic [SYMBOL_CNT_W-1:0]              num_ul_symbols;
-    logic [SYMBOL_CNT_W-1:0]              num_dl_symbols;
-    logic [MAX_LAYER-1:0][LANE_W-1:0]     layer_map;
-    logic [REG_TERM_W-1:0]                ul_noise;
-    logic [REG_TERM_W-1:0]                dl_reg;
-    logic [7:0]                           reserved_w1;
-    logic [MAX_NULL-1:0]                  null_mask;
-    logic [MAX_LAYER-1:0]                 own_mask;
-    logic                                 reserved_w0b;
-    logic [GROUP_W-1:0]                   last_group;
-    logic                                 reserved_w0a;
-    logic [GROUP_W-1:0]                   first_group;
-    logic [6:0]                           reserved_w0;
-    logic                                 end_of_slot;
-    logic [SLOT_W-1:0]                    slot;
+    logic [191:0]                     reserved_hi;
+    logic [63:0]                      dest_addr;
+    logic [31:0]                      reserved_w7;
+    logic [15:0]                      reserved_w6;
+    logic [SYMBOL_CNT_W-1:0]          num_ul_symbols;
+    logic [SYMBOL_CNT_W-1:0]          num_dl_symbols;
+    logic [MAX_LAYER-1:0][LANE_W-1:0] layer_map;
+    logic [REG_TERM_W-1:0]            ul_noise;
+    logic [REG_TERM_W-1:0]            dl_reg;
+    logic [7:0]                       reserved_w1;
+    logic [MAX_NULL-1:0]              null_mask;
+    logic [MAX_LAYER-1:0]             own_mask;
+    logic                             reserved_w0b;
+    logic [GROUP_W-1:0]               last_group;
+    logic                             reserved_w0a;
+    logic [GROUP_W-1:0]               first_group;
+    logic [6:0]                       reserved_w0;
+    logic                             end_of_slot;
+    logic [SLOT_W-1:0]                slot;
   } ivm_desc_t;
 
   typedef struct packed {
@@ -211,13 +211,13 @@ package ivm_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                enable;
-    logic [GROUP_W-1:0]  num_group_active;
-    logic [15:0]         rank_threshold;
-    logic [15:0]         collapse_ratio;
-    logic [31:0]         pivot_floor;
-    logic [15:0]         dl_power_limit;
-    logic [23:0]         watchdog_limit;
+    logic               enable;
+    logic [GROUP_W-1:0] num_group_active;
+    logic [15:0]        rank_threshold;
+    logic [15:0]        collapse_ratio;
+    logic [31:0]        pivot_floor;
+    logic [15:0]        dl_power_limit;
+    logic [23:0]        watchdog_limit;
   } ivm_ctrl_t;
 
   // --------------------------------------------------------------------------
@@ -226,17 +226,17 @@ package ivm_pkg;
 
   // One request in flight, response exactly once, at least one cycle later
   typedef struct packed {
-    logic                     valid;
-    logic                     write;
-    logic [AXIL_ADDR_W-1:0]   addr;
-    logic [AXIL_DATA_W-1:0]   wdata;
-    logic [3:0]               wstrb;
+    logic                   valid;
+    logic                   write;
+    logic [AXIL_ADDR_W-1:0] addr;
+    logic [AXIL_DATA_W-1:0] wdata;
+    logic [3:0]             wstrb;
   } ivm_reg_req_t;
 
   typedef struct packed {
-    logic                     valid;
-    logic [AXIL_DATA_W-1:0]   rdata;
-    logic                     err;
+    logic                   valid;
+    logic [AXIL_DATA_W-1:0] rdata;
+    logic                   err;
   } ivm_reg_rsp_t;
 
   // --------------------------------------------------------------------------
@@ -244,14 +244,14 @@ package ivm_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [SLOT_W-1:0]                    slot;
-    logic [GROUP_W-1:0]                   group;
-    logic                                 bank;
-    logic [MAX_LAYER-1:0]                 own_mask;
-    logic [MAX_NULL-1:0]                  null_mask;
-    logic [REG_TERM_W-1:0]                dl_reg;
-    logic [REG_TERM_W-1:0]                ul_noise;
-    logic [MAX_LAYER-1:0][LANE_W-1:0]     layer_map;
+    logic [SLOT_W-1:0]                slot;
+    logic [GROUP_W-1:0]               group;
+    logic                             bank;
+    logic [MAX_LAYER-1:0]             own_mask;
+    logic [MAX_NULL-1:0]              null_mask;
+    logic [REG_TERM_W-1:0]            dl_reg;
+    logic [REG_TERM_W-1:0]            ul_noise;
+    logic [MAX_LAYER-1:0][LANE_W-1:0] layer_map;
   } ivm_task_t;
 
   typedef struct packed {
@@ -259,9 +259,7 @@ package ivm_pkg;
     ivm_task_t task_info;
   } ivm_task_req_t;
 
-  typedef struct packed {
-    logic ready;
-  } ivm_task_rsp_t;
+  typedef struct packed {logic ready;} ivm_task_rsp_t;
 
   // Slot abandoned by a late decision
   typedef struct packed {
@@ -271,10 +269,10 @@ package ivm_pkg;
 
   // One buffered group, handed to the engine in task order
   typedef struct packed {
-    ivm_task_t                       task_info;
-    logic                            muted;
-    logic [1:0]                      buf_index;
-    logic signed [EXP_W-1:0]         group_exp;
+    ivm_task_t               task_info;
+    logic                    muted;
+    logic [1:0]              buf_index;
+    logic signed [EXP_W-1:0] group_exp;
   } ivm_group_t;
 
   typedef struct packed {
@@ -282,21 +280,19 @@ package ivm_pkg;
     ivm_group_t group_info;
   } ivm_group_req_t;
 
-  typedef struct packed {
-    logic ready;
-  } ivm_group_rsp_t;
+  typedef struct packed {logic ready;} ivm_group_rsp_t;
 
   // Normalized row beat read from the four-group buffer
   typedef struct packed {
-    logic                       valid;
-    logic [1:0]                 buf_index;
-    logic [CHAN_ROW_W-1:0]      row;
-    logic [1:0]                 beat;
+    logic                  valid;
+    logic [1:0]            buf_index;
+    logic [CHAN_ROW_W-1:0] row;
+    logic [1:0]            beat;
   } ivm_buf_rd_req_t;
 
   typedef struct packed {
-    logic                       valid;
-    logic [CHAN_DATA_W-1:0]     data;
+    logic                   valid;
+    logic [CHAN_DATA_W-1:0] data;
   } ivm_buf_rd_rsp_t;
 
   // Buffer entry handed back once its rows are loaded, in order
@@ -318,63 +314,63 @@ package ivm_pkg;
 
   // One uplink exponent per active layer, indexed by k
   typedef struct packed {
-    logic                                 muted;
-    logic [MAX_LAYER-1:0]                 own_mask;
-    logic [MAX_LAYER-1:0][LANE_W-1:0]     layer_map;
-    ivm_exp_t                             dl_exp;
-    ivm_exp_t [MAX_LAYER-1:0]             ul_exp;
-    logic [MAX_LAYER-1:0]                 collapsed;
-    logic [NULL_W:0]                      rank;
+    logic                             muted;
+    logic [MAX_LAYER-1:0]             own_mask;
+    logic [MAX_LAYER-1:0][LANE_W-1:0] layer_map;
+    ivm_exp_t                         dl_exp;
+    ivm_exp_t [MAX_LAYER-1:0]         ul_exp;
+    logic [MAX_LAYER-1:0]             collapsed;
+    logic [NULL_W:0]                  rank;
   } ivm_side_t;
 
   localparam int SIDE_W = $bits(ivm_side_t);
 
   typedef struct packed {
-    logic                         valid;
-    logic                         bank;
-    logic [SLOT_W-1:0]            slot;
-    ivm_dir_e                     dir;
-    logic [GROUP_W-1:0]           group;
-    logic [LAYER_W-1:0]           layer;
-    logic [WS_QUARTER_W-1:0]      quarter;
-    logic [WS_WORD_W-1:0]         data;
+    logic                    valid;
+    logic                    bank;
+    logic [SLOT_W-1:0]       slot;
+    ivm_dir_e                dir;
+    logic [GROUP_W-1:0]      group;
+    logic [LAYER_W-1:0]      layer;
+    logic [WS_QUARTER_W-1:0] quarter;
+    logic [WS_WORD_W-1:0]    data;
   } ivm_ws_wr_t;
 
   // Written last for a group, it marks the group scheduled in the bank
   typedef struct packed {
-    logic                                 valid;
-    logic                                 bank;
-    logic [SLOT_W-1:0]                    slot;
-    logic [GROUP_W-1:0]                   group;
-    ivm_side_t                            side;
-    logic [MAX_LAYER-1:0][GAIN_W-1:0]     gain;
-    logic [MAX_LAYER-1:0][GAIN_W-1:0]     error;
+    logic                             valid;
+    logic                             bank;
+    logic [SLOT_W-1:0]                slot;
+    logic [GROUP_W-1:0]               group;
+    ivm_side_t                        side;
+    logic [MAX_LAYER-1:0][GAIN_W-1:0] gain;
+    logic [MAX_LAYER-1:0][GAIN_W-1:0] error;
   } ivm_side_wr_t;
 
   typedef struct packed {
-    logic                         valid;
-    logic                         bank;
-    ivm_dir_e                     dir;
-    logic [GROUP_W-1:0]           group;
-    logic [LAYER_W-1:0]           layer;
-    logic [WS_QUARTER_W-1:0]      quarter;
+    logic                    valid;
+    logic                    bank;
+    ivm_dir_e                dir;
+    logic [GROUP_W-1:0]      group;
+    logic [LAYER_W-1:0]      layer;
+    logic [WS_QUARTER_W-1:0] quarter;
   } ivm_ws_rd_req_t;
 
   typedef struct packed {
-    logic                         valid;
-    logic [WS_WORD_W-1:0]         data;
+    logic                 valid;
+    logic [WS_WORD_W-1:0] data;
   } ivm_ws_rd_rsp_t;
 
   typedef struct packed {
-    logic                         valid;
-    logic                         bank;
-    logic [GROUP_W-1:0]           group;
+    logic               valid;
+    logic               bank;
+    logic [GROUP_W-1:0] group;
   } ivm_side_rd_req_t;
 
   typedef struct packed {
-    logic                         valid;
-    logic                         scheduled;
-    ivm_side_t                    side;
+    logic      valid;
+    logic      scheduled;
+    ivm_side_t side;
   } ivm_side_rd_rsp_t;
 
   // Per-bank sums of the uplink gain and error over its scheduled groups
@@ -394,44 +390,44 @@ package ivm_pkg;
   } ivm_bank_state_e;
 
   typedef struct packed {
-    ivm_bank_state_e      state;
-    logic [SLOT_W-1:0]    slot;
-    logic                 clear;
+    ivm_bank_state_e   state;
+    logic [SLOT_W-1:0] slot;
+    logic              clear;
   } ivm_bank_ctrl_t;
 
   // Group written into a bank, as accepted by the weight store
   typedef struct packed {
-    logic                 valid;
-    logic                 bank;
-    logic [SLOT_W-1:0]    slot;
-    logic [GROUP_W-1:0]   group;
+    logic               valid;
+    logic               bank;
+    logic [SLOT_W-1:0]  slot;
+    logic [GROUP_W-1:0] group;
   } ivm_group_done_t;
 
   // Weights-only build: every write of the bank's slot has been answered
   typedef struct packed {
-    logic                 valid;
-    logic                 bank;
+    logic valid;
+    logic bank;
   } ivm_bank_release_t;
 
   // Symbol start on one stream, asking which bank serves it
   typedef struct packed {
-    logic                 valid;
-    ivm_dir_e             dir;
-    logic [SLOT_W-1:0]    slot;
+    logic              valid;
+    ivm_dir_e          dir;
+    logic [SLOT_W-1:0] slot;
   } ivm_sym_req_t;
 
   typedef struct packed {
-    logic                 ready;
-    logic                 valid;
-    logic                 bank_valid;
-    logic                 bank;
-    logic                 stale;
+    logic ready;
+    logic valid;
+    logic bank_valid;
+    logic bank;
+    logic stale;
   } ivm_sym_rsp_t;
 
   // Symbol finished on one stream, after its last weight read
   typedef struct packed {
-    logic                 valid;
-    ivm_dir_e             dir;
+    logic     valid;
+    ivm_dir_e dir;
   } ivm_sym_end_t;
 
   // --------------------------------------------------------------------------
@@ -440,78 +436,78 @@ package ivm_pkg;
 
   // Read only by the weights-only build, so the inline build leaves them unused
   /* verilator lint_off UNUSEDPARAM */
-  localparam int AXI_ADDR_W       = 64;
-  localparam int AXI_DATA_W       = 512;
-  localparam int AXI_STRB_W       = AXI_DATA_W / 8;
-  localparam int AXI_ID_W         = 4;
-  localparam int AXI_LEN_W        = 8;
-  localparam int AXI_BEAT_SHIFT   = 6;
-  localparam int AXI_LINE_W       = AXI_ADDR_W - AXI_BEAT_SHIFT;
-  localparam int AXI_PAGE_BEATS   = 4096 >> AXI_BEAT_SHIFT;
+  localparam int AXI_ADDR_W = 64;
+  localparam int AXI_DATA_W = 512;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_ID_W = 4;
+  localparam int AXI_LEN_W = 8;
+  localparam int AXI_BEAT_SHIFT = 6;
+  localparam int AXI_LINE_W = AXI_ADDR_W - AXI_BEAT_SHIFT;
+  localparam int AXI_PAGE_BEATS = 4096 >> AXI_BEAT_SHIFT;
 
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [3:0] AXI_CACHE_BUF  = 4'b0011;
+  localparam logic [3:0] AXI_CACHE_BUF = 4'b0011;
   localparam logic [3:0] AXI_CACHE_WRITE = 4'b0010;
-  localparam logic [1:0] AXI_RESP_OKAY  = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
 
-  localparam int AXI_WRITE_BURST  = 16;
+  localparam int AXI_WRITE_BURST = 16;
   localparam int AXI_WRITE_OUTSTANDING = 8;
-  localparam int AXI_READ_BURST   = 4;
-  localparam int RING_INDEX_W     = 16;
+  localparam int AXI_READ_BURST = 4;
+  localparam int RING_INDEX_W = 16;
   localparam int DESC_TRACK_DEPTH = 32;
 
   // Status record outcomes
-  localparam logic [1:0] AXIM_STATUS_OK         = 2'd0;
+  localparam logic [1:0] AXIM_STATUS_OK = 2'd0;
   localparam logic [1:0] AXIM_STATUS_WRITE_FAIL = 2'd1;
   localparam logic [1:0] AXIM_STATUS_FETCH_FAIL = 2'd2;
   localparam logic [1:0] AXIM_STATUS_INCOMPLETE = 2'd3;
 
   // Group numbers logged with AXI errors that hit no group record
-  localparam logic [GROUP_W-1:0] AXIM_GROUP_FETCH  = 7'd126;
+  localparam logic [GROUP_W-1:0] AXIM_GROUP_FETCH = 7'd126;
   localparam logic [GROUP_W-1:0] AXIM_GROUP_STATUS = 7'd127;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef struct packed {
-    logic [AXI_ID_W-1:0]    id;
-    logic [AXI_ADDR_W-1:0]  addr;
-    logic [AXI_LEN_W-1:0]   len;
-    logic [2:0]             size;
-    logic [1:0]             burst;
-    logic                   lock;
-    logic [3:0]             cache;
-    logic [2:0]             prot;
-    logic [3:0]             qos;
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic                  lock;
+    logic [3:0]            cache;
+    logic [2:0]            prot;
+    logic [3:0]            qos;
   } ivm_axi_addr_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]  data;
-    logic [AXI_STRB_W-1:0]  strb;
-    logic                   last;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
   } ivm_axi_wdata_t;
 
   typedef struct packed {
-    logic                   aw_valid;
-    ivm_axi_addr_t          aw;
-    logic                   w_valid;
-    ivm_axi_wdata_t         w;
-    logic                   b_ready;
-    logic                   ar_valid;
-    ivm_axi_addr_t          ar;
-    logic                   r_ready;
+    logic           aw_valid;
+    ivm_axi_addr_t  aw;
+    logic           w_valid;
+    ivm_axi_wdata_t w;
+    logic           b_ready;
+    logic           ar_valid;
+    ivm_axi_addr_t  ar;
+    logic           r_ready;
   } ivm_axi_req_t;
 
   typedef struct packed {
-    logic                   aw_ready;
-    logic                   w_ready;
-    logic                   b_valid;
-    logic [AXI_ID_W-1:0]    b_id;
-    logic [1:0]             b_resp;
-    logic                   ar_ready;
-    logic                   r_valid;
-    logic [AXI_ID_W-1:0]    r_id;
-    logic [AXI_DATA_W-1:0]  r_data;
-    logic [1:0]             r_resp;
-    logic                   r_last;
+    logic                  aw_ready;
+    logic                  w_ready;
+    logic                  b_valid;
+    logic [AXI_ID_W-1:0]   b_id;
+    logic [1:0]            b_resp;
+    logic                  ar_ready;
+    logic                  r_valid;
+    logic [AXI_ID_W-1:0]   r_id;
+    logic [AXI_DATA_W-1:0] r_data;
+    logic [1:0]            r_resp;
+    logic                  r_last;
   } ivm_axi_rsp_t;
 
   // Beats of a group record, and the status record beat
@@ -525,10 +521,10 @@ package ivm_pkg;
   } ivm_axim_beat_e;
 
   typedef struct packed {
-    logic                    valid;
-    ivm_axim_beat_e          kind;
-    logic                    read;
-    logic                    last;
+    logic           valid;
+    ivm_axim_beat_e kind;
+    logic           read;
+    logic           last;
   } ivm_axim_beat_t;
 
   // Fields of a status record
@@ -574,21 +570,21 @@ package ivm_pkg;
   // Vector engine operations
   // --------------------------------------------------------------------------
 
-  localparam int VEC_ELEM_W   = 18;
-  localparam int VEC_DOT_W    = 48;
-  localparam int VEC_POWER_W  = 40;
-  localparam int VEC_ROW_W    = 7;
-  localparam int VEC_SHIFT_W  = 6;
-  localparam int VEC_TAG_W    = 8;
-  localparam int VEC_LANE_Q   = 16;
+  localparam int VEC_ELEM_W = 18;
+  localparam int VEC_DOT_W = 48;
+  localparam int VEC_POWER_W = 40;
+  localparam int VEC_ROW_W = 7;
+  localparam int VEC_SHIFT_W = 6;
+  localparam int VEC_TAG_W = 8;
+  localparam int VEC_LANE_Q = 16;
 
   // Row file map
-  localparam int ROW_BASIS    = 0;
-  localparam int ROW_OWN0     = 8;
-  localparam int ROW_OWN1     = 24;
-  localparam int ROW_DL       = 40;
-  localparam int ROW_UL       = 56;
-  localparam int NUM_ROW      = 72;
+  localparam int ROW_BASIS = 0;
+  localparam int ROW_OWN0 = 8;
+  localparam int ROW_OWN1 = 24;
+  localparam int ROW_DL = 40;
+  localparam int ROW_UL = 56;
+  localparam int NUM_ROW = 72;
 
   typedef enum logic [2:0] {
     VOP_DOT    = 3'd0,
@@ -601,29 +597,29 @@ package ivm_pkg;
   } ivm_vop_e;
 
   typedef struct packed {
-    logic                                     valid;
-    ivm_vop_e                                 op;
-    logic [VEC_ROW_W-1:0]                     row_a;
-    logic [VEC_ROW_W-1:0]                     row_b;
-    logic signed [VEC_ELEM_W-1:0]             coef_re;
-    logic signed [VEC_ELEM_W-1:0]             coef_im;
-    logic [VEC_SHIFT_W-1:0]                   shift;
-    logic                                     first;
-    logic                                     last;
-    logic [1:0]                               quarter;
-    logic [VEC_LANE_Q-1:0][2*VEC_ELEM_W-1:0]  data;
-    logic [VEC_TAG_W-1:0]                     tag;
+    logic                                    valid;
+    ivm_vop_e                                op;
+    logic [VEC_ROW_W-1:0]                    row_a;
+    logic [VEC_ROW_W-1:0]                    row_b;
+    logic signed [VEC_ELEM_W-1:0]            coef_re;
+    logic signed [VEC_ELEM_W-1:0]            coef_im;
+    logic [VEC_SHIFT_W-1:0]                  shift;
+    logic                                    first;
+    logic                                    last;
+    logic [1:0]                              quarter;
+    logic [VEC_LANE_Q-1:0][2*VEC_ELEM_W-1:0] data;
+    logic [VEC_TAG_W-1:0]                    tag;
   } ivm_vop_req_t;
 
   typedef struct packed {
-    logic                                     ready;
-    logic                                     valid;
-    ivm_vop_e                                 op;
-    logic [VEC_TAG_W-1:0]                     tag;
-    logic signed [VEC_DOT_W-1:0]              dot_re;
-    logic signed [VEC_DOT_W-1:0]              dot_im;
-    logic [VEC_POWER_W-1:0]                   power_max;
-    logic [VEC_LANE_Q-1:0][2*VEC_ELEM_W-1:0]  data;
+    logic                                    ready;
+    logic                                    valid;
+    ivm_vop_e                                op;
+    logic [VEC_TAG_W-1:0]                    tag;
+    logic signed [VEC_DOT_W-1:0]             dot_re;
+    logic signed [VEC_DOT_W-1:0]             dot_im;
+    logic [VEC_POWER_W-1:0]                  power_max;
+    logic [VEC_LANE_Q-1:0][2*VEC_ELEM_W-1:0] data;
   } ivm_vop_rsp_t;
 
   // --------------------------------------------------------------------------
@@ -631,13 +627,13 @@ package ivm_pkg;
   // --------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDPARAM */
-  localparam int ENG_VEC      = 0;
-  localparam int ENG_LOAD     = 1;
-  localparam int ENG_ORTH     = 2;
-  localparam int ENG_PROJ     = 3;
-  localparam int ENG_GRAM     = 4;
-  localparam int ENG_CHOL     = 5;
-  localparam int ENG_SOLVE    = 6;
+  localparam int ENG_VEC = 0;
+  localparam int ENG_LOAD = 1;
+  localparam int ENG_ORTH = 2;
+  localparam int ENG_PROJ = 3;
+  localparam int ENG_GRAM = 4;
+  localparam int ENG_CHOL = 5;
+  localparam int ENG_SOLVE = 6;
   localparam int NUM_ENG_UNIT = 7;
   /* verilator lint_on UNUSEDPARAM */
 
@@ -646,8 +642,8 @@ package ivm_pkg;
   // --------------------------------------------------------------------------
 
   // Register space for column counters, above any preset's NUM_COLUMN
-  localparam int MAX_COLUMN   = 8;
-  localparam int PM_COUNT_W   = 32;
+  localparam int MAX_COLUMN = 8;
+  localparam int PM_COUNT_W = 32;
 
   typedef struct packed {
     logic force_on;
@@ -656,11 +652,11 @@ package ivm_pkg;
   } ivm_pm_ctrl_t;
 
   typedef struct packed {
-    logic [MAX_COLUMN-1:0]                    column_enable;
-    logic [NUM_ENG_UNIT-1:0]                  unit_enable;
-    logic [PM_COUNT_W-1:0]                    window;
-    logic [MAX_COLUMN-1:0][PM_COUNT_W-1:0]    column_cycles;
-    logic [NUM_ENG_UNIT-1:0][PM_COUNT_W-1:0]  unit_cycles;
+    logic [MAX_COLUMN-1:0]                   column_enable;
+    logic [NUM_ENG_UNIT-1:0]                 unit_enable;
+    logic [PM_COUNT_W-1:0]                   window;
+    logic [MAX_COLUMN-1:0][PM_COUNT_W-1:0]   column_cycles;
+    logic [NUM_ENG_UNIT-1:0][PM_COUNT_W-1:0] unit_cycles;
   } ivm_pm_status_t;
 
   // --------------------------------------------------------------------------
@@ -681,21 +677,21 @@ package ivm_pkg;
   localparam int GRAM_W = 48;
 
   typedef struct packed {
-    logic [LAYER_W:0]             num_layer;
-    logic [GRAM_W-1:0]            dl_reg;
-    logic [GRAM_W-1:0]            ul_noise;
+    logic [LAYER_W:0]  num_layer;
+    logic [GRAM_W-1:0] dl_reg;
+    logic [GRAM_W-1:0] ul_noise;
   } ivm_gram_hdr_t;
 
   // Upper triangle, row-major, diagonal entries real
   typedef struct packed {
-    logic                         valid;
-    logic                         first;
-    logic                         last;
-    logic [LAYER_W-1:0]           row;
-    logic [LAYER_W-1:0]           col;
-    logic signed [GRAM_W-1:0]     re;
-    logic signed [GRAM_W-1:0]     im;
-    ivm_gram_hdr_t                hdr;
+    logic                     valid;
+    logic                     first;
+    logic                     last;
+    logic [LAYER_W-1:0]       row;
+    logic [LAYER_W-1:0]       col;
+    logic signed [GRAM_W-1:0] re;
+    logic signed [GRAM_W-1:0] im;
+    ivm_gram_hdr_t            hdr;
   } ivm_gram_entry_t;
 
   // --------------------------------------------------------------------------
@@ -703,41 +699,41 @@ package ivm_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    ivm_err_evt_t         err;
-    logic                 late_job;
-    logic                 desc_reject;
-    logic                 slot_ready;
-    logic                 dl_swap;
-    logic                 ul_swap;
+    ivm_err_evt_t            err;
+    logic                    late_job;
+    logic                    desc_reject;
+    logic                    slot_ready;
+    logic                    dl_swap;
+    logic                    ul_swap;
     logic [DESC_LEVEL_W-1:0] queue_level;
-    ivm_bank_state_e [1:0] bank_state;
-    logic [1:0][SLOT_W-1:0] bank_slot;
-    logic                 dl_bank_valid;
-    logic                 dl_bank;
-    logic                 ul_bank_valid;
-    logic                 ul_bank;
-    logic [SLOT_W-1:0]    dl_slot;
-    logic [SLOT_W-1:0]    ul_slot;
+    ivm_bank_state_e [1:0]   bank_state;
+    logic [1:0][SLOT_W-1:0]  bank_slot;
+    logic                    dl_bank_valid;
+    logic                    dl_bank;
+    logic                    ul_bank_valid;
+    logic                    ul_bank;
+    logic [SLOT_W-1:0]       dl_slot;
+    logic [SLOT_W-1:0]       ul_slot;
   } ivm_seq_status_t;
 
   typedef struct packed {
-    ivm_err_evt_t         err;
-    logic                 malformed;
+    ivm_err_evt_t err;
+    logic         malformed;
   } ivm_ingest_status_t;
 
   typedef struct packed {
-    logic                 busy;
-    logic [NULL_W:0]      rank_drops;
-    logic [LAYER_W:0]     collapsed_layers;
-    logic [LAYER_W+1:0]   pivot_hits;
+    logic               busy;
+    logic [NULL_W:0]    rank_drops;
+    logic [LAYER_W:0]   collapsed_layers;
+    logic [LAYER_W+1:0] pivot_hits;
   } ivm_engine_status_t;
 
   typedef struct packed {
-    ivm_err_evt_t                     err;
-    logic [MAX_ANT_PORT-1:0]          sat_ant;
-    logic [NUM_LANE-1:0]              sat_layer;
-    logic                             sinr_valid;
-    logic [NUM_LANE-1:0][SINR_W-1:0]  sinr;
+    ivm_err_evt_t                    err;
+    logic [MAX_ANT_PORT-1:0]         sat_ant;
+    logic [NUM_LANE-1:0]             sat_layer;
+    logic                            sinr_valid;
+    logic [NUM_LANE-1:0][SINR_W-1:0] sinr;
   } ivm_apply_status_t;
 
 endpackage

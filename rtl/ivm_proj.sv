@@ -12,22 +12,22 @@ module ivm_proj
     parameter type      vop_req_t    = ivm_pkg::ivm_vop_req_t,
     parameter type      vop_rsp_t    = ivm_pkg::ivm_vop_rsp_t
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Only the collapse ratio is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctrl_t                ctrl_i,
-    input  engine_job_t          job_i,
+    input  ctrl_t                       ctrl_i,
+    input  engine_job_t                 job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                 job_ready_o,
-    output logic                 done_o,
-    input  logic [ MAX_NULL-1:0] basis_i,
-    output logic [MAX_LAYER-1:0] flagged_o,
-    output logic                 busy_o,
-    output vop_req_t             vop_req_o,
+    output logic                        job_ready_o,
+    output logic                        done_o,
+    input  logic        [ MAX_NULL-1:0] basis_i,
+    output logic        [MAX_LAYER-1:0] flagged_o,
+    output logic                        busy_o,
+    output vop_req_t                    vop_req_o,
     // Dot results and the response count are used, the rest is not
     /* verilator lint_off UNUSEDSIGNAL */
-    input  vop_rsp_t             vop_rsp_i
+    input  vop_rsp_t                    vop_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -35,11 +35,11 @@ module ivm_proj
   // Types
   // --------------------------------------------------------------------------
 
-  localparam int POWER_W    = 42;
-  localparam int COEF_W     = 18;
-  localparam int FLIGHT_W   = 5;
+  localparam int POWER_W = 42;
+  localparam int COEF_W = 18;
+  localparam int FLIGHT_W = 5;
   localparam int COEF_DEPTH = MAX_LAYER * MAX_NULL;
-  localparam int COEF_AW    = $clog2(COEF_DEPTH);
+  localparam int COEF_AW = $clog2(COEF_DEPTH);
 
   typedef logic [MAX_LAYER-1:0] user_mask_t;
   typedef logic [LAYER_W-1:0] user_t;
@@ -57,7 +57,7 @@ module ivm_proj
     null_t basis;
   } proj_tag_t;
 
-  localparam null_t POWER_ORIGINAL  = null_t'(0);
+  localparam null_t POWER_ORIGINAL = null_t'(0);
   localparam null_t POWER_PROJECTED = null_t'(1);
 
   localparam int TAG_BITS = $bits(proj_tag_t);
@@ -104,21 +104,21 @@ module ivm_proj
   // State
   // --------------------------------------------------------------------------
 
-  state_e                 state_q;
-  logic                   done_q;
-  logic                   copy_q;
-  user_mask_t             users_q;
-  null_mask_t             basis_q;
-  user_mask_t             user_left_q;
-  null_mask_t             basis_left_q;
-  logic                   power_sent_q;
-  user_mask_t             flagged_q;
-  logic [COEF_DEPTH-1:0]  coef_ready_q;
-  logic [POWER_W-1:0]     power_q[MAX_LAYER];
-  logic [FLIGHT_W-1:0]    flight_q;
+  state_e                      state_q;
+  logic                        done_q;
+  logic                        copy_q;
+  user_mask_t                  users_q;
+  null_mask_t                  basis_q;
+  user_mask_t                  user_left_q;
+  null_mask_t                  basis_left_q;
+  logic                        power_sent_q;
+  user_mask_t                  flagged_q;
+  logic       [COEF_DEPTH-1:0] coef_ready_q;
+  logic       [   POWER_W-1:0] power_q      [MAX_LAYER];
+  logic       [  FLIGHT_W-1:0] flight_q;
 
-  logic                   job_accept;
-  user_mask_t             job_users;
+  logic                        job_accept;
+  user_mask_t                  job_users;
 
   assign job_ready_o = (state_q == ST_IDLE) && !done_q;
   assign job_accept  = job_i.valid && job_ready_o;
@@ -138,12 +138,12 @@ module ivm_proj
   // Response side
   // --------------------------------------------------------------------------
 
-  proj_tag_t          rsp_tag;
-  logic               rsp_dot;
-  logic               rsp_coef;
-  logic               rsp_first;
-  logic               rsp_final;
-  logic [POWER_W-1:0] rsp_power;
+  proj_tag_t               rsp_tag;
+  logic                    rsp_dot;
+  logic                    rsp_coef;
+  logic                    rsp_first;
+  logic                    rsp_final;
+  logic      [POWER_W-1:0] rsp_power;
 
   assign rsp_tag   = proj_tag_t'(vop_rsp_i.tag[TAG_BITS-1:0]);
   assign rsp_dot   = vop_rsp_i.valid && (vop_rsp_i.op == VOP_DOT);
@@ -181,13 +181,13 @@ module ivm_proj
   );
 
   // Coefficients, stored by own user and basis row
-  logic                     coef_valid;
-  logic signed [COEF_W-1:0] coef_re;
-  logic signed [COEF_W-1:0] coef_im;
-  logic [VEC_SHIFT_W-1:0]   coef_shift;
-  logic [COEF_AW-1:0]       coef_waddr;
-  coef_word_t               coef_wdata;
-  coef_word_t               coef_rdata;
+  logic                          coef_valid;
+  logic signed [     COEF_W-1:0] coef_re;
+  logic signed [     COEF_W-1:0] coef_im;
+  logic        [VEC_SHIFT_W-1:0] coef_shift;
+  logic        [    COEF_AW-1:0] coef_waddr;
+  coef_word_t                    coef_wdata;
+  coef_word_t                    coef_rdata;
 
   ivm_basis_coef #(
       .tag_t(logic [COEF_AW-1:0])
@@ -243,18 +243,19 @@ module ivm_proj
   logic       update_last;
 
   assign issue_free = !vop_req_o.valid || vop_rsp_i.ready;
-  assign accepted   = vop_req_o.valid && vop_rsp_i.ready;
-  assign user       = lowest_user(user_left_q);
-  assign basis      = lowest_basis(basis_left_q);
-  assign user_next  = user_left_q & ~(user_mask_t'(1) << user);
+  assign accepted = vop_req_o.valid && vop_rsp_i.ready;
+  assign user = lowest_user(user_left_q);
+  assign basis = lowest_basis(basis_left_q);
+  assign user_next = user_left_q & ~(user_mask_t'(1) << user);
   assign basis_next = basis_left_q & ~(null_mask_t'(1) << basis);
 
   // Coefficient read one cycle ahead of its update
   assign update_issue = read_q && issue_free;
-  assign update_last  = (user_next == '0) && (basis_next == '0);
-  assign read_en      = (state_q == ST_UPDATES) && (basis_left_q != '0)
-                     && coef_ready_q[coef_address(user, basis)] && (!read_q || update_issue);
-  assign read_addr    = coef_address(user, basis);
+  assign update_last = (user_next == '0) && (basis_next == '0);
+  assign read_en = (state_q == ST_UPDATES) && (basis_left_q != '0) && coef_ready_q[coef_address(
+      user, basis
+  )] && (!read_q || update_issue);
+  assign read_addr = coef_address(user, basis);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,8 +313,10 @@ module ivm_proj
             vop_req_o.row_a <= own_row(user);
             if (!power_sent_q) begin
               vop_req_o.row_b <= own_row(user);
-              vop_req_o.tag   <= VEC_TAG_W'(proj_tag_t'{coef: 1'b0, user: user, basis: POWER_ORIGINAL});
-              power_sent_q    <= 1'b1;
+              vop_req_o.tag <= VEC_TAG_W'(proj_tag_t
+'{coef: 1'b0, user: user, basis: POWER_ORIGINAL}
+              );
+              power_sent_q <= 1'b1;
             end else begin
               vop_req_o.row_b <= basis_row(basis);
               vop_req_o.tag   <= VEC_TAG_W'(proj_tag_t'{coef: 1'b1, user: user, basis: basis});
@@ -324,8 +327,8 @@ module ivm_proj
               basis_left_q <= basis_q;
               user_left_q  <= user_next;
               if (user_next == '0) begin
-                user_left_q  <= users_q;
-                state_q      <= (basis_q == '0) ? ST_FINAL : ST_UPDATES;
+                user_left_q <= users_q;
+                state_q     <= (basis_q == '0) ? ST_FINAL : ST_UPDATES;
               end
             end
           end
@@ -366,13 +369,15 @@ module ivm_proj
         // Projected powers
         ST_FINAL: begin
           if (issue_free) begin
-            vop_req_o       <= '0;
+            vop_req_o <= '0;
             vop_req_o.valid <= 1'b1;
-            vop_req_o.op    <= VOP_DOT;
+            vop_req_o.op <= VOP_DOT;
             vop_req_o.row_a <= own_row(user);
             vop_req_o.row_b <= own_row(user);
-            vop_req_o.tag   <= VEC_TAG_W'(proj_tag_t'{coef: 1'b0, user: user, basis: POWER_PROJECTED});
-            user_left_q     <= user_next;
+            vop_req_o.tag <= VEC_TAG_W'(proj_tag_t
+'{coef: 1'b0, user: user, basis: POWER_PROJECTED}
+            );
+            user_left_q <= user_next;
             if (user_next == '0) begin
               state_q <= ST_COMPARE;
             end
@@ -435,28 +440,27 @@ module ivm_proj
                    job_accept |-> (job_users != '0) && !job_i.group_info.muted);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(vop_req_o));
+                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(
+      vop_req_o
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_rsp_i.valid |-> (flight_q != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) vop_rsp_i.valid |-> (flight_q != '0));
 
   // Every coefficient is written once per group, before its update reads it
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   coef_valid |-> !coef_ready_q[coef_waddr]);
+  assert property (@(posedge clk) disable iff (!rst_n) coef_valid |-> !coef_ready_q[coef_waddr]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   update_issue |-> coef_ready_q[coef_address(read_user_q, read_basis_q)]);
+  assert property (@(posedge clk) disable iff (!rst_n) update_issue |-> coef_ready_q[coef_address(
+      read_user_q, read_basis_q
+  )]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    (rsp_first || rsp_final) |-> (vop_rsp_i.dot_re >= 0)
                    && (vop_rsp_i.dot_re < (VEC_DOT_W'(1) <<< POWER_W)));
 
   // Only own rows of the job are flagged or written
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (flagged_q & ~users_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (flagged_q & ~users_q) == '0);
 
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  (state_q == ST_ZERO) && issue_free);
+  cover property (@(posedge clk) disable iff (!rst_n) (state_q == ST_ZERO) && issue_free);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -6,9 +6,9 @@
 module ivm_ram_1r1w
   import ivm_ram_pkg::*;
 #(
-    parameter int  WIDTH = 32,
-    parameter int  DEPTH = 64,
-    localparam int AW = $clog2(DEPTH)
+    parameter  int WIDTH = 32,
+    parameter  int DEPTH = 64,
+    localparam int AW    = $clog2(DEPTH)
 ) (
     input  logic             clk,
     input  logic             re,
@@ -28,14 +28,14 @@ module ivm_ram_1r1w
   generate
     if (USE_MACRO) begin : g_macro
 
-      localparam int MACRO       = pick_macro(RAM_1R1W, WIDTH, DEPTH);
+      localparam int MACRO = pick_macro(RAM_1R1W, WIDTH, DEPTH);
       localparam int MACRO_DEPTH = macro_depth(RAM_1R1W, MACRO);
       localparam int MACRO_WIDTH = macro_width(RAM_1R1W, MACRO);
-      localparam int MACRO_AW    = $clog2(MACRO_DEPTH);
-      localparam int ROWS        = tile_rows(RAM_1R1W, MACRO, DEPTH);
-      localparam int COLS        = tile_cols(RAM_1R1W, MACRO, WIDTH);
-      localparam int ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
-      localparam int PAD_W       = COLS * MACRO_WIDTH;
+      localparam int MACRO_AW = $clog2(MACRO_DEPTH);
+      localparam int ROWS = tile_rows(RAM_1R1W, MACRO, DEPTH);
+      localparam int COLS = tile_cols(RAM_1R1W, MACRO, WIDTH);
+      localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+      localparam int PAD_W = COLS * MACRO_WIDTH;
 
       // ----------------------------------------------------------------------
       // Tiling

@@ -15,7 +15,7 @@ package ivm_ram_pkg;
     RAM_1R1W = 1
   } ram_kind_e;
 
-  localparam int NUM_MACRO_1RW  = 9;
+  localparam int NUM_MACRO_1RW = 9;
   localparam int NUM_MACRO_1R1W = 3;
 
   // Arrays up to 4,096 bits stay in flops
@@ -129,7 +129,7 @@ package ivm_ram_pkg;
   // Smallest placed area. Each macro is charged its outline plus the 2 um
   // placement halo and a fixed 400 um^2 for pin access and straps, to avoid
   // hundreds of small macros where a few large ones fit.
-  localparam int     HALO_EDGE      = 400;
+  localparam int HALO_EDGE = 400;
   localparam longint MACRO_OVERHEAD = 64'd4_000_000;
 
   function automatic longint tile_cost(ram_kind_e kind, int index, int width, int depth);
@@ -137,8 +137,11 @@ package ivm_ram_pkg;
     longint size_y;
     size_x = longint'(macro_size_x(kind, index)) + longint'(HALO_EDGE);
     size_y = longint'(macro_size_y(kind, index)) + longint'(HALO_EDGE);
-    return longint'(tile_rows(kind, index, depth)) * longint'(tile_cols(kind, index, width))
-        * (size_x * size_y + MACRO_OVERHEAD);
+    return longint'(tile_rows(
+        kind, index, depth
+    )) * longint'(tile_cols(
+        kind, index, width
+    )) * (size_x * size_y + MACRO_OVERHEAD);
   endfunction
 
   // The first macro of lowest cost wins a tie

@@ -6,10 +6,10 @@
 module ivm_ratio_cmp
   import ivm_pkg::*;
 #(
-    parameter type tag_t   = logic,
-    localparam int POWER_W = 42,
-    localparam int RATIO_W = 16,
-    localparam int LATENCY = 4
+    parameter  type tag_t   = logic,
+    localparam int  POWER_W = 42,
+    localparam int  RATIO_W = 16,
+    localparam int  LATENCY = 4
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -30,17 +30,17 @@ module ivm_ratio_cmp
 
   // out_le = (2^16 part <= ratio whole), with the product split into three
   // 16 x 14 multiplies and one wide addition per stage
-  localparam int CHUNK_W   = 14;
+  localparam int CHUNK_W = 14;
   localparam int PART_PROD = RATIO_W + CHUNK_W;
-  localparam int LOW_W     = PART_PROD + CHUNK_W;
-  localparam int FULL_W    = POWER_W + RATIO_W;
+  localparam int LOW_W = PART_PROD + CHUNK_W;
+  localparam int FULL_W = POWER_W + RATIO_W;
 
   // --------------------------------------------------------------------------
   // Valid and tag pipeline
   // --------------------------------------------------------------------------
 
   logic [LATENCY-1:0] valid_q;
-  tag_t               tag_q[LATENCY];
+  tag_t               tag_q   [LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,12 +64,12 @@ module ivm_ratio_cmp
   logic [PART_PROD-1:0] s1_low_q;
   logic [PART_PROD-1:0] s1_mid_q;
   logic [PART_PROD-1:0] s1_high_q;
-  logic [POWER_W-1:0]   s1_part_q;
-  logic [LOW_W-1:0]     s2_low_q;
+  logic [  POWER_W-1:0] s1_part_q;
+  logic [    LOW_W-1:0] s2_low_q;
   logic [PART_PROD-1:0] s2_high_q;
-  logic [POWER_W-1:0]   s2_part_q;
-  logic [FULL_W-1:0]    s3_whole_q;
-  logic [POWER_W-1:0]   s3_part_q;
+  logic [  POWER_W-1:0] s2_part_q;
+  logic [   FULL_W-1:0] s3_whole_q;
+  logic [  POWER_W-1:0] s3_part_q;
   logic                 s4_le_q;
 
   always_ff @(posedge clk) begin

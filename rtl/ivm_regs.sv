@@ -47,74 +47,74 @@ module ivm_regs
   typedef logic [AXIL_ADDR_W-1:0] addr_t;
   typedef logic [AXIL_DATA_W-1:0] word_t;
 
-  localparam addr_t ADDR_ID             = 12'h000;
-  localparam addr_t ADDR_BUILD          = 12'h004;
-  localparam addr_t ADDR_CTRL           = 12'h008;
-  localparam addr_t ADDR_STATUS         = 12'h00C;
-  localparam addr_t ADDR_GROUP_ACTIVE   = 12'h010;
+  localparam addr_t ADDR_ID = 12'h000;
+  localparam addr_t ADDR_BUILD = 12'h004;
+  localparam addr_t ADDR_CTRL = 12'h008;
+  localparam addr_t ADDR_STATUS = 12'h00C;
+  localparam addr_t ADDR_GROUP_ACTIVE = 12'h010;
   localparam addr_t ADDR_RANK_THRESHOLD = 12'h014;
   localparam addr_t ADDR_COLLAPSE_RATIO = 12'h018;
-  localparam addr_t ADDR_PIVOT_FLOOR    = 12'h01C;
+  localparam addr_t ADDR_PIVOT_FLOOR = 12'h01C;
   localparam addr_t ADDR_DL_POWER_LIMIT = 12'h020;
-  localparam addr_t ADDR_WATCHDOG       = 12'h024;
-  localparam addr_t ADDR_SLOT_STATUS    = 12'h028;
-  localparam addr_t ADDR_IRQ_ENABLE     = 12'h030;
-  localparam addr_t ADDR_IRQ_STATUS     = 12'h034;
-  localparam addr_t ADDR_ERR_STATUS     = 12'h040;
-  localparam addr_t ADDR_ERR_FIRST      = 12'h044;
-  localparam addr_t ADDR_ERR_COUNT      = 12'h048;
-  localparam addr_t ADDR_CNT_BASE       = 12'h050;
-  localparam addr_t ADDR_PM_CTRL        = 12'h070;
-  localparam addr_t ADDR_PM_WINDOW      = 12'h074;
-  localparam addr_t ADDR_PM_CLEAR       = 12'h078;
-  localparam addr_t ADDR_PM_STATUS      = 12'h07C;
-  localparam addr_t ADDR_PM_COLUMN      = 12'h0C0;
-  localparam addr_t ADDR_PM_UNIT        = 12'h0E0;
-  localparam addr_t ADDR_SAT_ANT        = 12'h100;
-  localparam addr_t ADDR_SAT_LANE       = 12'h140;
-  localparam addr_t ADDR_SINR           = 12'h180;
-  localparam addr_t ADDR_DESC_DATA      = 12'h200;
-  localparam addr_t ADDR_DESC_PUSH      = 12'h240;
-  localparam addr_t ADDR_DESC_LEVEL     = 12'h244;
+  localparam addr_t ADDR_WATCHDOG = 12'h024;
+  localparam addr_t ADDR_SLOT_STATUS = 12'h028;
+  localparam addr_t ADDR_IRQ_ENABLE = 12'h030;
+  localparam addr_t ADDR_IRQ_STATUS = 12'h034;
+  localparam addr_t ADDR_ERR_STATUS = 12'h040;
+  localparam addr_t ADDR_ERR_FIRST = 12'h044;
+  localparam addr_t ADDR_ERR_COUNT = 12'h048;
+  localparam addr_t ADDR_CNT_BASE = 12'h050;
+  localparam addr_t ADDR_PM_CTRL = 12'h070;
+  localparam addr_t ADDR_PM_WINDOW = 12'h074;
+  localparam addr_t ADDR_PM_CLEAR = 12'h078;
+  localparam addr_t ADDR_PM_STATUS = 12'h07C;
+  localparam addr_t ADDR_PM_COLUMN = 12'h0C0;
+  localparam addr_t ADDR_PM_UNIT = 12'h0E0;
+  localparam addr_t ADDR_SAT_ANT = 12'h100;
+  localparam addr_t ADDR_SAT_LANE = 12'h140;
+  localparam addr_t ADDR_SINR = 12'h180;
+  localparam addr_t ADDR_DESC_DATA = 12'h200;
+  localparam addr_t ADDR_DESC_PUSH = 12'h240;
+  localparam addr_t ADDR_DESC_LEVEL = 12'h244;
 
   // Weights-only build
-  localparam addr_t ADDR_RING_BASE_LO   = 12'h080;
-  localparam addr_t ADDR_RING_BASE_HI   = 12'h084;
-  localparam addr_t ADDR_RING_SIZE      = 12'h088;
-  localparam addr_t ADDR_RING_PROD      = 12'h08C;
-  localparam addr_t ADDR_RING_CONS      = 12'h090;
+  localparam addr_t ADDR_RING_BASE_LO = 12'h080;
+  localparam addr_t ADDR_RING_BASE_HI = 12'h084;
+  localparam addr_t ADDR_RING_SIZE = 12'h088;
+  localparam addr_t ADDR_RING_PROD = 12'h08C;
+  localparam addr_t ADDR_RING_CONS = 12'h090;
   localparam addr_t ADDR_STATUS_BASE_LO = 12'h094;
   localparam addr_t ADDR_STATUS_BASE_HI = 12'h098;
-  localparam addr_t ADDR_STATUS_SIZE    = 12'h09C;
-  localparam addr_t ADDR_STATUS_COUNT   = 12'h0A0;
-  localparam addr_t ADDR_AXI_STATUS     = 12'h0A4;
-  localparam addr_t ADDR_AXI_CTRL       = 12'h0A8;
+  localparam addr_t ADDR_STATUS_SIZE = 12'h09C;
+  localparam addr_t ADDR_STATUS_COUNT = 12'h0A0;
+  localparam addr_t ADDR_AXI_STATUS = 12'h0A4;
+  localparam addr_t ADDR_AXI_CTRL = 12'h0A8;
 
   localparam word_t ID_VALUE = 32'h4956_0100;
 
   localparam word_t RANK_THRESHOLD_RESET = 32'h0000_0100;
   localparam word_t COLLAPSE_RATIO_RESET = 32'h0000_0100;
-  localparam word_t PIVOT_FLOOR_RESET    = 32'h0000_0100;
+  localparam word_t PIVOT_FLOOR_RESET = 32'h0000_0100;
   localparam word_t DL_POWER_LIMIT_RESET = 32'h0000_4000;
-  localparam word_t WATCHDOG_RESET       = 32'h0000_4000;
-  localparam word_t PM_CTRL_RESET        = 32'h0000_0002;
+  localparam word_t WATCHDOG_RESET = 32'h0000_4000;
+  localparam word_t PM_CTRL_RESET = 32'h0000_0002;
 
   // Counters in address order: ERR_COUNT, seven event counters, SAT_ANT, SAT_LANE
-  localparam int CNT_ERR       = 0;
-  localparam int CNT_LATE      = 1;
-  localparam int CNT_REJECT    = 2;
+  localparam int CNT_ERR = 0;
+  localparam int CNT_LATE = 1;
+  localparam int CNT_REJECT = 2;
   localparam int CNT_MALFORMED = 3;
-  localparam int CNT_RANK      = 4;
-  localparam int CNT_COLLAPSE  = 5;
-  localparam int CNT_PIVOT     = 6;
-  localparam int CNT_SAT       = 7;
-  localparam int CNT_SAT_ANT   = 8;
-  localparam int CNT_SAT_LANE  = CNT_SAT_ANT + MAX_ANT_PORT;
-  localparam int NUM_CNT       = CNT_SAT_LANE + NUM_LANE;
-  localparam int INC_W         = 6;
+  localparam int CNT_RANK = 4;
+  localparam int CNT_COLLAPSE = 5;
+  localparam int CNT_PIVOT = 6;
+  localparam int CNT_SAT = 7;
+  localparam int CNT_SAT_ANT = 8;
+  localparam int CNT_SAT_LANE = CNT_SAT_ANT + MAX_ANT_PORT;
+  localparam int NUM_CNT = CNT_SAT_LANE + NUM_LANE;
+  localparam int INC_W = 6;
 
   localparam int NUM_ERR_SOURCE = 6;
-  localparam int WORD_BYTES     = AXIL_DATA_W / 8;
+  localparam int WORD_BYTES = AXIL_DATA_W / 8;
 
   typedef logic [INC_W-1:0] inc_t;
 
@@ -224,12 +224,12 @@ module ivm_regs
   word_t pm_ctrl_q;
 
   // Only the defined bits are kept, so unused bits read as zero
-  localparam word_t CTRL_BITS         = 32'h0000_0001;
+  localparam word_t CTRL_BITS = 32'h0000_0001;
   localparam word_t GROUP_ACTIVE_BITS = 32'h0000_007F;
-  localparam word_t HALF_BITS         = 32'h0000_FFFF;
-  localparam word_t WATCHDOG_BITS     = 32'h00FF_FFFF;
-  localparam word_t IRQ_BITS          = 32'h0000_000F;
-  localparam word_t PM_CTRL_BITS      = 32'h0000_0003;
+  localparam word_t HALF_BITS = 32'h0000_FFFF;
+  localparam word_t WATCHDOG_BITS = 32'h00FF_FFFF;
+  localparam word_t IRQ_BITS = 32'h0000_000F;
+  localparam word_t PM_CTRL_BITS = 32'h0000_0003;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,7 +334,7 @@ module ivm_regs
   // Ring and status area, weights-only build
   // --------------------------------------------------------------------------
 
-  localparam word_t LINE_BITS  = 32'hFFFF_FFC0;
+  localparam word_t LINE_BITS = 32'hFFFF_FFC0;
   localparam word_t INDEX_BITS = 32'h0000_FFFF;
   localparam word_t AXI_CTRL_BITS = 32'h0000_0001;
 
@@ -546,7 +546,7 @@ module ivm_regs
   // Saturation flags of all ports and lanes, summed in two registered steps
   // of two adder levels each, so CNT_SATURATION counts two cycles after the
   // per-port and per-lane counters
-  localparam int NUM_SAT      = MAX_ANT_PORT + NUM_LANE;
+  localparam int NUM_SAT = MAX_ANT_PORT + NUM_LANE;
   localparam int NUM_SAT_QUAD = NUM_SAT / 4;
 
   logic [     NUM_SAT-1:0]      sat_flags;
@@ -740,28 +740,28 @@ module ivm_regs
         mapped = 1'b0;
         for (int index = 0; index < NUM_CNT; index++) begin
           read_data |= (addr == counter_addr(index)) ? counter_q[index] : '0;
-          mapped    |= (addr == counter_addr(index));
+          mapped |= (addr == counter_addr(index));
         end
         for (int lane = 0; lane < NUM_LANE; lane++) begin
           read_data |= (addr == ADDR_SINR + addr_t'(4 * lane)) ?
                        word_t'({sinr_valid_q, sinr_q[lane]}) : '0;
-          mapped    |= (addr == ADDR_SINR + addr_t'(4 * lane));
+          mapped |= (addr == ADDR_SINR + addr_t'(4 * lane));
         end
         for (int word = 0; word < DESC_WORDS; word++) begin
           read_data |= (addr == ADDR_DESC_DATA + addr_t'(4 * word)) ? desc_data_q[word] : '0;
-          mapped    |= (addr == ADDR_DESC_DATA + addr_t'(4 * word));
+          mapped |= (addr == ADDR_DESC_DATA + addr_t'(4 * word));
         end
         read_data |= weights_data;
-        mapped    |= weights_mapped;
+        mapped |= weights_mapped;
         for (int column = 0; column < MAX_COLUMN; column++) begin
           read_data |= (addr == ADDR_PM_COLUMN + addr_t'(4 * column)) ?
                        pm_status_i.column_cycles[column] : '0;
-          mapped    |= (addr == ADDR_PM_COLUMN + addr_t'(4 * column));
+          mapped |= (addr == ADDR_PM_COLUMN + addr_t'(4 * column));
         end
         for (int unit = 0; unit < NUM_ENG_UNIT; unit++) begin
           read_data |= (addr == ADDR_PM_UNIT + addr_t'(4 * unit)) ?
                        pm_status_i.unit_cycles[unit] : '0;
-          mapped    |= (addr == ADDR_PM_UNIT + addr_t'(4 * unit));
+          mapped |= (addr == ADDR_PM_UNIT + addr_t'(4 * unit));
         end
       end
     endcase

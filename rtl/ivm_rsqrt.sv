@@ -8,38 +8,38 @@ module ivm_rsqrt
 #(
     // No preset changes the arithmetic
     /* verilator lint_off UNUSEDPARAM */
-    parameter ivm_cfg_t CFG     = CFG_FULL,
+    parameter  ivm_cfg_t CFG     = CFG_FULL,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int       IN_W    = 48,
-    parameter type      tag_t   = logic,
-    localparam int      Y_W     = 17,
-    localparam int      K_W     = $clog2(IN_W / 2 + 1),
-    localparam int      LATENCY = 8
+    parameter  int       IN_W    = 48,
+    parameter  type      tag_t   = logic,
+    localparam int       Y_W     = 17,
+    localparam int       K_W     = $clog2(IN_W / 2 + 1),
+    localparam int       LATENCY = 8
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             in_valid_i,
-    input  logic [ IN_W-1:0] in_x_i,
-    input  tag_t             in_tag_i,
-    output logic             out_valid_o,
-    output logic [  Y_W-1:0] out_y_o,
-    output logic [  K_W-1:0] out_k_o,
-    output tag_t             out_tag_o
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            in_valid_i,
+    input  logic [IN_W-1:0] in_x_i,
+    input  tag_t            in_tag_i,
+    output logic            out_valid_o,
+    output logic [ Y_W-1:0] out_y_o,
+    output logic [ K_W-1:0] out_k_o,
+    output tag_t            out_tag_o
 );
 
   // --------------------------------------------------------------------------
   // Formats
   // --------------------------------------------------------------------------
 
-  localparam int M_W     = 17;
+  localparam int M_W = 17;
   localparam int INDEX_W = 9;
-  localparam int LEN_W   = $clog2(IN_W + 1);
-  localparam int U_W     = 18;
-  localparam int T_W     = 18;
-  localparam int PROD_W  = 35;
+  localparam int LEN_W = $clog2(IN_W + 1);
+  localparam int U_W = 18;
+  localparam int T_W = 18;
+  localparam int PROD_W = 35;
 
-  localparam logic [Y_W-1:0] Y_MAX   = {Y_W{1'b1}};
-  localparam logic [T_W-1:0] THREE   = T_W'(3 << 16);
+  localparam logic [Y_W-1:0] Y_MAX = {Y_W{1'b1}};
+  localparam logic [T_W-1:0] THREE = T_W'(3 << 16);
   localparam logic [PROD_W-1:0] HALF = PROD_W'(1 << 16);
 
   typedef logic [M_W-1:0] mant_t;
@@ -51,7 +51,7 @@ module ivm_rsqrt
   // --------------------------------------------------------------------------
 
   logic [LATENCY-1:0] valid_q;
-  tag_t               tag_q [LATENCY];
+  tag_t               tag_q   [LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,8 +102,8 @@ module ivm_rsqrt
 
   // The mantissa keeps 17 bits, so the shift is a left shift for short
   // inputs and a truncating right shift for long ones
-  logic [LEN_W:0] twice_k;
-  mant_t          mantissa;
+  logic  [LEN_W:0] twice_k;
+  mant_t           mantissa;
 
   assign twice_k  = (LEN_W + 1)'({s1_k_q, 1'b0});
   assign mantissa = M_W'({s1_x_q, M_W'(0)} >> twice_k);
@@ -147,15 +147,15 @@ module ivm_rsqrt
 
   logic [M_W+Y_W-1:0] product_u;
   logic [U_W+Y_W-1:0] product_p;
-  logic [PROD_W-1:0]  product_y;
+  logic [ PROD_W-1:0] product_y;
 
   assign product_u = s3_m_q * s3_y0_q;
 
   // u can exceed 2^17 by a few parts in 10^4 near x = 1
   logic [U_W-1:0] s4_u_q;
-  y_t    s4_y0_q;
-  k_t    s4_k_q;
-  logic  s4_zero_q;
+  y_t             s4_y0_q;
+  k_t             s4_k_q;
+  logic           s4_zero_q;
 
   always_ff @(posedge clk) begin
     s4_u_q    <= U_W'(product_u >> 16);
@@ -233,8 +233,7 @@ module ivm_rsqrt
   assert property (@(posedge clk) disable iff (!rst_n)
                    valid_q[4] && !s5_zero_q |-> (s5_p_q > T_W'(63 << 10)) && (s5_p_q < T_W'(65 << 10)));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid_o |-> out_y_o >= y_t'(1 << 16));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> out_y_o >= y_t'(1 << 16));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

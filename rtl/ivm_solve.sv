@@ -16,36 +16,36 @@ module ivm_solve
     parameter type      ws_wr_t      = ivm_pkg::ivm_ws_wr_t,
     parameter type      side_wr_t    = ivm_pkg::ivm_side_wr_t
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  ctrl_t       ctrl_i,
-    input  gram_entry_t gram_i,
-    output logic        factor_ready_o,
-    input  engine_job_t job_i,
-    output logic        job_ready_o,
-    output logic        done_o,
-    output vop_req_t    vop_req_o,
-    input  vop_rsp_t    vop_rsp_i,
-    output ws_wr_t      ws_wr_o,
-    output side_wr_t    side_wr_o,
-    output logic [5:0]  pivot_hits_o,
-    output logic        chol_active_o,
-    input  logic        chol_clk_en_i
+    input  logic              clk,
+    input  logic              rst_n,
+    input  ctrl_t             ctrl_i,
+    input  gram_entry_t       gram_i,
+    output logic              factor_ready_o,
+    input  engine_job_t       job_i,
+    output logic              job_ready_o,
+    output logic              done_o,
+    output vop_req_t          vop_req_o,
+    input  vop_rsp_t          vop_rsp_i,
+    output ws_wr_t            ws_wr_o,
+    output side_wr_t          side_wr_o,
+    output logic        [5:0] pivot_hits_o,
+    output logic              chol_active_o,
+    input  logic              chol_clk_en_i
 );
 
   // --------------------------------------------------------------------------
   // Sizes and types
   // --------------------------------------------------------------------------
 
-  localparam int NL          = CFG.NUM_LAYER;
-  localparam int NQ          = CFG.NUM_ANT / WS_ANT_WORD;
-  localparam int TRI         = tri_size(NL);
-  localparam int TRI_AW      = $clog2(TRI);
-  localparam int PENDING_W   = 8;
+  localparam int NL = CFG.NUM_LAYER;
+  localparam int NQ = CFG.NUM_ANT / WS_ANT_WORD;
+  localparam int TRI = tri_size(NL);
+  localparam int TRI_AW = $clog2(TRI);
+  localparam int PENDING_W = 8;
 
-  typedef logic [LAYER_W-1:0]   layer_t;
-  typedef logic [LAYER_W:0]     layer_count_t;
-  typedef logic [TRI_AW-1:0]    tri_addr_t;
+  typedef logic [LAYER_W-1:0] layer_t;
+  typedef logic [LAYER_W:0] layer_count_t;
+  typedef logic [TRI_AW-1:0] tri_addr_t;
   typedef logic [VEC_ROW_W-1:0] row_t;
   typedef logic [MAX_LAYER-1:0] user_mask_t;
   typedef logic [RSQRT_K_W-1:0] k_t;
@@ -54,7 +54,7 @@ module ivm_solve
 
   // T = X 2^Fb holds the true uplink weights times 2^(Fb + sh + E)
   function automatic logic signed [SHIFT_SH_W-1:0] row_exponent(logic signed [SHIFT_SH_W-1:0] sh,
-                                                               k_t kmin);
+                                                                k_t kmin);
     logic signed [SHIFT_SH_W-1:0] half;
     logic signed [SHIFT_SH_W-1:0] base;
     half = sh >>> 1;
@@ -67,19 +67,19 @@ module ivm_solve
   localparam int FWD_HEADROOM = 2;
 
   // The working rows start at twice the own rows, which lie below 2^15
-  localparam int PRESCALE_W   = 1;
-  localparam int PRESCALE     = 1 << PRESCALE_W;
+  localparam int PRESCALE_W = 1;
+  localparam int PRESCALE = 1 << PRESCALE_W;
 
   function automatic set_shift_t set_shifts(logic signed [SHIFT_SH_W-1:0] sh, k_t kmin);
     set_shift_t                    shifts;
-    logic signed [SHIFT_SH_W-1:0]  half;
-    logic [VEC_SHIFT_W-1:0]        base;
+    logic signed [ SHIFT_SH_W-1:0] half;
+    logic        [VEC_SHIFT_W-1:0] base;
     half = sh >>> 1;
     base = (kmin > k_t'(2)) ? VEC_SHIFT_W'(14) + VEC_SHIFT_W'(kmin) : VEC_SHIFT_W'(16);
     shifts.fwd_scale_offset = half + SHIFT_SH_W'(FWD_HEADROOM + PRESCALE_W);
-    shifts.fwd_update       = VEC_SHIFT_W'(7'sd16 - SHIFT_SH_W'(FWD_HEADROOM + PRESCALE_W) - half);
-    shifts.bwd_scale_base   = VEC_SHIFT_W'(32 - FWD_HEADROOM) - base;
-    shifts.bwd_update       = base - VEC_SHIFT_W'(16 - FWD_HEADROOM);
+    shifts.fwd_update = VEC_SHIFT_W'(7'sd16 - SHIFT_SH_W'(FWD_HEADROOM + PRESCALE_W) - half);
+    shifts.bwd_scale_base = VEC_SHIFT_W'(32 - FWD_HEADROOM) - base;
+    shifts.bwd_update = base - VEC_SHIFT_W'(16 - FWD_HEADROOM);
     return shifts;
   endfunction
 
@@ -89,18 +89,18 @@ module ivm_solve
 
   localparam int GRAM_WORD_W = 2 * GRAM_W;
 
-  logic                   gram_valid;
-  gram_meta_t             gram_meta;
-  logic                   gram_release;
-  logic                   gram_read;
-  tri_addr_t              gram_addr;
-  logic [GRAM_WORD_W-1:0] gram_data;
-  logic                   fac_valid;
-  chol_info_t             fac_info;
-  logic                   fac_release_q;
-  logic                   fac_read;
-  tri_addr_t              fac_addr;
-  l_word_t                fac_data;
+  logic                         gram_valid;
+  gram_meta_t                   gram_meta;
+  logic                         gram_release;
+  logic                         gram_read;
+  tri_addr_t                    gram_addr;
+  logic       [GRAM_WORD_W-1:0] gram_data;
+  logic                         fac_valid;
+  chol_info_t                   fac_info;
+  logic                         fac_release_q;
+  logic                         fac_read;
+  tri_addr_t                    fac_addr;
+  l_word_t                      fac_data;
 
   ivm_solve_gram #(
       .CFG         (CFG),
@@ -162,26 +162,26 @@ module ivm_solve
     JOB_SIDE   = 3'd4
   } job_state_e;
 
-  job_state_e               job_state_q;
+  job_state_e                    job_state_q;
   // The buffer index has been used up by the load phase
   /* verilator lint_off UNUSEDSIGNAL */
-  ivm_group_t               group_q;
+  ivm_group_t                    group_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     copy_q;
-  layer_t                   last_layer_q;
-  layer_t [MAX_LAYER-1:0]   user_of_layer_q;
-  user_mask_t               active_q;
-  set_shift_t [NUM_SET-1:0] shift_q;
-  logic [HITS_W-1:0]        hits_q;
-  logic                     job_accept;
-  logic                     factor_start;
-  logic                     settled;
-  logic                     program_done;
-  logic                     post_busy;
-  logic signed [SHIFT_SH_W-1:0] ul_row_exp;
+  logic                          copy_q;
+  layer_t                        last_layer_q;
+  layer_t       [ MAX_LAYER-1:0] user_of_layer_q;
+  user_mask_t                    active_q;
+  set_shift_t   [   NUM_SET-1:0] shift_q;
+  logic         [    HITS_W-1:0] hits_q;
+  logic                          job_accept;
+  logic                          factor_start;
+  logic                          settled;
+  logic                          program_done;
+  logic                          post_busy;
+  logic signed  [SHIFT_SH_W-1:0] ul_row_exp;
 
-  layer_count_t             job_layers;
-  layer_t [MAX_LAYER-1:0]   job_users;
+  layer_count_t                  job_layers;
+  layer_t       [ MAX_LAYER-1:0] job_users;
 
   assign job_ready_o  = (job_state_q == JOB_IDLE);
   assign job_accept   = job_i.valid && job_ready_o;
@@ -195,7 +195,7 @@ module ivm_solve
     for (int user = 0; user < NL; user++) begin
       if (job_i.group_info.task_info.own_mask[user]) begin
         job_users[job_layers[LAYER_W-1:0]] = layer_t'(user);
-        job_layers = job_layers + 1'b1;
+        job_layers                         = job_layers + 1'b1;
       end
     end
   end
@@ -271,22 +271,22 @@ module ivm_solve
     PH_DONE      = 4'd8
   } phase_e;
 
-  phase_e             phase_q;
-  layer_t             layer_q;
-  logic [1:0]         quarter_q;
-  logic               advance;
-  logic               running;
-  logic               step_go;
-  solve_step_t        step;
-  logic               r_valid_q;
-  solve_step_t        r_step_q;
-  logic               r_move;
-  logic               accepted;
-  logic               last_layer;
-  logic               last_quarter;
-  logic               norm_ready;
-  logic               beta_ready;
-  logic               beta_skip;
+  phase_e            phase_q;
+  layer_t            layer_q;
+  logic        [1:0] quarter_q;
+  logic              advance;
+  logic              running;
+  logic              step_go;
+  solve_step_t       step;
+  logic              r_valid_q;
+  solve_step_t       r_step_q;
+  logic              r_move;
+  logic              accepted;
+  logic              last_layer;
+  logic              last_quarter;
+  logic              norm_ready;
+  logic              beta_ready;
+  logic              beta_skip;
 
   assign last_layer   = (layer_q == last_layer_q);
   assign last_quarter = (quarter_q == 2'(NQ - 1));
@@ -320,23 +320,23 @@ module ivm_solve
   // pivot scale behind the other set. The engine interlock keeps the result
   // right whatever this guess.
   localparam int HAZARD_GAP = 5;
-  localparam int HISTORY    = HAZARD_GAP - 3;
-  localparam int UL_LAG     = 5;
+  localparam int HISTORY = HAZARD_GAP - 3;
+  localparam int UL_LAG = 5;
 
-  logic [NUM_SET-1:0]              stream_valid;
-  solve_step_t [NUM_SET-1:0]       stream_step;
-  logic [NUM_SET-1:0]              stream_fac_read;
-  tri_addr_t [NUM_SET-1:0]         stream_fac_addr;
-  logic [NUM_SET-1:0]              stream_ready;
-  logic [NUM_SET-1:0]              stream_advance;
-  logic                            stream_pick;
-  logic                            last_pick_q;
-  logic [NUM_SET-1:0]              stream_start;
-  logic [UL_LAG-1:0]               ul_start_q;
-  logic [HISTORY+1:0]              recent_valid;
-  row_t [HISTORY+1:0]              recent_row;
-  logic [HISTORY-1:0]              taken_valid_q;
-  row_t [HISTORY-1:0]              taken_row_q;
+  logic        [NUM_SET-1:0] stream_valid;
+  solve_step_t [NUM_SET-1:0] stream_step;
+  logic        [NUM_SET-1:0] stream_fac_read;
+  tri_addr_t   [NUM_SET-1:0] stream_fac_addr;
+  logic        [NUM_SET-1:0] stream_ready;
+  logic        [NUM_SET-1:0] stream_advance;
+  logic                      stream_pick;
+  logic                      last_pick_q;
+  logic        [NUM_SET-1:0] stream_start;
+  logic        [ UL_LAG-1:0] ul_start_q;
+  logic        [HISTORY+1:0] recent_valid;
+  row_t        [HISTORY+1:0] recent_row;
+  logic        [HISTORY-1:0] taken_valid_q;
+  row_t        [HISTORY-1:0] taken_row_q;
 
   // The uplink stream starts a few cycles after the downlink stream. In
   // lockstep both would reach every pivot scale together and stall together.
@@ -378,10 +378,13 @@ module ivm_solve
         .fac_addr_o  (stream_fac_addr[set])
     );
 
-    assign stream_ready[set] = stream_valid[set]
-        && !recently_written(stream_step[set].row_a, recent_valid, recent_row)
-        && !(step_reads_b(stream_step[set].op)
-             && recently_written(stream_step[set].row_b, recent_valid, recent_row));
+    assign stream_ready[set] = stream_valid[set] && !recently_written(
+        stream_step[set].row_a, recent_valid, recent_row
+    ) && !(step_reads_b(
+        stream_step[set].op
+    ) && recently_written(
+        stream_step[set].row_b, recent_valid, recent_row
+    ));
   end
 
   // Alternate when both can go
@@ -396,10 +399,12 @@ module ivm_solve
   end
 
   // Writes in the coefficient stage, in the request register, and taken
-  assign recent_valid = {taken_valid_q,
-                         vop_req_o.valid && step_writes(vop_req_o.op),
-                         r_valid_q && step_writes(r_step_q.op)};
-  assign recent_row   = {taken_row_q, vop_req_o.row_b, r_step_q.row_b};
+  assign recent_valid = {
+    taken_valid_q,
+    vop_req_o.valid && step_writes(vop_req_o.op),
+    r_valid_q && step_writes(r_step_q.op)
+  };
+  assign recent_row = {taken_row_q, vop_req_o.row_b, r_step_q.row_b};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -424,7 +429,7 @@ module ivm_solve
   always_comb begin
     unique case (phase_q)
       PH_UL_READ, PH_NORM, PH_DL_PEAK, PH_BETA, PH_DL_READ: phase_issue = 1'b1;
-      default:                                             phase_issue = 1'b0;
+      default:                                              phase_issue = 1'b0;
     endcase
   end
 
@@ -442,12 +447,13 @@ module ivm_solve
         fac_addr = stream_fac_addr[stream_pick];
       end
       PH_UL_READ, PH_DL_READ: begin
-        step.op      = VOP_READ;
-        step.set     = (phase_q == PH_UL_READ);
-        step.row_a   = work_row(step.set, layer_q);
+        step.op = VOP_READ;
+        step.set = (phase_q == PH_UL_READ);
+        step.row_a = work_row(step.set, layer_q);
         step.quarter = quarter_q;
-        step.tag     = VEC_TAG_W'(read_tag_t'{read: 1'b1, dir: ivm_dir_e'(step.set),
-                                              layer: layer_q, quarter: quarter_q});
+        step.tag = VEC_TAG_W'(read_tag_t
+'{read: 1'b1, dir: ivm_dir_e'(step.set), layer: layer_q, quarter: quarter_q}
+        );
       end
       PH_DL_PEAK: begin
         step.op    = VOP_POWER;
@@ -530,15 +536,15 @@ module ivm_solve
   // Coefficients
   // --------------------------------------------------------------------------
 
-  l_entry_t                              entry;
-  logic [RSQRT_Y_W-1:0]                  diag_y;
-  k_t                                    diag_k;
-  vop_req_t                              request;
-  logic [MAX_LAYER-1:0][RSQRT_Y_W-1:0]   norm_y;
-  logic [MAX_LAYER-1:0][RSQRT_K_W-1:0]   norm_k;
-  logic [MAX_LAYER-1:0]                  norm_zero;
-  logic [RSQRT_Y_W-1:0]                  beta;
-  logic signed [SHIFT_SH_W:0]            fwd_scale;
+  l_entry_t                                   entry;
+  logic        [RSQRT_Y_W-1:0]                diag_y;
+  k_t                                         diag_k;
+  vop_req_t                                   request;
+  logic        [MAX_LAYER-1:0][RSQRT_Y_W-1:0] norm_y;
+  logic        [MAX_LAYER-1:0][RSQRT_K_W-1:0] norm_k;
+  logic        [MAX_LAYER-1:0]                norm_zero;
+  logic        [RSQRT_Y_W-1:0]                beta;
+  logic signed [ SHIFT_SH_W:0]                fwd_scale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -554,9 +560,9 @@ module ivm_solve
     end
   end
 
-  assign entry     = fac_data[r_step_q.set];
-  assign diag_y    = entry[RSQRT_Y_W-1:0];
-  assign diag_k    = entry[RSQRT_Y_W+:RSQRT_K_W];
+  assign entry = fac_data[r_step_q.set];
+  assign diag_y = entry[RSQRT_Y_W-1:0];
+  assign diag_k = entry[RSQRT_Y_W+:RSQRT_K_W];
   assign fwd_scale = (SHIFT_SH_W + 1)'(diag_k)
                    + (SHIFT_SH_W + 1)'(shift_q[r_step_q.set].fwd_scale_offset);
 
@@ -646,31 +652,31 @@ module ivm_solve
       .ws_wr_t  (ws_wr_t),
       .side_wr_t(side_wr_t)
   ) u_post (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ctrl_i       (ctrl_i),
-      .start_i      (factor_start),
-      .task_i       (group_q.task_info),
-      .group_exp_i  (group_q.group_exp),
-      .ul_row_exp_i (ul_row_exp),
-      .collapsed_i  (fac_info.collapsed & active_q),
-      .active_i     (active_q),
-      .vop_rsp_i    (vop_rsp_i),
-      .norm_y_o     (norm_y),
-      .norm_k_o     (norm_k),
-      .norm_zero_o  (norm_zero),
-      .num_layer_i  (layer_count_t'(last_layer_q) + 1'b1),
-      .beta_o       (beta),
-      .norm_ready_o (norm_ready),
-      .beta_ready_o (beta_ready),
-      .beta_skip_o  (beta_skip),
-      .busy_o       (post_busy),
-      .side_i       (job_state_q == JOB_SIDE),
-      .side_muted_i (group_q.muted),
-      .side_hits_i  (group_q.muted ? '0 : hits_q),
-      .ws_wr_o      (ws_wr_o),
-      .side_wr_o    (side_wr_o),
-      .pivot_hits_o (pivot_hits_o)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctrl_i      (ctrl_i),
+      .start_i     (factor_start),
+      .task_i      (group_q.task_info),
+      .group_exp_i (group_q.group_exp),
+      .ul_row_exp_i(ul_row_exp),
+      .collapsed_i (fac_info.collapsed & active_q),
+      .active_i    (active_q),
+      .vop_rsp_i   (vop_rsp_i),
+      .norm_y_o    (norm_y),
+      .norm_k_o    (norm_k),
+      .norm_zero_o (norm_zero),
+      .num_layer_i (layer_count_t'(last_layer_q) + 1'b1),
+      .beta_o      (beta),
+      .norm_ready_o(norm_ready),
+      .beta_ready_o(beta_ready),
+      .beta_skip_o (beta_skip),
+      .busy_o      (post_busy),
+      .side_i      (job_state_q == JOB_SIDE),
+      .side_muted_i(group_q.muted),
+      .side_hits_i (group_q.muted ? '0 : hits_q),
+      .ws_wr_o     (ws_wr_o),
+      .side_wr_o   (side_wr_o),
+      .pivot_hits_o(pivot_hits_o)
   );
 
   // --------------------------------------------------------------------------
@@ -681,10 +687,14 @@ module ivm_solve
   /* verilator lint_off SYNCASYNCNET */
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(vop_req_o));
+                   vop_req_o.valid && !vop_rsp_i.ready |=> vop_req_o.valid && $stable(
+      vop_req_o
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   r_valid_q && !r_move |=> r_valid_q && $stable(r_step_q));
+                   r_valid_q && !r_move |=> r_valid_q && $stable(
+      r_step_q
+  ));
 
   // Responses only for requests of this phase, never more than were sent
   assert property (@(posedge clk) disable iff (!rst_n)

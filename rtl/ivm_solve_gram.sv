@@ -7,29 +7,29 @@ module ivm_solve_gram
   import ivm_pkg::*;
   import ivm_num_pkg::*;
 #(
-    parameter ivm_cfg_t CFG          = CFG_FULL,
-    parameter type      gram_entry_t = ivm_pkg::ivm_gram_entry_t,
-    localparam int      TRI          = tri_size(CFG.NUM_LAYER),
-    localparam int      TRI_AW       = $clog2(TRI),
-    localparam int      WORD_W       = 2 * GRAM_W
+    parameter  ivm_cfg_t CFG          = CFG_FULL,
+    parameter  type      gram_entry_t = ivm_pkg::ivm_gram_entry_t,
+    localparam int       TRI          = tri_size(CFG.NUM_LAYER),
+    localparam int       TRI_AW       = $clog2(TRI),
+    localparam int       WORD_W       = 2 * GRAM_W
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  gram_entry_t       gram_i,
-    output logic              factor_ready_o,
-    output logic              head_valid_o,
-    output gram_meta_t        head_meta_o,
-    input  logic              head_release_i,
-    input  logic              read_i,
-    input  logic [TRI_AW-1:0] read_addr_i,
-    output logic [WORD_W-1:0] read_data_o
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  gram_entry_t              gram_i,
+    output logic                     factor_ready_o,
+    output logic                     head_valid_o,
+    output gram_meta_t               head_meta_o,
+    input  logic                     head_release_i,
+    input  logic                     read_i,
+    input  logic        [TRI_AW-1:0] read_addr_i,
+    output logic        [WORD_W-1:0] read_data_o
 );
 
-  localparam int NL     = CFG.NUM_LAYER;
+  localparam int NL = CFG.NUM_LAYER;
   localparam int SLOT_AW = $clog2(2 * TRI);
 
   typedef logic [LAYER_W-1:0] layer_t;
-  typedef logic [TRI_AW-1:0]  tri_addr_t;
+  typedef logic [TRI_AW-1:0] tri_addr_t;
   typedef logic [SLOT_AW-1:0] slot_addr_t;
 
   function automatic tri_addr_t lower_index(layer_t row, layer_t col);
@@ -51,14 +51,14 @@ module ivm_solve_gram
   // Slots
   // --------------------------------------------------------------------------
 
-  logic              write_slot_q;
-  logic              head_slot_q;
-  logic [1:0]        full_q;
-  logic              filling_q;
-  gram_meta_t [1:0]  meta_q;
-  gram_meta_t        meta_base;
-  gram_meta_t        meta_next;
-  logic              diagonal;
+  logic             write_slot_q;
+  logic             head_slot_q;
+  logic       [1:0] full_q;
+  logic             filling_q;
+  gram_meta_t [1:0] meta_q;
+  gram_meta_t       meta_base;
+  gram_meta_t       meta_next;
+  logic             diagonal;
 
   assign factor_ready_o = !full_q[write_slot_q] && !filling_q;
   assign head_valid_o   = full_q[head_slot_q];
@@ -143,11 +143,9 @@ module ivm_solve_gram
   assert property (@(posedge clk) disable iff (!rst_n)
                    gram_i.valid |-> (gram_i.row <= gram_i.col) && (int'(gram_i.col) < NL));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   head_release_i |-> head_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) head_release_i |-> head_valid_o);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   read_i |-> head_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) read_i |-> head_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

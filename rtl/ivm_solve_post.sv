@@ -13,59 +13,59 @@ module ivm_solve_post
     parameter type      ws_wr_t   = ivm_pkg::ivm_ws_wr_t,
     parameter type      side_wr_t = ivm_pkg::ivm_side_wr_t
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // Only the power limit is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctrl_t                                ctrl_i,
+    input  ctrl_t                                       ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                 start_i,
+    input  logic                                        start_i,
     // The regularization terms of the task are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ivm_task_t                            task_i,
+    input  ivm_task_t                                   task_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [EXP_W-1:0]              group_exp_i,
-    input  logic signed [SHIFT_SH_W-1:0]         ul_row_exp_i,
-    input  logic [MAX_LAYER-1:0]                 collapsed_i,
-    input  logic [MAX_LAYER-1:0]                 active_i,
+    input  logic signed [     EXP_W-1:0]                group_exp_i,
+    input  logic signed [SHIFT_SH_W-1:0]                ul_row_exp_i,
+    input  logic        [ MAX_LAYER-1:0]                collapsed_i,
+    input  logic        [ MAX_LAYER-1:0]                active_i,
     // Results only, the handshake is kept by the issue side
     /* verilator lint_off UNUSEDSIGNAL */
-    input  vop_rsp_t                             vop_rsp_i,
+    input  vop_rsp_t                                    vop_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [MAX_LAYER-1:0][RSQRT_Y_W-1:0]  norm_y_o,
-    output logic [MAX_LAYER-1:0][RSQRT_K_W-1:0]  norm_k_o,
-    output logic [MAX_LAYER-1:0]                 norm_zero_o,
-    input  logic [LAYER_W:0]                     num_layer_i,
-    output logic [RSQRT_Y_W-1:0]                 beta_o,
-    output logic                                 norm_ready_o,
-    output logic                                 beta_ready_o,
-    output logic                                 beta_skip_o,
-    output logic                                 busy_o,
-    input  logic                                 side_i,
-    input  logic                                 side_muted_i,
-    input  logic [HITS_W-1:0]                    side_hits_i,
-    output ws_wr_t                               ws_wr_o,
-    output side_wr_t                             side_wr_o,
-    output logic [HITS_W-1:0]                    pivot_hits_o
+    output logic        [ MAX_LAYER-1:0][RSQRT_Y_W-1:0] norm_y_o,
+    output logic        [ MAX_LAYER-1:0][RSQRT_K_W-1:0] norm_k_o,
+    output logic        [ MAX_LAYER-1:0]                norm_zero_o,
+    input  logic        [     LAYER_W:0]                num_layer_i,
+    output logic        [ RSQRT_Y_W-1:0]                beta_o,
+    output logic                                        norm_ready_o,
+    output logic                                        beta_ready_o,
+    output logic                                        beta_skip_o,
+    output logic                                        busy_o,
+    input  logic                                        side_i,
+    input  logic                                        side_muted_i,
+    input  logic        [    HITS_W-1:0]                side_hits_i,
+    output ws_wr_t                                      ws_wr_o,
+    output side_wr_t                                    side_wr_o,
+    output logic        [    HITS_W-1:0]                pivot_hits_o
 );
 
   // --------------------------------------------------------------------------
   // Formats
   // --------------------------------------------------------------------------
 
-  localparam int PEAK_W    = VEC_POWER_W;
-  localparam int LIMIT_W   = 16;
+  localparam int PEAK_W = VEC_POWER_W;
+  localparam int LIMIT_W = 16;
   localparam int GAIN_WIDE = VEC_DOT_W + 26;
-  localparam int Q_W       = 5;
+  localparam int Q_W = 5;
 
-  typedef logic [RSQRT_Y_W-1:0]  y_t;
-  typedef logic [RSQRT_K_W-1:0]  k_t;
-  typedef logic [PEAK_W-1:0]     peak_t;
-  typedef logic [Q_W-1:0]        q_t;
-  typedef logic [GAIN_W-1:0]     gain_t;
+  typedef logic [RSQRT_Y_W-1:0] y_t;
+  typedef logic [RSQRT_K_W-1:0] k_t;
+  typedef logic [PEAK_W-1:0] peak_t;
+  typedef logic [Q_W-1:0] q_t;
+  typedef logic [GAIN_W-1:0] gain_t;
 
-  localparam y_t    BETA_ONE  = y_t'(1 << 16);
-  localparam gain_t GAIN_ONE  = gain_t'(1 << 23);
+  localparam y_t BETA_ONE = y_t'(1 << 16);
+  localparam gain_t GAIN_ONE = gain_t'(1 << 23);
 
   typedef enum logic [1:0] {
     ROOT_LIMIT = 2'd0,
@@ -120,28 +120,28 @@ module ivm_solve_post
   logic        dl_peak;
   logic        read_result;
 
-  assign result_tag  = result_tag_t'(vop_rsp_i.tag);
-  assign read_tag    = read_tag_t'(vop_rsp_i.tag);
+  assign result_tag = result_tag_t'(vop_rsp_i.tag);
+  assign read_tag = read_tag_t'(vop_rsp_i.tag);
   assign read_result = vop_rsp_i.valid && read_tag.read && (vop_rsp_i.op == VOP_READ);
   assign layer_power = vop_rsp_i.valid && !result_tag.read && (result_tag.kind == RESULT_LAYER_POWER);
   assign gain_result = vop_rsp_i.valid && !result_tag.read && (result_tag.kind == RESULT_GAIN);
-  assign ul_peak     = vop_rsp_i.valid && !result_tag.read && (result_tag.kind == RESULT_UL_PEAK);
-  assign dl_peak     = vop_rsp_i.valid && !result_tag.read && (result_tag.kind == RESULT_DL_PEAK);
+  assign ul_peak = vop_rsp_i.valid && !result_tag.read && (result_tag.kind == RESULT_UL_PEAK);
+  assign dl_peak = vop_rsp_i.valid && !result_tag.read && (result_tag.kind == RESULT_DL_PEAK);
 
   // --------------------------------------------------------------------------
   // Reciprocal square roots
   // --------------------------------------------------------------------------
 
-  logic [LIMIT_W-1:0] limit;
-  peak_t              limit_power;
-  logic               root_valid;
-  logic [VEC_DOT_W-1:0] root_x;
-  root_tag_t          root_tag;
-  logic               root_out_valid;
-  y_t                 root_y;
-  k_t                 root_k;
-  root_tag_t          root_out_tag;
-  logic               peak_over;
+  logic      [  LIMIT_W-1:0] limit;
+  peak_t                     limit_power;
+  logic                      root_valid;
+  logic      [VEC_DOT_W-1:0] root_x;
+  root_tag_t                 root_tag;
+  logic                      root_out_valid;
+  y_t                        root_y;
+  k_t                        root_k;
+  root_tag_t                 root_out_tag;
+  logic                      peak_over;
 
   assign limit       = ctrl_i.dl_power_limit;
   assign limit_power = peak_t'(limit) << 18;
@@ -191,15 +191,15 @@ module ivm_solve_post
   k_t                           limit_k_q;
   logic                         limit_product_valid_q;
   y_t                           limit_sqrt_q;
-  logic [2*RSQRT_Y_W-1:0]       beta_product_q;
+  logic [      2*RSQRT_Y_W-1:0] beta_product_q;
   k_t                           beta_k_q;
   logic                         beta_product_valid_q;
   logic                         beta_pending_q;
-  logic [2*RSQRT_Y_W-1:0]       beta_rounded;
+  logic [      2*RSQRT_Y_W-1:0] beta_rounded;
   k_t                           beta_shift;
-  logic [LAYER_W:0]             norm_count_q;
+  logic [            LAYER_W:0] norm_count_q;
 
-  assign beta_shift   = (beta_k_q == '0) ? '0 : beta_k_q - 1'b1;
+  assign beta_shift = (beta_k_q == '0) ? '0 : beta_k_q - 1'b1;
   assign beta_rounded = (beta_shift == '0) ? beta_product_q
                       : (beta_product_q + ((2 * RSQRT_Y_W)'(1) << (beta_shift - 1'b1)))
                         >> beta_shift;
@@ -272,9 +272,8 @@ module ivm_solve_post
         beta_skip_o    <= !peak_over;
       end else if (beta_product_valid_q) begin
         beta_pending_q <= 1'b0;
-        beta_ready_o   <= 1'b1;
-        beta_o         <= (beta_rounded > (2 * RSQRT_Y_W)'(BETA_ONE)) ? BETA_ONE
-                                                                     : y_t'(beta_rounded);
+        beta_ready_o <= 1'b1;
+        beta_o <= (beta_rounded > (2 * RSQRT_Y_W)'(BETA_ONE)) ? BETA_ONE : y_t'(beta_rounded);
       end
     end
   end
@@ -283,28 +282,28 @@ module ivm_solve_post
   // Exponents and uplink gains
   // --------------------------------------------------------------------------
 
-  q_t                          dl_shift_q;
-  q_t [MAX_LAYER-1:0]          ul_shift_q;
-  ivm_exp_t                    dl_exp_q;
-  ivm_exp_t [MAX_LAYER-1:0]    ul_exp_q;
-  gain_t [MAX_LAYER-1:0]       gain_q;
-  logic                        gain_valid_q;
-  logic [LAYER_W-1:0]          gain_layer_q;
-  logic signed [VEC_DOT_W-1:0] gain_dot_q;
-  logic [MAX_LAYER-1:0]        active_q;
-  logic signed [EXP_W-1:0]     group_exp_q;
+  q_t                           dl_shift_q;
+  q_t          [ MAX_LAYER-1:0] ul_shift_q;
+  ivm_exp_t                     dl_exp_q;
+  ivm_exp_t    [ MAX_LAYER-1:0] ul_exp_q;
+  gain_t       [ MAX_LAYER-1:0] gain_q;
+  logic                         gain_valid_q;
+  logic        [   LAYER_W-1:0] gain_layer_q;
+  logic signed [ VEC_DOT_W-1:0] gain_dot_q;
+  logic        [ MAX_LAYER-1:0] active_q;
+  logic signed [     EXP_W-1:0] group_exp_q;
   logic signed [SHIFT_SH_W-1:0] row_exp_q;
-  logic [MAX_LAYER-1:0]        collapsed_q;
+  logic        [ MAX_LAYER-1:0] collapsed_q;
 
   // The gain shift lies in [-24, 15]
   localparam int GAIN_SHIFT_W = 7;
 
   logic signed [GAIN_SHIFT_W-1:0] gain_shift;
-  logic signed [GAIN_WIDE-1:0]    gain_wide;
+  logic signed [   GAIN_WIDE-1:0] gain_wide;
   gain_t                          gain_value;
   peak_t                          dl_quant_peak;
   q_t                             ul_shift;
-  logic signed [EXP_W+1:0]        ul_exp_wide;
+  logic signed [       EXP_W+1:0] ul_exp_wide;
 
   assign gain_shift = GAIN_SHIFT_W'(row_exp_q) - GAIN_SHIFT_W'(23);
 
@@ -325,24 +324,24 @@ module ivm_solve_post
   end
 
   assign dl_quant_peak = peak_over ? limit_power : vop_rsp_i.power_max;
-  assign ul_shift      = quant_shift(vop_rsp_i.power_max);
+  assign ul_shift = quant_shift(vop_rsp_i.power_max);
   assign ul_exp_wide   = (EXP_W + 2)'(ul_shift) - (EXP_W + 2)'(row_exp_q)
                        - (EXP_W + 2)'(group_exp_q) + (EXP_W + 2)'(11);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dl_shift_q  <= '0;
-      ul_shift_q  <= '0;
-      dl_exp_q    <= '0;
-      ul_exp_q    <= '0;
-      gain_q      <= '0;
+      dl_shift_q   <= '0;
+      ul_shift_q   <= '0;
+      dl_exp_q     <= '0;
+      ul_exp_q     <= '0;
+      gain_q       <= '0;
       gain_valid_q <= 1'b0;
       gain_layer_q <= '0;
-      gain_dot_q  <= '0;
-      active_q    <= '0;
-      group_exp_q <= '0;
-      row_exp_q   <= '0;
-      collapsed_q <= '0;
+      gain_dot_q   <= '0;
+      active_q     <= '0;
+      group_exp_q  <= '0;
+      row_exp_q    <= '0;
+      collapsed_q  <= '0;
     end else begin
       if (start_i) begin
         gain_q      <= '0;
@@ -383,8 +382,8 @@ module ivm_solve_post
   // Weight words
   // --------------------------------------------------------------------------
 
-  q_t                             word_shift;
-  logic [WS_WORD_W-1:0]           word;
+  q_t                   word_shift;
+  logic [WS_WORD_W-1:0] word;
 
   assign word_shift = (read_tag.dir == DIR_DL) ? dl_shift_q : ul_shift_q[read_tag.layer];
 
@@ -393,9 +392,9 @@ module ivm_solve_post
     for (int lane = 0; lane < WS_ANT_WORD; lane++) begin
       logic signed [VEC_ELEM_W-1:0] lane_re;
       logic signed [VEC_ELEM_W-1:0] lane_im;
-      logic signed [VEC_ELEM_W:0]   im_rounded;
-      lane_re    = vop_rsp_i.data[lane][VEC_ELEM_W-1:0];
-      lane_im    = vop_rsp_i.data[lane][2*VEC_ELEM_W-1:VEC_ELEM_W];
+      logic signed [  VEC_ELEM_W:0] im_rounded;
+      lane_re = vop_rsp_i.data[lane][VEC_ELEM_W-1:0];
+      lane_im = vop_rsp_i.data[lane][2*VEC_ELEM_W-1:VEC_ELEM_W];
       im_rounded = round_shift(lane_im, word_shift);
       word[WEIGHT_IQ_W*lane+:WEIGHT_W] = sat_weight(round_shift(lane_re, word_shift));
       word[WEIGHT_IQ_W*lane+WEIGHT_W+:WEIGHT_W] =
@@ -489,14 +488,11 @@ module ivm_solve_post
   /* verilator lint_off SYNCASYNCNET */
 
   // The rsqrt input is never claimed twice in one cycle
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   start_i |-> !vop_rsp_i.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) start_i |-> !vop_rsp_i.valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   layer_power |-> (vop_rsp_i.dot_re >= 0));
+  assert property (@(posedge clk) disable iff (!rst_n) layer_power |-> (vop_rsp_i.dot_re >= 0));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   side_i |-> !busy_o);
+  assert property (@(posedge clk) disable iff (!rst_n) side_i |-> !busy_o);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    read_result |-> int'(read_tag.quarter) < CFG.NUM_ANT / WS_ANT_WORD);

@@ -7,30 +7,30 @@ module ivm_solve_stream
   import ivm_pkg::*;
   import ivm_num_pkg::*;
 #(
-    parameter ivm_cfg_t CFG    = CFG_FULL,
-    parameter bit       UPLINK = 1'b0,
-    localparam int      TRI    = tri_size(CFG.NUM_LAYER),
-    localparam int      TRI_AW = $clog2(TRI)
+    parameter  ivm_cfg_t CFG    = CFG_FULL,
+    parameter  bit       UPLINK = 1'b0,
+    localparam int       TRI    = tri_size(CFG.NUM_LAYER),
+    localparam int       TRI_AW = $clog2(TRI)
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                start_i,
-    input  logic [LAYER_W-1:0]                  last_layer_i,
-    input  logic [MAX_LAYER-1:0][VEC_ROW_W-1:0] own_row_i,
-    input  logic                                advance_i,
-    output logic                                valid_o,
-    output solve_step_t                         step_o,
-    output logic                                fac_read_o,
-    output logic [TRI_AW-1:0]                   fac_addr_o
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       start_i,
+    input  logic        [  LAYER_W-1:0]                last_layer_i,
+    input  logic        [MAX_LAYER-1:0][VEC_ROW_W-1:0] own_row_i,
+    input  logic                                       advance_i,
+    output logic                                       valid_o,
+    output solve_step_t                                step_o,
+    output logic                                       fac_read_o,
+    output logic        [   TRI_AW-1:0]                fac_addr_o
 );
 
   // --------------------------------------------------------------------------
   // Program
   // --------------------------------------------------------------------------
 
-  typedef logic [LAYER_W-1:0]   layer_t;
+  typedef logic [LAYER_W-1:0] layer_t;
   typedef logic [VEC_ROW_W-1:0] row_t;
-  typedef logic [TRI_AW-1:0]    tri_addr_t;
+  typedef logic [TRI_AW-1:0] tri_addr_t;
 
   localparam int NL = CFG.NUM_LAYER;
 
@@ -60,11 +60,11 @@ module ivm_solve_stream
     return (UPLINK ? row_t'(ROW_UL) : row_t'(ROW_DL)) + row_t'(layer);
   endfunction
 
-  stream_phase_e phase_q;
-  layer_t        col_q;
-  layer_t        row_q;
-  logic [1:0]    fill_q;
-  logic          last_row;
+  stream_phase_e       phase_q;
+  layer_t              col_q;
+  layer_t              row_q;
+  logic          [1:0] fill_q;
+  logic                last_row;
 
   assign valid_o  = (phase_q != STEP_END);
   assign last_row = (row_q == last_layer_i);
@@ -111,9 +111,10 @@ module ivm_solve_stream
             fac_addr_o  = lower_index(col_q, row_q);
           end
         end else if (!UPLINK) begin
-          step_o.op  = VOP_DOT;
-          step_o.tag = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_LAYER_POWER,
-                                                layer: col_q});
+          step_o.op = VOP_DOT;
+          step_o.tag = VEC_TAG_W'(result_tag_t
+'{read: 1'b0, kind: RESULT_LAYER_POWER, layer: col_q}
+          );
         end else if (fill_q == 2'd1) begin
           step_o.op    = VOP_DOT;
           step_o.row_b = own_row_i[col_q];
@@ -122,8 +123,7 @@ module ivm_solve_stream
           step_o.op    = VOP_POWER;
           step_o.first = 1'b1;
           step_o.last  = 1'b1;
-          step_o.tag   = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_UL_PEAK,
-                                                  layer: col_q});
+          step_o.tag   = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_UL_PEAK, layer: col_q});
         end
       end
       default: ;
@@ -192,8 +192,7 @@ module ivm_solve_stream
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   advance_i |-> valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) advance_i |-> valid_o);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    valid_o |-> (row_q <= last_layer_i) && (col_q <= last_layer_i));

@@ -6,80 +6,80 @@
 module ivm_top_weights
   import ivm_pkg::*;
 #(
-  parameter ivm_cfg_t CFG      = CFG_FULL
+    parameter ivm_cfg_t CFG = CFG_FULL
 ) (
-  input  logic                                    clk,
-  input  logic                                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Register port
-  input  logic                                    s_axil_aclk,
-  input  logic                                    s_axil_aresetn,
-  input  logic [AXIL_ADDR_W-1:0]                  s_axil_awaddr,
-  input  logic [2:0]                              s_axil_awprot,
-  input  logic                                    s_axil_awvalid,
-  output logic                                    s_axil_awready,
-  input  logic [AXIL_DATA_W-1:0]                  s_axil_wdata,
-  input  logic [AXIL_DATA_W/8-1:0]                s_axil_wstrb,
-  input  logic                                    s_axil_wvalid,
-  output logic                                    s_axil_wready,
-  output logic [1:0]                              s_axil_bresp,
-  output logic                                    s_axil_bvalid,
-  input  logic                                    s_axil_bready,
-  input  logic [AXIL_ADDR_W-1:0]                  s_axil_araddr,
-  input  logic [2:0]                              s_axil_arprot,
-  input  logic                                    s_axil_arvalid,
-  output logic                                    s_axil_arready,
-  output logic [AXIL_DATA_W-1:0]                  s_axil_rdata,
-  output logic [1:0]                              s_axil_rresp,
-  output logic                                    s_axil_rvalid,
-  input  logic                                    s_axil_rready,
-  output logic                                    irq,
+    // Register port
+    input  logic                     s_axil_aclk,
+    input  logic                     s_axil_aresetn,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [              2:0] s_axil_awprot,
+    input  logic                     s_axil_awvalid,
+    output logic                     s_axil_awready,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                     s_axil_wvalid,
+    output logic                     s_axil_wready,
+    output logic [              1:0] s_axil_bresp,
+    output logic                     s_axil_bvalid,
+    input  logic                     s_axil_bready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [              2:0] s_axil_arprot,
+    input  logic                     s_axil_arvalid,
+    output logic                     s_axil_arready,
+    output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [              1:0] s_axil_rresp,
+    output logic                     s_axil_rvalid,
+    input  logic                     s_axil_rready,
+    output logic                     irq,
 
-  // Channel estimates
-  input  logic                                    s_chan_tvalid,
-  output logic                                    s_chan_tready,
-  input  logic [CHAN_DATA_W-1:0]                  s_chan_tdata,
-  input  logic [CHAN_USER_W-1:0]                  s_chan_tuser,
-  input  logic                                    s_chan_tlast,
+    // Channel estimates
+    input  logic                   s_chan_tvalid,
+    output logic                   s_chan_tready,
+    input  logic [CHAN_DATA_W-1:0] s_chan_tdata,
+    input  logic [CHAN_USER_W-1:0] s_chan_tuser,
+    input  logic                   s_chan_tlast,
 
-  // Memory port
-  output logic [AXI_ID_W-1:0]                     m_axi_awid,
-  output logic [AXI_ADDR_W-1:0]                   m_axi_awaddr,
-  output logic [AXI_LEN_W-1:0]                    m_axi_awlen,
-  output logic [2:0]                              m_axi_awsize,
-  output logic [1:0]                              m_axi_awburst,
-  output logic                                    m_axi_awlock,
-  output logic [3:0]                              m_axi_awcache,
-  output logic [2:0]                              m_axi_awprot,
-  output logic [3:0]                              m_axi_awqos,
-  output logic                                    m_axi_awvalid,
-  input  logic                                    m_axi_awready,
-  output logic [AXI_DATA_W-1:0]                   m_axi_wdata,
-  output logic [AXI_STRB_W-1:0]                   m_axi_wstrb,
-  output logic                                    m_axi_wlast,
-  output logic                                    m_axi_wvalid,
-  input  logic                                    m_axi_wready,
-  input  logic [AXI_ID_W-1:0]                     m_axi_bid,
-  input  logic [1:0]                              m_axi_bresp,
-  input  logic                                    m_axi_bvalid,
-  output logic                                    m_axi_bready,
-  output logic [AXI_ID_W-1:0]                     m_axi_arid,
-  output logic [AXI_ADDR_W-1:0]                   m_axi_araddr,
-  output logic [AXI_LEN_W-1:0]                    m_axi_arlen,
-  output logic [2:0]                              m_axi_arsize,
-  output logic [1:0]                              m_axi_arburst,
-  output logic                                    m_axi_arlock,
-  output logic [3:0]                              m_axi_arcache,
-  output logic [2:0]                              m_axi_arprot,
-  output logic [3:0]                              m_axi_arqos,
-  output logic                                    m_axi_arvalid,
-  input  logic                                    m_axi_arready,
-  input  logic [AXI_ID_W-1:0]                     m_axi_rid,
-  input  logic [AXI_DATA_W-1:0]                   m_axi_rdata,
-  input  logic [1:0]                              m_axi_rresp,
-  input  logic                                    m_axi_rlast,
-  input  logic                                    m_axi_rvalid,
-  output logic                                    m_axi_rready
+    // Memory port
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arlock,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic [           3:0] m_axi_arqos,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready
 );
 
   // --------------------------------------------------------------------------
@@ -89,62 +89,62 @@ module ivm_top_weights
   logic core_rst_n;
 
   ivm_reset_sync u_core_reset_sync (
-    .clk       (clk),
-    .rst_n_in  (rst_n),
-    .rst_n_out (core_rst_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_rst_n)
   );
 
   // --------------------------------------------------------------------------
   // Internal buses
   // --------------------------------------------------------------------------
 
-  ivm_reg_req_t                reg_req;
-  ivm_reg_rsp_t                reg_rsp;
-  ivm_ctrl_t                   ctrl;
-  ivm_desc_push_t              desc_push;
-  ivm_desc_push_rsp_t          desc_push_rsp;
+  ivm_reg_req_t                          reg_req;
+  ivm_reg_rsp_t                          reg_rsp;
+  ivm_ctrl_t                             ctrl;
+  ivm_desc_push_t                        desc_push;
+  ivm_desc_push_rsp_t                    desc_push_rsp;
 
-  ivm_task_req_t               task_req;
-  ivm_task_rsp_t               task_rsp;
-  ivm_abandon_t                abandon;
-  ivm_group_req_t              group_req;
-  ivm_group_rsp_t              group_rsp;
-  ivm_buf_rd_req_t             buf_rd_req;
-  ivm_buf_rd_rsp_t             buf_rd_rsp;
-  ivm_buf_release_t            buf_release;
+  ivm_task_req_t                         task_req;
+  ivm_task_rsp_t                         task_rsp;
+  ivm_abandon_t                          abandon;
+  ivm_group_req_t                        group_req;
+  ivm_group_rsp_t                        group_rsp;
+  ivm_buf_rd_req_t                       buf_rd_req;
+  ivm_buf_rd_rsp_t                       buf_rd_rsp;
+  ivm_buf_release_t                      buf_release;
 
-  ivm_ws_wr_t                  ws_wr;
-  ivm_side_wr_t                side_wr;
-  ivm_group_done_t             group_done;
-  ivm_bank_ctrl_t [1:0]        bank_ctrl;
-  ivm_ws_rd_req_t              ws_rd_req;
-  ivm_ws_rd_rsp_t              ws_rd_rsp;
-  ivm_side_rd_req_t            side_rd_req;
-  ivm_side_rd_rsp_t            side_rd_rsp;
+  ivm_ws_wr_t                            ws_wr;
+  ivm_side_wr_t                          side_wr;
+  ivm_group_done_t                       group_done;
+  ivm_bank_ctrl_t     [             1:0] bank_ctrl;
+  ivm_ws_rd_req_t                        ws_rd_req;
+  ivm_ws_rd_rsp_t                        ws_rd_rsp;
+  ivm_side_rd_req_t                      side_rd_req;
+  ivm_side_rd_rsp_t                      side_rd_rsp;
 
-  ivm_bank_release_t           bank_release;
-  ivm_axim_ctrl_t              axim_ctrl;
-  ivm_axim_status_t            axim_status;
-  logic                        status_written;
-  ivm_axi_req_t                axi_req;
-  ivm_axi_rsp_t                axi_rsp;
+  ivm_bank_release_t                     bank_release;
+  ivm_axim_ctrl_t                        axim_ctrl;
+  ivm_axim_status_t                      axim_status;
+  logic                                  status_written;
+  ivm_axi_req_t                          axi_req;
+  ivm_axi_rsp_t                          axi_rsp;
 
   // Outputs that no unit of this build reads
   /* verilator lint_off UNUSEDSIGNAL */
-  ivm_gain_sum_t [1:0]         gain_sum;
-  ivm_desc_push_t              regs_desc_push;
-  ivm_sym_rsp_t                sym_rsp;
+  ivm_gain_sum_t      [             1:0] gain_sum;
+  ivm_desc_push_t                        regs_desc_push;
+  ivm_sym_rsp_t                          sym_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ivm_seq_status_t             seq_status;
-  ivm_seq_status_t             regs_seq_status;
-  ivm_desc_push_rsp_t          regs_push_rsp;
-  ivm_ingest_status_t          ingest_status;
-  ivm_engine_status_t          engine_status;
-  logic [NUM_ENG_UNIT-1:0]     engine_active;
-  logic [NUM_ENG_UNIT-1:0]     engine_clk_en;
-  ivm_pm_ctrl_t                pm_ctrl;
-  ivm_pm_status_t              pm_status;
+  ivm_seq_status_t                       seq_status;
+  ivm_seq_status_t                       regs_seq_status;
+  ivm_desc_push_rsp_t                    regs_push_rsp;
+  ivm_ingest_status_t                    ingest_status;
+  ivm_engine_status_t                    engine_status;
+  logic               [NUM_ENG_UNIT-1:0] engine_active;
+  logic               [NUM_ENG_UNIT-1:0] engine_clk_en;
+  ivm_pm_ctrl_t                          pm_ctrl;
+  ivm_pm_status_t                        pm_status;
 
   // --------------------------------------------------------------------------
   // Build differences seen by the register file
@@ -169,69 +169,69 @@ module ivm_top_weights
   // --------------------------------------------------------------------------
 
   ivm_axil_cdc #(
-    .reg_req_t (ivm_reg_req_t),
-    .reg_rsp_t (ivm_reg_rsp_t)
+      .reg_req_t(ivm_reg_req_t),
+      .reg_rsp_t(ivm_reg_rsp_t)
   ) u_axil_cdc (
-    .s_axil_aclk    (s_axil_aclk),
-    .s_axil_aresetn (s_axil_aresetn),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_awprot  (s_axil_awprot),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_arprot  (s_axil_arprot),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .clk            (clk),
-    .rst_n          (core_rst_n),
-    .reg_req_o      (reg_req),
-    .reg_rsp_i      (reg_rsp)
+      .s_axil_aclk   (s_axil_aclk),
+      .s_axil_aresetn(s_axil_aresetn),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .reg_req_o     (reg_req),
+      .reg_rsp_i     (reg_rsp)
   );
 
   ivm_regs #(
-    .CFG             (CFG),
-    .WEIGHTS_ONLY    (1'b1),
-    .reg_req_t       (ivm_reg_req_t),
-    .reg_rsp_t       (ivm_reg_rsp_t),
-    .ctrl_t          (ivm_ctrl_t),
-    .desc_push_t     (ivm_desc_push_t),
-    .desc_push_rsp_t (ivm_desc_push_rsp_t),
-    .seq_status_t    (ivm_seq_status_t),
-    .ingest_status_t (ivm_ingest_status_t),
-    .engine_status_t (ivm_engine_status_t),
-    .apply_status_t  (ivm_apply_status_t),
-    .axim_ctrl_t     (ivm_axim_ctrl_t),
-    .axim_status_t   (ivm_axim_status_t),
-    .pm_ctrl_t       (ivm_pm_ctrl_t),
-    .pm_status_t     (ivm_pm_status_t)
+      .CFG            (CFG),
+      .WEIGHTS_ONLY   (1'b1),
+      .reg_req_t      (ivm_reg_req_t),
+      .reg_rsp_t      (ivm_reg_rsp_t),
+      .ctrl_t         (ivm_ctrl_t),
+      .desc_push_t    (ivm_desc_push_t),
+      .desc_push_rsp_t(ivm_desc_push_rsp_t),
+      .seq_status_t   (ivm_seq_status_t),
+      .ingest_status_t(ivm_ingest_status_t),
+      .engine_status_t(ivm_engine_status_t),
+      .apply_status_t (ivm_apply_status_t),
+      .axim_ctrl_t    (ivm_axim_ctrl_t),
+      .axim_status_t  (ivm_axim_status_t),
+      .pm_ctrl_t      (ivm_pm_ctrl_t),
+      .pm_status_t    (ivm_pm_status_t)
   ) u_regs (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .reg_req_i       (reg_req),
-    .reg_rsp_o       (reg_rsp),
-    .ctrl_o          (ctrl),
-    .desc_push_o     (regs_desc_push),
-    .desc_push_rsp_i (regs_push_rsp),
-    .seq_status_i    (regs_seq_status),
-    .ingest_status_i (ingest_status),
-    .engine_status_i (engine_status),
-    .apply_status_i  ('0),
-    .axim_ctrl_o     (axim_ctrl),
-    .axim_status_i   (axim_status),
-    .pm_ctrl_o       (pm_ctrl),
-    .pm_status_i     (pm_status),
-    .irq_o           (irq)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp),
+      .ctrl_o         (ctrl),
+      .desc_push_o    (regs_desc_push),
+      .desc_push_rsp_i(regs_push_rsp),
+      .seq_status_i   (regs_seq_status),
+      .ingest_status_i(ingest_status),
+      .engine_status_i(engine_status),
+      .apply_status_i ('0),
+      .axim_ctrl_o    (axim_ctrl),
+      .axim_status_i  (axim_status),
+      .pm_ctrl_o      (pm_ctrl),
+      .pm_status_i    (pm_status),
+      .irq_o          (irq)
   );
 
   // --------------------------------------------------------------------------
@@ -239,37 +239,37 @@ module ivm_top_weights
   // --------------------------------------------------------------------------
 
   ivm_job_seq #(
-    .CFG             (CFG),
-    .ctrl_t          (ivm_ctrl_t),
-    .desc_push_t     (ivm_desc_push_t),
-    .desc_push_rsp_t (ivm_desc_push_rsp_t),
-    .task_req_t      (ivm_task_req_t),
-    .task_rsp_t      (ivm_task_rsp_t),
-    .abandon_t       (ivm_abandon_t),
-    .bank_ctrl_t     (ivm_bank_ctrl_t),
-    .group_done_t    (ivm_group_done_t),
-    .sym_req_t       (ivm_sym_req_t),
-    .sym_rsp_t       (ivm_sym_rsp_t),
-    .sym_end_t       (ivm_sym_end_t),
-    .seq_status_t    (ivm_seq_status_t),
-    .bank_release_t  (ivm_bank_release_t),
-    .WEIGHTS_ONLY    (1'b1)
+      .CFG            (CFG),
+      .ctrl_t         (ivm_ctrl_t),
+      .desc_push_t    (ivm_desc_push_t),
+      .desc_push_rsp_t(ivm_desc_push_rsp_t),
+      .task_req_t     (ivm_task_req_t),
+      .task_rsp_t     (ivm_task_rsp_t),
+      .abandon_t      (ivm_abandon_t),
+      .bank_ctrl_t    (ivm_bank_ctrl_t),
+      .group_done_t   (ivm_group_done_t),
+      .sym_req_t      (ivm_sym_req_t),
+      .sym_rsp_t      (ivm_sym_rsp_t),
+      .sym_end_t      (ivm_sym_end_t),
+      .seq_status_t   (ivm_seq_status_t),
+      .bank_release_t (ivm_bank_release_t),
+      .WEIGHTS_ONLY   (1'b1)
   ) u_job_seq (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .ctrl_i          (ctrl),
-    .desc_push_i     (desc_push),
-    .desc_push_rsp_o (desc_push_rsp),
-    .task_req_o      (task_req),
-    .task_rsp_i      (task_rsp),
-    .abandon_o       (abandon),
-    .bank_ctrl_o     (bank_ctrl),
-    .group_done_i    (group_done),
-    .sym_req_i       ('0),
-    .sym_rsp_o       (sym_rsp),
-    .sym_end_i       ('0),
-    .bank_release_i  (bank_release),
-    .status_o        (seq_status)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .ctrl_i         (ctrl),
+      .desc_push_i    (desc_push),
+      .desc_push_rsp_o(desc_push_rsp),
+      .task_req_o     (task_req),
+      .task_rsp_i     (task_rsp),
+      .abandon_o      (abandon),
+      .bank_ctrl_o    (bank_ctrl),
+      .group_done_i   (group_done),
+      .sym_req_i      ('0),
+      .sym_rsp_o      (sym_rsp),
+      .sym_end_i      ('0),
+      .bank_release_i (bank_release),
+      .status_o       (seq_status)
   );
 
   // --------------------------------------------------------------------------
@@ -277,35 +277,35 @@ module ivm_top_weights
   // --------------------------------------------------------------------------
 
   ivm_chan_ingest #(
-    .CFG             (CFG),
-    .ctrl_t          (ivm_ctrl_t),
-    .task_req_t      (ivm_task_req_t),
-    .task_rsp_t      (ivm_task_rsp_t),
-    .abandon_t       (ivm_abandon_t),
-    .group_req_t     (ivm_group_req_t),
-    .group_rsp_t     (ivm_group_rsp_t),
-    .buf_rd_req_t    (ivm_buf_rd_req_t),
-    .buf_rd_rsp_t    (ivm_buf_rd_rsp_t),
-    .buf_release_t   (ivm_buf_release_t),
-    .ingest_status_t (ivm_ingest_status_t)
+      .CFG            (CFG),
+      .ctrl_t         (ivm_ctrl_t),
+      .task_req_t     (ivm_task_req_t),
+      .task_rsp_t     (ivm_task_rsp_t),
+      .abandon_t      (ivm_abandon_t),
+      .group_req_t    (ivm_group_req_t),
+      .group_rsp_t    (ivm_group_rsp_t),
+      .buf_rd_req_t   (ivm_buf_rd_req_t),
+      .buf_rd_rsp_t   (ivm_buf_rd_rsp_t),
+      .buf_release_t  (ivm_buf_release_t),
+      .ingest_status_t(ivm_ingest_status_t)
   ) u_chan_ingest (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .ctrl_i          (ctrl),
-    .s_chan_tvalid   (s_chan_tvalid),
-    .s_chan_tready   (s_chan_tready),
-    .s_chan_tdata    (s_chan_tdata),
-    .s_chan_tuser    (s_chan_tuser),
-    .s_chan_tlast    (s_chan_tlast),
-    .task_req_i      (task_req),
-    .task_rsp_o      (task_rsp),
-    .abandon_i       (abandon),
-    .group_req_o     (group_req),
-    .group_rsp_i     (group_rsp),
-    .buf_rd_req_i    (buf_rd_req),
-    .buf_rd_rsp_o    (buf_rd_rsp),
-    .buf_release_i   (buf_release),
-    .status_o        (ingest_status)
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .ctrl_i       (ctrl),
+      .s_chan_tvalid(s_chan_tvalid),
+      .s_chan_tready(s_chan_tready),
+      .s_chan_tdata (s_chan_tdata),
+      .s_chan_tuser (s_chan_tuser),
+      .s_chan_tlast (s_chan_tlast),
+      .task_req_i   (task_req),
+      .task_rsp_o   (task_rsp),
+      .abandon_i    (abandon),
+      .group_req_o  (group_req),
+      .group_rsp_i  (group_rsp),
+      .buf_rd_req_i (buf_rd_req),
+      .buf_rd_rsp_o (buf_rd_rsp),
+      .buf_release_i(buf_release),
+      .status_o     (ingest_status)
   );
 
   // --------------------------------------------------------------------------
@@ -313,30 +313,30 @@ module ivm_top_weights
   // --------------------------------------------------------------------------
 
   ivm_weight_engine #(
-    .CFG             (CFG),
-    .ctrl_t          (ivm_ctrl_t),
-    .group_req_t     (ivm_group_req_t),
-    .group_rsp_t     (ivm_group_rsp_t),
-    .buf_rd_req_t    (ivm_buf_rd_req_t),
-    .buf_rd_rsp_t    (ivm_buf_rd_rsp_t),
-    .buf_release_t   (ivm_buf_release_t),
-    .ws_wr_t         (ivm_ws_wr_t),
-    .side_wr_t       (ivm_side_wr_t),
-    .engine_status_t (ivm_engine_status_t)
+      .CFG            (CFG),
+      .ctrl_t         (ivm_ctrl_t),
+      .group_req_t    (ivm_group_req_t),
+      .group_rsp_t    (ivm_group_rsp_t),
+      .buf_rd_req_t   (ivm_buf_rd_req_t),
+      .buf_rd_rsp_t   (ivm_buf_rd_rsp_t),
+      .buf_release_t  (ivm_buf_release_t),
+      .ws_wr_t        (ivm_ws_wr_t),
+      .side_wr_t      (ivm_side_wr_t),
+      .engine_status_t(ivm_engine_status_t)
   ) u_weight_engine (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .ctrl_i          (ctrl),
-    .group_req_i     (group_req),
-    .group_rsp_o     (group_rsp),
-    .buf_rd_req_o    (buf_rd_req),
-    .buf_rd_rsp_i    (buf_rd_rsp),
-    .buf_release_o   (buf_release),
-    .ws_wr_o         (ws_wr),
-    .side_wr_o       (side_wr),
-    .status_o        (engine_status),
-    .unit_active_o   (engine_active),
-    .unit_clk_en_i   (engine_clk_en)
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .ctrl_i       (ctrl),
+      .group_req_i  (group_req),
+      .group_rsp_o  (group_rsp),
+      .buf_rd_req_o (buf_rd_req),
+      .buf_rd_rsp_i (buf_rd_rsp),
+      .buf_release_o(buf_release),
+      .ws_wr_o      (ws_wr),
+      .side_wr_o    (side_wr),
+      .status_o     (engine_status),
+      .unit_active_o(engine_active),
+      .unit_clk_en_i(engine_clk_en)
   );
 
   // --------------------------------------------------------------------------
@@ -344,28 +344,28 @@ module ivm_top_weights
   // --------------------------------------------------------------------------
 
   ivm_weight_store #(
-    .CFG             (CFG),
-    .bank_ctrl_t     (ivm_bank_ctrl_t),
-    .ws_wr_t         (ivm_ws_wr_t),
-    .side_wr_t       (ivm_side_wr_t),
-    .group_done_t    (ivm_group_done_t),
-    .ws_rd_req_t     (ivm_ws_rd_req_t),
-    .ws_rd_rsp_t     (ivm_ws_rd_rsp_t),
-    .side_rd_req_t   (ivm_side_rd_req_t),
-    .side_rd_rsp_t   (ivm_side_rd_rsp_t),
-    .gain_sum_t      (ivm_gain_sum_t)
+      .CFG          (CFG),
+      .bank_ctrl_t  (ivm_bank_ctrl_t),
+      .ws_wr_t      (ivm_ws_wr_t),
+      .side_wr_t    (ivm_side_wr_t),
+      .group_done_t (ivm_group_done_t),
+      .ws_rd_req_t  (ivm_ws_rd_req_t),
+      .ws_rd_rsp_t  (ivm_ws_rd_rsp_t),
+      .side_rd_req_t(ivm_side_rd_req_t),
+      .side_rd_rsp_t(ivm_side_rd_rsp_t),
+      .gain_sum_t   (ivm_gain_sum_t)
   ) u_weight_store (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .bank_ctrl_i     (bank_ctrl),
-    .ws_wr_i         (ws_wr),
-    .side_wr_i       (side_wr),
-    .group_done_o    (group_done),
-    .ws_rd_req_i     (ws_rd_req),
-    .ws_rd_rsp_o     (ws_rd_rsp),
-    .side_rd_req_i   (side_rd_req),
-    .side_rd_rsp_o   (side_rd_rsp),
-    .gain_sum_o      (gain_sum)
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .bank_ctrl_i  (bank_ctrl),
+      .ws_wr_i      (ws_wr),
+      .side_wr_i    (side_wr),
+      .group_done_o (group_done),
+      .ws_rd_req_i  (ws_rd_req),
+      .ws_rd_rsp_o  (ws_rd_rsp),
+      .side_rd_req_i(side_rd_req),
+      .side_rd_rsp_o(side_rd_rsp),
+      .gain_sum_o   (gain_sum)
   );
 
   // --------------------------------------------------------------------------
@@ -373,75 +373,75 @@ module ivm_top_weights
   // --------------------------------------------------------------------------
 
   ivm_axi_master #(
-    .CFG             (CFG),
-    .axi_req_t       (ivm_axi_req_t),
-    .axi_rsp_t       (ivm_axi_rsp_t),
-    .ctrl_t          (ivm_ctrl_t),
-    .axim_ctrl_t     (ivm_axim_ctrl_t),
-    .axim_status_t   (ivm_axim_status_t),
-    .desc_push_t     (ivm_desc_push_t),
-    .desc_push_rsp_t (ivm_desc_push_rsp_t),
-    .seq_status_t    (ivm_seq_status_t),
-    .bank_ctrl_t     (ivm_bank_ctrl_t),
-    .group_done_t    (ivm_group_done_t),
-    .ws_wr_t         (ivm_ws_wr_t),
-    .side_wr_t       (ivm_side_wr_t),
-    .ws_rd_req_t     (ivm_ws_rd_req_t),
-    .ws_rd_rsp_t     (ivm_ws_rd_rsp_t),
-    .side_rd_req_t   (ivm_side_rd_req_t),
-    .side_rd_rsp_t   (ivm_side_rd_rsp_t),
-    .bank_release_t  (ivm_bank_release_t)
+      .CFG            (CFG),
+      .axi_req_t      (ivm_axi_req_t),
+      .axi_rsp_t      (ivm_axi_rsp_t),
+      .ctrl_t         (ivm_ctrl_t),
+      .axim_ctrl_t    (ivm_axim_ctrl_t),
+      .axim_status_t  (ivm_axim_status_t),
+      .desc_push_t    (ivm_desc_push_t),
+      .desc_push_rsp_t(ivm_desc_push_rsp_t),
+      .seq_status_t   (ivm_seq_status_t),
+      .bank_ctrl_t    (ivm_bank_ctrl_t),
+      .group_done_t   (ivm_group_done_t),
+      .ws_wr_t        (ivm_ws_wr_t),
+      .side_wr_t      (ivm_side_wr_t),
+      .ws_rd_req_t    (ivm_ws_rd_req_t),
+      .ws_rd_rsp_t    (ivm_ws_rd_rsp_t),
+      .side_rd_req_t  (ivm_side_rd_req_t),
+      .side_rd_rsp_t  (ivm_side_rd_rsp_t),
+      .bank_release_t (ivm_bank_release_t)
   ) u_axi_master (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .ctrl_i          (ctrl),
-    .axim_ctrl_i     (axim_ctrl),
-    .axim_status_o   (axim_status),
-    .status_written_o(status_written),
-    .m_axi_req_o     (axi_req),
-    .m_axi_rsp_i     (axi_rsp),
-    .desc_push_o     (desc_push),
-    .desc_push_rsp_i (desc_push_rsp),
-    .seq_status_i    (seq_status),
-    .bank_ctrl_i     (bank_ctrl),
-    .bank_release_o  (bank_release),
-    .group_done_i    (group_done),
-    .ws_wr_i         (ws_wr),
-    .side_wr_i       (side_wr),
-    .ws_rd_req_o     (ws_rd_req),
-    .ws_rd_rsp_i     (ws_rd_rsp),
-    .side_rd_req_o   (side_rd_req),
-    .side_rd_rsp_i   (side_rd_rsp)
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .ctrl_i          (ctrl),
+      .axim_ctrl_i     (axim_ctrl),
+      .axim_status_o   (axim_status),
+      .status_written_o(status_written),
+      .m_axi_req_o     (axi_req),
+      .m_axi_rsp_i     (axi_rsp),
+      .desc_push_o     (desc_push),
+      .desc_push_rsp_i (desc_push_rsp),
+      .seq_status_i    (seq_status),
+      .bank_ctrl_i     (bank_ctrl),
+      .bank_release_o  (bank_release),
+      .group_done_i    (group_done),
+      .ws_wr_i         (ws_wr),
+      .side_wr_i       (side_wr),
+      .ws_rd_req_o     (ws_rd_req),
+      .ws_rd_rsp_i     (ws_rd_rsp),
+      .side_rd_req_o   (side_rd_req),
+      .side_rd_rsp_i   (side_rd_rsp)
   );
 
   // Handshakes are also gated with the core reset, so none completes in reset
   always_comb begin
-    m_axi_awid     = axi_req.aw.id;
-    m_axi_awaddr   = axi_req.aw.addr;
-    m_axi_awlen    = axi_req.aw.len;
-    m_axi_awsize   = axi_req.aw.size;
-    m_axi_awburst  = axi_req.aw.burst;
-    m_axi_awlock   = axi_req.aw.lock;
-    m_axi_awcache  = axi_req.aw.cache;
-    m_axi_awprot   = axi_req.aw.prot;
-    m_axi_awqos    = axi_req.aw.qos;
-    m_axi_awvalid  = axi_req.aw_valid && core_rst_n;
-    m_axi_wdata    = axi_req.w.data;
-    m_axi_wstrb    = axi_req.w.strb;
-    m_axi_wlast    = axi_req.w.last;
-    m_axi_wvalid   = axi_req.w_valid && core_rst_n;
-    m_axi_bready   = axi_req.b_ready && core_rst_n;
-    m_axi_arid     = axi_req.ar.id;
-    m_axi_araddr   = axi_req.ar.addr;
-    m_axi_arlen    = axi_req.ar.len;
-    m_axi_arsize   = axi_req.ar.size;
-    m_axi_arburst  = axi_req.ar.burst;
-    m_axi_arlock   = axi_req.ar.lock;
-    m_axi_arcache  = axi_req.ar.cache;
-    m_axi_arprot   = axi_req.ar.prot;
-    m_axi_arqos    = axi_req.ar.qos;
-    m_axi_arvalid  = axi_req.ar_valid && core_rst_n;
-    m_axi_rready   = axi_req.r_ready && core_rst_n;
+    m_axi_awid       = axi_req.aw.id;
+    m_axi_awaddr     = axi_req.aw.addr;
+    m_axi_awlen      = axi_req.aw.len;
+    m_axi_awsize     = axi_req.aw.size;
+    m_axi_awburst    = axi_req.aw.burst;
+    m_axi_awlock     = axi_req.aw.lock;
+    m_axi_awcache    = axi_req.aw.cache;
+    m_axi_awprot     = axi_req.aw.prot;
+    m_axi_awqos      = axi_req.aw.qos;
+    m_axi_awvalid    = axi_req.aw_valid && core_rst_n;
+    m_axi_wdata      = axi_req.w.data;
+    m_axi_wstrb      = axi_req.w.strb;
+    m_axi_wlast      = axi_req.w.last;
+    m_axi_wvalid     = axi_req.w_valid && core_rst_n;
+    m_axi_bready     = axi_req.b_ready && core_rst_n;
+    m_axi_arid       = axi_req.ar.id;
+    m_axi_araddr     = axi_req.ar.addr;
+    m_axi_arlen      = axi_req.ar.len;
+    m_axi_arsize     = axi_req.ar.size;
+    m_axi_arburst    = axi_req.ar.burst;
+    m_axi_arlock     = axi_req.ar.lock;
+    m_axi_arcache    = axi_req.ar.cache;
+    m_axi_arprot     = axi_req.ar.prot;
+    m_axi_arqos      = axi_req.ar.qos;
+    m_axi_arvalid    = axi_req.ar_valid && core_rst_n;
+    m_axi_rready     = axi_req.r_ready && core_rst_n;
 
     axi_rsp          = '0;
     axi_rsp.aw_ready = m_axi_awready;
@@ -464,19 +464,19 @@ module ivm_top_weights
   // No apply array in this build, so only the engine enables are used
   /* verilator lint_off PINCONNECTEMPTY */
   ivm_power_mgr #(
-    .CFG             (CFG),
-    .COLUMN_GATES    (1'b0),
-    .pm_ctrl_t       (ivm_pm_ctrl_t),
-    .pm_status_t     (ivm_pm_status_t)
+      .CFG         (CFG),
+      .COLUMN_GATES(1'b0),
+      .pm_ctrl_t   (ivm_pm_ctrl_t),
+      .pm_status_t (ivm_pm_status_t)
   ) u_power_mgr (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .ctrl_i          (pm_ctrl),
-    .column_active_i ('0),
-    .column_clk_o    (),
-    .unit_active_i   (engine_active),
-    .unit_clk_en_o   (engine_clk_en),
-    .status_o        (pm_status)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .ctrl_i         (pm_ctrl),
+      .column_active_i('0),
+      .column_clk_o   (),
+      .unit_active_i  (engine_active),
+      .unit_clk_en_o  (engine_clk_en),
+      .status_o       (pm_status)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -487,14 +487,23 @@ module ivm_top_weights
 `ifndef SYNTHESIS
   // Memory handshakes hold until taken
   assert property (@(posedge clk) disable iff (!core_rst_n)
-    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr)
-                                         && $stable(m_axi_awlen));
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
   assert property (@(posedge clk) disable iff (!core_rst_n)
-    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata)
-                                       && $stable(m_axi_wlast));
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
   assert property (@(posedge clk) disable iff (!core_rst_n)
-    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr)
-                                         && $stable(m_axi_arlen));
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
 
   // No burst crosses a 4 KB page
   assert property (@(posedge clk) disable iff (!core_rst_n)

@@ -4,14 +4,14 @@
 // ============================================================================
 
 module ivm_vec_adder_tree #(
-    parameter int  NUM_IN  = 64,
-    parameter int  IN_W    = 37,
-    localparam int LEVELS  = $clog2(NUM_IN),
-    localparam int OUT_W   = IN_W + LEVELS
+    parameter  int NUM_IN = 64,
+    parameter  int IN_W   = 37,
+    localparam int LEVELS = $clog2(NUM_IN),
+    localparam int OUT_W  = IN_W + LEVELS
 ) (
-    input  logic                           clk,
-    input  logic [NUM_IN-1:0][IN_W-1:0]    in_i,
-    output logic signed      [OUT_W-1:0]   sum_o
+    input  logic                               clk,
+    input  logic        [NUM_IN-1:0][IN_W-1:0] in_i,
+    output logic signed [ OUT_W-1:0]           sum_o
 );
 
   // --------------------------------------------------------------------------
@@ -23,7 +23,7 @@ module ivm_vec_adder_tree #(
   for (genvar l = 0; l <= LEVELS; l++) begin : g_level
 
     localparam int COUNT = NUM_IN >> l;
-    localparam int W     = IN_W + l;
+    localparam int W = IN_W + l;
 
     logic signed [W-1:0] node[COUNT];
 

@@ -23,20 +23,20 @@ module ivm_vec_engine
   // Sizes and stages
   // --------------------------------------------------------------------------
 
-  localparam int LANES        = CFG.NUM_ANT;
-  localparam int NUM_QUARTER  = CFG.NUM_ANT / VEC_LANE_Q;
-  localparam int ELEM_IQ_W    = 2 * VEC_ELEM_W;
-  localparam int PROD_W       = 2 * VEC_ELEM_W + 1;
-  localparam int TREE_LEVELS  = $clog2(LANES);
-  localparam int TREE_STAGES  = (TREE_LEVELS + 1) / 2;
-  localparam int SUM_W        = PROD_W + TREE_LEVELS;
+  localparam int LANES = CFG.NUM_ANT;
+  localparam int NUM_QUARTER = CFG.NUM_ANT / VEC_LANE_Q;
+  localparam int ELEM_IQ_W = 2 * VEC_ELEM_W;
+  localparam int PROD_W = 2 * VEC_ELEM_W + 1;
+  localparam int TREE_LEVELS = $clog2(LANES);
+  localparam int TREE_STAGES = (TREE_LEVELS + 1) / 2;
+  localparam int SUM_W = PROD_W + TREE_LEVELS;
 
   // Stage numbers count cycles after the accept, in which the row file is
   // read. Every op leaves the pipe at STAGE_RESULT, so results stay in order.
-  localparam int STAGE_READ    = 1;
+  localparam int STAGE_READ = 1;
   localparam int STAGE_COMBINE = 3;
-  localparam int STAGE_WRITE   = 4;
-  localparam int STAGE_RESULT  = STAGE_WRITE + TREE_STAGES;
+  localparam int STAGE_WRITE = 4;
+  localparam int STAGE_RESULT = STAGE_WRITE + TREE_STAGES;
 
   typedef logic [VEC_ROW_W-1:0] row_t;
   typedef logic [NUM_ROW-1:0] row_mask_t;
@@ -80,7 +80,7 @@ module ivm_vec_engine
   // A row is busy from the accept of a write to it until the row file has
   // taken the write. Reads of a busy row wait, because a 1R1W read of the
   // row being written returns the old data.
-  stage_t    stage_q[1:STAGE_RESULT];
+  stage_t    stage_q  [1:STAGE_RESULT];
   row_mask_t row_busy;
   logic      hazard;
   logic      accept;
@@ -94,18 +94,21 @@ module ivm_vec_engine
     end
   end
 
-  assign hazard = (op_reads_a(vop_req_i.op) && row_busy[vop_req_i.row_a])
-               || (op_reads_b(vop_req_i.op) && row_busy[vop_req_i.row_b]);
+  assign hazard = (op_reads_a(
+      vop_req_i.op
+  ) && row_busy[vop_req_i.row_a]) || (op_reads_b(
+      vop_req_i.op
+  ) && row_busy[vop_req_i.row_b]);
   assign accept = vop_req_i.valid && !hazard;
 
   // --------------------------------------------------------------------------
   // Control pipe
   // --------------------------------------------------------------------------
 
-  stage_t                              stage_in;
-  logic signed [VEC_ELEM_W-1:0]        coef_re_q;
-  logic signed [VEC_ELEM_W-1:0]        coef_im_q;
-  logic [VEC_LANE_Q-1:0][ELEM_IQ_W-1:0] data_q;
+  stage_t                                      stage_in;
+  logic signed [VEC_ELEM_W-1:0]                coef_re_q;
+  logic signed [VEC_ELEM_W-1:0]                coef_im_q;
+  logic        [VEC_LANE_Q-1:0][ELEM_IQ_W-1:0] data_q;
 
   always_comb begin
     stage_in           = '0;
@@ -148,10 +151,10 @@ module ivm_vec_engine
   // Row file
   // --------------------------------------------------------------------------
 
-  logic [LANES-1:0][ELEM_IQ_W-1:0] row_a_data;
-  logic [LANES-1:0][ELEM_IQ_W-1:0] row_b_data;
-  logic [LANES-1:0][ELEM_IQ_W-1:0] lane_write;
-  logic [NUM_QUARTER-1:0]          quarter_write;
+  logic [      LANES-1:0][ELEM_IQ_W-1:0] row_a_data;
+  logic [      LANES-1:0][ELEM_IQ_W-1:0] row_b_data;
+  logic [      LANES-1:0][ELEM_IQ_W-1:0] lane_write;
+  logic [NUM_QUARTER-1:0]                quarter_write;
 
   always_comb begin
     for (int q = 0; q < NUM_QUARTER; q++) begin
@@ -191,22 +194,21 @@ module ivm_vec_engine
   logic lane_out_update;
   logic lane_out_scale;
 
-  assign lane_mac             = stage_q[STAGE_READ].valid && op_mac(stage_q[STAGE_READ].op);
-  assign lane_x_coef          = stage_q[STAGE_READ].op inside {VOP_UPDATE, VOP_SCALE};
-  assign lane_y_from_b        = (stage_q[STAGE_READ].op == VOP_DOT);
-  assign lane_value_from_a    = stage_q[STAGE_READ].op inside {VOP_READ, VOP_COPY};
+  assign lane_mac = stage_q[STAGE_READ].valid && op_mac(stage_q[STAGE_READ].op);
+  assign lane_x_coef = stage_q[STAGE_READ].op inside {VOP_UPDATE, VOP_SCALE};
+  assign lane_y_from_b = (stage_q[STAGE_READ].op == VOP_DOT);
+  assign lane_value_from_a = stage_q[STAGE_READ].op inside {VOP_READ, VOP_COPY};
   assign lane_value_from_data = (stage_q[STAGE_READ].op == VOP_WRITE);
-  assign lane_conj            = (stage_q[STAGE_COMBINE].op == VOP_DOT);
-  assign lane_round           = stage_q[STAGE_COMBINE].op inside {VOP_UPDATE, VOP_SCALE};
-  assign lane_power_en        = stage_q[STAGE_COMBINE].valid
-                             && (stage_q[STAGE_COMBINE].op == VOP_POWER);
-  assign lane_out_update      = (stage_q[STAGE_WRITE].op == VOP_UPDATE);
-  assign lane_out_scale       = (stage_q[STAGE_WRITE].op == VOP_SCALE);
+  assign lane_conj = (stage_q[STAGE_COMBINE].op == VOP_DOT);
+  assign lane_round = stage_q[STAGE_COMBINE].op inside {VOP_UPDATE, VOP_SCALE};
+  assign lane_power_en = stage_q[STAGE_COMBINE].valid && (stage_q[STAGE_COMBINE].op == VOP_POWER);
+  assign lane_out_update = (stage_q[STAGE_WRITE].op == VOP_UPDATE);
+  assign lane_out_scale = (stage_q[STAGE_WRITE].op == VOP_SCALE);
 
-  logic [LANES-1:0][PROD_W-1:0]      lane_prod_re;
-  logic [LANES-1:0][PROD_W-1:0]      lane_prod_im;
+  logic [LANES-1:0][     PROD_W-1:0] lane_prod_re;
+  logic [LANES-1:0][     PROD_W-1:0] lane_prod_im;
   logic [LANES-1:0][VEC_POWER_W-1:0] lane_power;
-  logic [LANES-1:0][ELEM_IQ_W-1:0]   lane_value;
+  logic [LANES-1:0][  ELEM_IQ_W-1:0] lane_value;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     ivm_vec_lane u_lane (
@@ -326,11 +328,17 @@ module ivm_vec_engine
   endfunction
 
   // No accepted op reads a row with a write in flight
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   accept && op_reads_a(vop_req_i.op) |-> !write_pending(vop_req_i.row_a));
+  assert property (@(posedge clk) disable iff (!rst_n) accept && op_reads_a(
+      vop_req_i.op
+  ) |-> !write_pending(
+      vop_req_i.row_a
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   accept && op_reads_b(vop_req_i.op) |-> !write_pending(vop_req_i.row_b));
+  assert property (@(posedge clk) disable iff (!rst_n) accept && op_reads_b(
+      vop_req_i.op
+  ) |-> !write_pending(
+      vop_req_i.row_b
+  ));
 
   // Rows and quarters in range
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -348,7 +356,9 @@ module ivm_vec_engine
 
   // A stalled request holds still
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_req_i.valid && !accept |=> vop_req_i.valid && $stable(vop_req_i));
+                   vop_req_i.valid && !accept |=> vop_req_i.valid && $stable(
+      vop_req_i
+  ));
 
   // Cover points
   cover property (@(posedge clk) disable iff (!rst_n) vop_req_i.valid && hazard);

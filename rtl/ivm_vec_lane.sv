@@ -14,11 +14,11 @@ module ivm_vec_lane
     input  logic                          mac_i,
     input  logic                          x_coef_i,
     input  logic                          y_from_b_i,
-    input  logic signed [VEC_ELEM_W-1:0]  coef_re_i,
-    input  logic signed [VEC_ELEM_W-1:0]  coef_im_i,
-    input  logic        [ELEM_IQ_W-1:0]   a_i,
-    input  logic        [ELEM_IQ_W-1:0]   b_i,
-    input  logic        [ELEM_IQ_W-1:0]   data_i,
+    input  logic signed [ VEC_ELEM_W-1:0] coef_re_i,
+    input  logic signed [ VEC_ELEM_W-1:0] coef_im_i,
+    input  logic        [  ELEM_IQ_W-1:0] a_i,
+    input  logic        [  ELEM_IQ_W-1:0] b_i,
+    input  logic        [  ELEM_IQ_W-1:0] data_i,
     input  logic                          value_from_a_i,
     input  logic                          value_from_data_i,
     // Combine stage
@@ -30,15 +30,15 @@ module ivm_vec_lane
     // Result stage
     input  logic                          out_update_i,
     input  logic                          out_scale_i,
-    output logic signed [PROD_W-1:0]      prod_re_o,
-    output logic signed [PROD_W-1:0]      prod_im_o,
+    output logic signed [     PROD_W-1:0] prod_re_o,
+    output logic signed [     PROD_W-1:0] prod_im_o,
     output logic        [VEC_POWER_W-1:0] power_o,
-    output logic        [ELEM_IQ_W-1:0]   value_o,
-    output logic        [ELEM_IQ_W-1:0]   write_o
+    output logic        [  ELEM_IQ_W-1:0] value_o,
+    output logic        [  ELEM_IQ_W-1:0] write_o
 );
 
   localparam int ROUND_W = PROD_W + 1;
-  localparam int DIFF_W  = ROUND_W + 1;
+  localparam int DIFF_W = ROUND_W + 1;
 
   typedef logic signed [VEC_ELEM_W-1:0] elem_t;
 
@@ -77,7 +77,7 @@ module ivm_vec_lane
   elem_t                 x_im_q;
   elem_t                 y_re_q;
   elem_t                 y_im_q;
-  logic [ELEM_IQ_W-1:0]  value2_q;
+  logic  [ELEM_IQ_W-1:0] value2_q;
 
   always_ff @(posedge clk) begin
     if (mac_i) begin
@@ -109,7 +109,7 @@ module ivm_vec_lane
   logic signed [2*VEC_ELEM_W-1:0] ii_q;
   logic signed [2*VEC_ELEM_W-1:0] ri_q;
   logic signed [2*VEC_ELEM_W-1:0] ir_q;
-  logic        [ELEM_IQ_W-1:0]    value3_q;
+  logic        [   ELEM_IQ_W-1:0] value3_q;
 
   always_ff @(posedge clk) begin
     rr_q     <= x_re_q * y_re_q;
@@ -126,12 +126,12 @@ module ivm_vec_lane
   // x conj(y) negates in the combining add, never an operand, because an
   // 18-bit operand of -2^17 has no negation. The rounding half of a later
   // shift rides in the same add as a third input.
-  logic signed [ROUND_W-1:0]   prod_re_q;
-  logic signed [ROUND_W-1:0]   prod_im_q;
-  logic        [ELEM_IQ_W-1:0] value4_q;
-  logic signed [ROUND_W-1:0]   half;
-  logic [VEC_SHIFT_W-1:0]      shift_q;
-  logic                        big_shift_q;
+  logic signed [    ROUND_W-1:0] prod_re_q;
+  logic signed [    ROUND_W-1:0] prod_im_q;
+  logic        [  ELEM_IQ_W-1:0] value4_q;
+  logic signed [    ROUND_W-1:0] half;
+  logic        [VEC_SHIFT_W-1:0] shift_q;
+  logic                          big_shift_q;
 
   assign half = (!round_i || (shift_i == '0) || (shift_i > VEC_SHIFT_W'(PROD_W)))
               ? ROUND_W'(0) : ROUND_W'(1) <<< (shift_i - 1'b1);

@@ -4,13 +4,13 @@
 // ============================================================================
 
 module ivm_vec_max_tree #(
-    parameter int  NUM_IN = 64,
-    parameter int  W      = 40,
+    parameter  int NUM_IN = 64,
+    parameter  int W      = 40,
     localparam int LEVELS = $clog2(NUM_IN)
 ) (
-    input  logic                        clk,
-    input  logic [NUM_IN-1:0][W-1:0]    in_i,
-    output logic             [W-1:0]    max_o
+    input  logic                     clk,
+    input  logic [NUM_IN-1:0][W-1:0] in_i,
+    output logic [     W-1:0]        max_o
 );
 
   // --------------------------------------------------------------------------

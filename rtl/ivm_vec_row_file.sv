@@ -6,20 +6,20 @@
 module ivm_vec_row_file
   import ivm_pkg::*;
 #(
-    parameter ivm_cfg_t CFG = CFG_FULL,
-    localparam int      NUM_QUARTER = CFG.NUM_ANT / VEC_LANE_Q,
-    localparam int      ELEM_IQ_W   = 2 * VEC_ELEM_W
+    parameter  ivm_cfg_t CFG         = CFG_FULL,
+    localparam int       NUM_QUARTER = CFG.NUM_ANT / VEC_LANE_Q,
+    localparam int       ELEM_IQ_W   = 2 * VEC_ELEM_W
 ) (
-    input  logic                                   clk,
-    input  logic                                   read_a_i,
-    input  logic [VEC_ROW_W-1:0]                   row_a_i,
-    output logic [CFG.NUM_ANT-1:0][ELEM_IQ_W-1:0]  data_a_o,
-    input  logic                                   read_b_i,
-    input  logic [VEC_ROW_W-1:0]                   row_b_i,
-    output logic [CFG.NUM_ANT-1:0][ELEM_IQ_W-1:0]  data_b_o,
-    input  logic [NUM_QUARTER-1:0]                 write_i,
-    input  logic [VEC_ROW_W-1:0]                   row_w_i,
-    input  logic [CFG.NUM_ANT-1:0][ELEM_IQ_W-1:0]  data_w_i
+    input  logic                                  clk,
+    input  logic                                  read_a_i,
+    input  logic [  VEC_ROW_W-1:0]                row_a_i,
+    output logic [CFG.NUM_ANT-1:0][ELEM_IQ_W-1:0] data_a_o,
+    input  logic                                  read_b_i,
+    input  logic [  VEC_ROW_W-1:0]                row_b_i,
+    output logic [CFG.NUM_ANT-1:0][ELEM_IQ_W-1:0] data_b_o,
+    input  logic [NUM_QUARTER-1:0]                write_i,
+    input  logic [  VEC_ROW_W-1:0]                row_w_i,
+    input  logic [CFG.NUM_ANT-1:0][ELEM_IQ_W-1:0] data_w_i
 );
 
   localparam int SLICE_W = VEC_LANE_Q * ELEM_IQ_W;

@@ -17,21 +17,21 @@ module ivm_weight_engine
     parameter type      side_wr_t       = ivm_pkg::ivm_side_wr_t,
     parameter type      engine_status_t = ivm_pkg::ivm_engine_status_t
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  ctrl_t          ctrl_i,
-    input  group_req_t     group_req_i,
-    output group_rsp_t     group_rsp_o,
-    output buf_rd_req_t    buf_rd_req_o,
-    input  buf_rd_rsp_t    buf_rd_rsp_i,
-    output buf_release_t   buf_release_o,
-    output ws_wr_t         ws_wr_o,
-    output side_wr_t       side_wr_o,
-    output engine_status_t status_o,
-    output logic [NUM_ENG_UNIT-1:0] unit_active_o,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  ctrl_t                             ctrl_i,
+    input  group_req_t                        group_req_i,
+    output group_rsp_t                        group_rsp_o,
+    output buf_rd_req_t                       buf_rd_req_o,
+    input  buf_rd_rsp_t                       buf_rd_rsp_i,
+    output buf_release_t                      buf_release_o,
+    output ws_wr_t                            ws_wr_o,
+    output side_wr_t                          side_wr_o,
+    output engine_status_t                    status_o,
+    output logic           [NUM_ENG_UNIT-1:0] unit_active_o,
     // The Cholesky runs inside the solve, on the solve clock
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [NUM_ENG_UNIT-1:0] unit_clk_en_i
+    input  logic           [NUM_ENG_UNIT-1:0] unit_clk_en_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -58,58 +58,58 @@ module ivm_weight_engine
     STEP_GRAM = 2'd3
   } front_step_e;
 
-  localparam int NUM_UNIT   = 6;
-  localparam int UNIT_VEC   = 0;
-  localparam int UNIT_LOAD  = 1;
-  localparam int UNIT_ORTH  = 2;
-  localparam int UNIT_PROJ  = 3;
-  localparam int UNIT_GRAM  = 4;
+  localparam int NUM_UNIT = 6;
+  localparam int UNIT_VEC = 0;
+  localparam int UNIT_LOAD = 1;
+  localparam int UNIT_ORTH = 2;
+  localparam int UNIT_PROJ = 3;
+  localparam int UNIT_GRAM = 4;
   localparam int UNIT_SOLVE = 5;
 
   // Groups that finished the front and wait for solve
   localparam int SOLVE_SLOTS = 2;
 
   localparam logic [MAX_LAYER-1:0] LAYER_MASK = MAX_LAYER'((1 << CFG.NUM_LAYER) - 1);
-  localparam logic [MAX_NULL-1:0]  NULL_MASK  = MAX_NULL'((1 << CFG.NUM_NULL) - 1);
+  localparam logic [MAX_NULL-1:0] NULL_MASK = MAX_NULL'((1 << CFG.NUM_NULL) - 1);
 
   // --------------------------------------------------------------------------
   // Sequencing state
   // --------------------------------------------------------------------------
 
-  owner_e                            owner_q;
-  logic                              job_sent_q;
-  logic                              front_valid_q;
-  front_step_e                       front_step_q;
-  ivm_engine_job_t                   front_job_q;
-  logic                              next_copy_q;
-  ivm_engine_job_t [SOLVE_SLOTS-1:0] waiting_q;
-  logic            [1:0]             waiting_count_q;
+  owner_e                                      owner_q;
+  logic                                        job_sent_q;
+  logic                                        front_valid_q;
+  front_step_e                                 front_step_q;
+  ivm_engine_job_t                             front_job_q;
+  logic                                        next_copy_q;
+  ivm_engine_job_t [SOLVE_SLOTS-1:0]           waiting_q;
+  logic            [            1:0]           waiting_count_q;
 
   // Neighbor rows kept for the front group, and the rank of each waiting
   // group, which only the side entry needs
-  logic [MAX_NULL-1:0]                 front_basis_q;
-  logic [NULL_W:0]                     front_rank_q;
-  logic [SOLVE_SLOTS-1:0][NULL_W:0]    waiting_rank_q;
+  logic            [   MAX_NULL-1:0]           front_basis_q;
+  logic            [       NULL_W:0]           front_rank_q;
+  logic            [SOLVE_SLOTS-1:0][NULL_W:0] waiting_rank_q;
 
-  ivm_engine_job_t                   load_job;
-  ivm_engine_job_t                   orth_job;
-  ivm_engine_job_t                   proj_job;
-  ivm_engine_job_t                   gram_job;
-  ivm_engine_job_t                   solve_job;
-  logic                              load_job_ready;
-  logic                              orth_job_ready;
-  logic                              proj_job_ready;
-  logic                              gram_job_ready;
-  logic                              solve_job_ready;
-  logic                              load_done;
-  logic                              orth_done;
-  logic                              proj_done;
-  logic                              gram_done;
-  logic                              solve_done;
-  logic [MAX_NULL-1:0]               orth_basis;
-  logic [NULL_W:0]                   orth_rank;
-  logic [NULL_W:0]                   orth_drops;
-  logic                              factor_ready;
+  ivm_engine_job_t                             load_job;
+  ivm_engine_job_t                             orth_job;
+  ivm_engine_job_t                             proj_job;
+  ivm_engine_job_t                             gram_job;
+  ivm_engine_job_t                             solve_job;
+  logic                                        load_job_ready;
+  logic                                        orth_job_ready;
+  logic                                        proj_job_ready;
+  logic                                        gram_job_ready;
+  logic                                        solve_job_ready;
+  logic                                        load_done;
+  logic                                        orth_done;
+  logic                                        proj_done;
+  logic                                        gram_done;
+  logic                                        solve_done;
+  logic            [   MAX_NULL-1:0]           orth_basis;
+  logic            [       NULL_W:0]           orth_rank;
+  logic            [       NULL_W:0]           orth_drops;
+  logic                                        factor_ready;
 
   // --------------------------------------------------------------------------
   // Phase choice
@@ -117,14 +117,14 @@ module ivm_weight_engine
 
   // Solve drains the waiting group as soon as no new group can start, so
   // the last group of a slot never waits for the next slot
-  logic   picking;
-  logic   front_empty;
-  logic   front_nulling;
-  logic   take_group;
-  owner_e next_owner;
-  logic   front_finish;
+  logic                                        picking;
+  logic                                        front_empty;
+  logic                                        front_nulling;
+  logic                                        take_group;
+  owner_e                                      next_owner;
+  logic                                        front_finish;
 
-  assign picking     = (owner_q == OWNER_NONE);
+  assign picking = (owner_q == OWNER_NONE);
   // A muted group, or one without a layer, has no Gram matrix
   assign front_empty = front_job_q.group_info.muted
                     || ((front_job_q.group_info.task_info.own_mask & LAYER_MASK) == '0);
@@ -154,7 +154,7 @@ module ivm_weight_engine
               next_owner = OWNER_SOLVE;
             end
           end
-          default: ;
+          default:   ;
         endcase
       end else if (waiting_count_q == 2'(SOLVE_SLOTS)) begin
         next_owner = OWNER_SOLVE;
@@ -238,13 +238,13 @@ module ivm_weight_engine
         unique case (owner_q)
           OWNER_LOAD: front_step_q <= front_nulling ? STEP_ORTH : STEP_GRAM;
           OWNER_ORTH: begin
-            front_step_q      <= STEP_PROJ;
-            front_basis_q     <= orth_basis;
-            front_rank_q      <= orth_rank;
+            front_step_q  <= STEP_PROJ;
+            front_basis_q <= orth_basis;
+            front_rank_q  <= orth_rank;
           end
           OWNER_PROJ: front_step_q <= STEP_GRAM;
           OWNER_GRAM: front_valid_q <= 1'b0;
-          default: ;
+          default:    ;
         endcase
       end
 
@@ -256,11 +256,11 @@ module ivm_weight_engine
       if ((owner_q == OWNER_SOLVE) && phase_done) begin
         waiting_q[0]      <= waiting_q[1];
         waiting_rank_q[0] <= waiting_rank_q[1];
-        waiting_count_q <= waiting_count_q - 1'b1;
+        waiting_count_q   <= waiting_count_q - 1'b1;
       end else if (((owner_q == OWNER_GRAM) && phase_done) || front_finish) begin
         waiting_q[waiting_count_q[0]]      <= front_job_q;
         waiting_rank_q[waiting_count_q[0]] <= front_rank_q;
-        waiting_count_q               <= waiting_count_q + 1'b1;
+        waiting_count_q                    <= waiting_count_q + 1'b1;
       end
     end
   end
@@ -508,9 +508,9 @@ module ivm_weight_engine
   // Solve
   // --------------------------------------------------------------------------
 
-  logic [5:0] pivot_hits;
-  side_wr_t   solve_side_wr;
-  logic       chol_active;
+  logic     [5:0] pivot_hits;
+  side_wr_t       solve_side_wr;
+  logic           chol_active;
 
   ivm_solve #(
       .CFG         (CFG),
@@ -565,10 +565,10 @@ module ivm_weight_engine
   // writes its side entry after it hands the engine back, so it stays on
   // for SOLVE_TAIL cycles after done.
   localparam int SOLVE_TAIL = 3;
-  localparam int FLIGHT_W   = 5;
+  localparam int FLIGHT_W = 5;
 
-  logic [NUM_UNIT-1:0]          unit_active;
-  logic [FLIGHT_W-1:0]          vec_flight_q;
+  logic [            NUM_UNIT-1:0] unit_active;
+  logic [            FLIGHT_W-1:0] vec_flight_q;
   logic [$clog2(SOLVE_TAIL+1)-1:0] solve_tail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -585,13 +585,13 @@ module ivm_weight_engine
     end
   end
 
-  assign unit_active[UNIT_LOAD]  = (owner_q == OWNER_LOAD);
-  assign unit_active[UNIT_ORTH]  = (owner_q == OWNER_ORTH) || orth_busy;
-  assign unit_active[UNIT_PROJ]  = (owner_q == OWNER_PROJ) || proj_busy;
-  assign unit_active[UNIT_GRAM]  = (owner_q == OWNER_GRAM);
+  assign unit_active[UNIT_LOAD] = (owner_q == OWNER_LOAD);
+  assign unit_active[UNIT_ORTH] = (owner_q == OWNER_ORTH) || orth_busy;
+  assign unit_active[UNIT_PROJ] = (owner_q == OWNER_PROJ) || proj_busy;
+  assign unit_active[UNIT_GRAM] = (owner_q == OWNER_GRAM);
   assign unit_active[UNIT_SOLVE] = (owner_q inside {OWNER_GRAM, OWNER_SOLVE})
                                 || (waiting_count_q != '0) || (solve_tail_q != '0);
-  assign unit_active[UNIT_VEC]   = (owner_q != OWNER_NONE) || (vec_flight_q != '0);
+  assign unit_active[UNIT_VEC] = (owner_q != OWNER_NONE) || (vec_flight_q != '0);
 
   always_comb begin
     unit_active_o            = '0;
@@ -688,35 +688,43 @@ module ivm_weight_engine
   assign in_flight_q    = vec_flight_q;
   assign in_flight_next = in_flight_q + 5'(vop_rsp.ready) - 5'(vop_rsp.valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   phase_done |-> (in_flight_next == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) phase_done |-> (in_flight_next == '0));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    vop_rsp.valid |-> (in_flight_q != '0) && (owner_q != OWNER_NONE));
 
   // Job offers hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-                   load_job.valid && !load_job_ready |=> load_job.valid && $stable(load_job));
+                   load_job.valid && !load_job_ready |=> load_job.valid && $stable(
+      load_job
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   gram_job.valid && !gram_job_ready |=> gram_job.valid && $stable(gram_job));
+                   gram_job.valid && !gram_job_ready |=> gram_job.valid && $stable(
+      gram_job
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   orth_job.valid && !orth_job_ready |=> orth_job.valid && $stable(orth_job));
+                   orth_job.valid && !orth_job_ready |=> orth_job.valid && $stable(
+      orth_job
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   proj_job.valid && !proj_job_ready |=> proj_job.valid && $stable(proj_job));
+                   proj_job.valid && !proj_job_ready |=> proj_job.valid && $stable(
+      proj_job
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   solve_job.valid && !solve_job_ready |=> solve_job.valid && $stable(solve_job));
+                   solve_job.valid && !solve_job_ready |=> solve_job.valid && $stable(
+      solve_job
+  ));
 
   // The engine never idles with a group waiting for solve and nothing else to do
   assert property (@(posedge clk) disable iff (!rst_n)
                    picking && !front_valid_q && (waiting_count_q != '0) && !group_req_i.valid
                    |=> (owner_q == OWNER_SOLVE));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   waiting_count_q <= 2'(SOLVE_SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_count_q <= 2'(SOLVE_SLOTS));
 
   // Two live groups never share an own-row copy
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -726,7 +734,9 @@ module ivm_weight_engine
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    group_req_i.valid && !group_rsp_o.ready |=> group_req_i.valid
-                                                              && $stable(group_req_i));
+                                                              && $stable(
+      group_req_i
+  ));
 
   // Cover points
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -34,16 +34,16 @@ module ivm_weight_store
   // Sizes
   // --------------------------------------------------------------------------
 
-  localparam int NUM_BANK        = 2;
-  localparam int NUM_DIR         = 2;
+  localparam int NUM_BANK = 2;
+  localparam int NUM_DIR = 2;
   localparam int WORDS_PER_LAYER = CFG.NUM_ANT / WS_ANT_WORD;
-  localparam int WS_DEPTH        = CFG.NUM_GROUP * CFG.NUM_LAYER * WORDS_PER_LAYER;
-  localparam int WS_AW           = $clog2(WS_DEPTH);
-  localparam int SIDE_DEPTH      = CFG.NUM_GROUP;
-  localparam int SIDE_AW         = $clog2(SIDE_DEPTH);
+  localparam int WS_DEPTH = CFG.NUM_GROUP * CFG.NUM_LAYER * WORDS_PER_LAYER;
+  localparam int WS_AW = $clog2(WS_DEPTH);
+  localparam int SIDE_DEPTH = CFG.NUM_GROUP;
+  localparam int SIDE_AW = $clog2(SIDE_DEPTH);
 
-  typedef logic [WS_AW-1:0]      ws_addr_t;
-  typedef logic [SIDE_AW-1:0]    side_addr_t;
+  typedef logic [WS_AW-1:0] ws_addr_t;
+  typedef logic [SIDE_AW-1:0] side_addr_t;
   typedef logic [GAIN_SUM_W-1:0] sum_t;
 
   function automatic ws_addr_t word_addr(logic [GROUP_W-1:0] group, logic [LAYER_W-1:0] layer,
@@ -67,8 +67,7 @@ module ivm_weight_store
   logic side_accept;
 
   assign ws_wr_in_range = word_in_range(ws_wr_i.group, ws_wr_i.layer, ws_wr_i.quarter);
-  assign ws_rd_in_range = word_in_range(ws_rd_req_i.group, ws_rd_req_i.layer,
-                                        ws_rd_req_i.quarter);
+  assign ws_rd_in_range = word_in_range(ws_rd_req_i.group, ws_rd_req_i.layer, ws_rd_req_i.quarter);
 
   assign ws_accept = ws_wr_i.valid
       && (bank_ctrl_i[ws_wr_i.bank].state == BANK_WRITING)
@@ -172,9 +171,9 @@ module ivm_weight_store
         .WIDTH(SIDE_W),
         .DEPTH(SIDE_DEPTH)
     ) u_ram (
-        .clk  (clk),
-        .cs   (side_ram_read[bank] || side_ram_write[bank]),
-        .we   (side_ram_write[bank]),
+        .clk(clk),
+        .cs(side_ram_read[bank] || side_ram_write[bank]),
+        .we(side_ram_write[bank]),
         .addr (side_ram_write[bank] ? side_addr_t'(side_wr_i.group)
                                     : side_addr_t'(side_rd_req_i.group)),
         .wdata(side_wr_i.side),
@@ -201,11 +200,11 @@ module ivm_weight_store
   // Gain and error sums
   // --------------------------------------------------------------------------
 
-  sum_t [NUM_BANK-1:0][MAX_LAYER-1:0] gain_sum_q;
-  sum_t [NUM_BANK-1:0][MAX_LAYER-1:0] error_sum_q;
-  logic [MAX_LAYER-1:0]               sum_layer;
+  sum_t [ NUM_BANK-1:0][MAX_LAYER-1:0] gain_sum_q;
+  sum_t [ NUM_BANK-1:0][MAX_LAYER-1:0] error_sum_q;
+  logic [MAX_LAYER-1:0]                sum_layer;
 
-  logic [LAYER_W:0] layer_count;
+  logic [    LAYER_W:0]                layer_count;
 
   // Layer k is the k-th set bit of own_mask, so the first popcount layers count
   always_comb begin
@@ -228,7 +227,7 @@ module ivm_weight_store
     // A side write in the clear cycle is counted after the clear
     always_comb begin
       for (int layer = 0; layer < MAX_LAYER; layer++) begin
-        gain_base[layer]  = bank_ctrl_i[bank].clear ? '0 : gain_sum_q[bank][layer];
+        gain_base[layer] = bank_ctrl_i[bank].clear ? '0 : gain_sum_q[bank][layer];
         error_base[layer] = bank_ctrl_i[bank].clear ? '0 : error_sum_q[bank][layer];
         gain_add[layer]   = (side_ram_write[bank] && sum_layer[layer]) ?
             sum_t'(side_wr_i.gain[layer]) : '0;
