@@ -18,8 +18,9 @@ requirements found further cases, which are recorded in section 3. Each row
 names the fix and the test or run that covers it. Test files are in
 ``dv/tests``. A row whose run has not been made says so.
 
-Severity is high for data corruption, a hang or a lost slot, and medium for a
-degraded but recoverable outcome.
+Severity is high for data corruption, a hang or a lost slot, medium for a
+degraded but recoverable outcome, and low for an ambiguity that lets two
+correct implementations disagree.
 
 2. First Review
 ===============
@@ -61,8 +62,10 @@ The findings of the first review are listed below.
      - The end-of-slot descriptor declares the symbol counts of each
        direction, and a bank is freed when each direction has passed its count
        or begun a later slot.
-     - Top level: ``test_top_slots.py`` case ``slot_without_symbols``. The
-       weights-only build does not exist yet.
+     - Top level: ``test_top_slots.py`` case ``slot_without_symbols``.
+       Weights-only build: ``test_top_weights.py`` case ``many_slots`` (six
+       slots, none with symbols). In that build a bank is freed when the
+       last write response of its slot returns.
    * - 4
      - The last group of a slot waits for group 0 of the next slot before its
        solve runs, so the engine deadlocks at the end of every slot.
@@ -280,7 +283,10 @@ simulation or by timing, and each fixed at its cause.
 
 The specification of the weights-only build (Interface Specification,
 section 8) was reviewed in the same way. Its findings are listed below. The
-scratch runs named here are not part of the committed test suite.
+scratch runs named here are not part of the committed test suite. The
+committed top-level tests of the build are in ``dv/tests/top_weights``
+(cases ``many_slots``, ``axi_errors``, ``core_reset``, ``bus_reset`` and
+``stop_port``).
 
 .. list-table:: Weights-only build findings
    :header-rows: 1
@@ -407,3 +413,111 @@ scratch runs named here are not part of the committed test suite.
      - low
      - Each is now stated in sections 8.1 to 8.6, as the RTL behaves.
      - Read of the RTL. Not run.
+
+6. Nulling, Numerics and Power Review
+=====================================
+
+The nulling steps (Numerics Specification, sections 13 and 14), the solve
+with its headroom and the per-layer uplink exponent (sections 7, 9 and 10),
+the SINR estimate and power management (Interface Specification, sections
+7.5 and 7.10) were reviewed in the same way, from the two specifications
+only. The findings and their state are listed below. A finding without a fix
+is listed among the known issues of the README.
+
+.. list-table:: Nulling, numerics and power findings
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - One own row at full scale on every antenna and one neighbor row
+       against it. A projected lane reaches 72,087 and the prescale by two
+       of section 7 saturates it at 18 bits, giving about -21 dB of weight
+       error with no flag.
+     - high
+     - None yet. A prescale by ``2^p`` with ``p = min(1, -1 - sh/2)`` keeps
+       every partial sum below ``2^17``.
+     - ``test_saturation_cases.py`` case ``prescale``, a known issue:
+       bit-exact with the model, -20.9 dB uplink weight error.
+   * - 2
+     - Two own rows without nulls, ``cond(H)`` about 7.2, one row at full
+       scale on every antenna. A forward partial sum reaches 144,175 and
+       saturates.
+     - high
+     - None yet. The same prescale as row 1.
+     - ``test_saturation_cases.py`` case ``forward``, a known issue:
+       bit-exact, -21.2 dB uplink weight error.
+   * - 3
+     - Two own rows without nulls, ``cond(H)`` about 25.6, at 20 dB. A
+       backward partial sum reaches -195,174 and saturates, because a factor
+       of 8 of headroom covers ``cond(H)`` up to about 8 only.
+     - high
+     - None yet. ``Y`` at ``2^(12 - sh/2)`` gives a factor of 32, and a
+       saturation counter would make such groups visible.
+     - ``test_saturation_cases.py`` case ``backward``, a known issue:
+       bit-exact, -12.8 dB uplink weight error.
+   * - 4
+     - Section 7 lets the two weight sets interleave. An uplink power request
+       between two downlink ``VOP_POWER`` requests would restart the shared
+       accumulators and corrupt ``pmax`` of the downlink.
+     - high
+     - The text must require an unbroken downlink sweep. The bit-exact
+       engine and top-level tests show that the RTL matches the in-order
+       model on every group they run, at up to 16 layers.
+     - ``test_weight_engine.py``, ``test_accuracy.py``, ``test_top_null.py``
+       (bit-exact). The text is not yet changed.
+   * - 5
+     - Full-scale line-of-sight rows. A projected lane can reach
+       ``(|h_l| + ||h||) / 2``, above the 18-bit range, so the projection
+       itself saturates and the null fills to about -23 dB.
+     - medium
+     - None yet. Own rows carried at 19 bits through the projection, or
+       halved before it with the exponent raised by one.
+     - Reasoning and a float model of sections 13 and 14. Not run on the RTL.
+   * - 6
+     - Two descriptors of a slot with different ``own_mask``. ``gain_sum[k]``
+       is indexed by active layer, so a lane's SINR blends two users.
+     - medium
+     - None yet. Sums indexed by stream lane.
+     - Reasoning. Not run.
+   * - 7
+     - ``ul_noise`` of 0 gives ``error = 0`` and the lane reports ``0x80``,
+       the code of a lane without a layer.
+     - low
+     - None yet. Report +127 when the gain sum is nonzero.
+     - Reasoning. Not run.
+   * - 8
+     - ``PM_WINDOW`` saturates after 2^32 cycles while the column counters go
+       on, so a long window reads a duty of 12% or 18% instead of 7%.
+     - medium
+     - None yet. Hold every counter once ``PM_WINDOW`` saturates.
+     - Reasoning. Not run.
+   * - 9
+     - The select rule of section 7.10.2 read literally gates weight writes
+       by the scheduled map, which is set only by the side write that
+       follows the words, so every write would be dropped.
+     - medium
+     - The RTL selects the macro for every weight word that the engine
+       writes. The text is to be reworded for writes.
+     - ``test_top_power.py`` case ``weight_store_selects`` and the bit-exact
+       top-level tests.
+   * - 10
+     - ``FORCE_ON`` clocks a column outside its activity. A register whose
+       only enable is the gate would copy a half-loaded shadow copy.
+     - low
+     - The text is to state that every column register holds its value when
+       clocked outside its activity.
+     - ``test_top_power.py`` case ``force_on_traffic``: ``FORCE_ON`` set
+       and cleared in mid-traffic, outputs bit-identical to the model.
+   * - 11
+     - The Cholesky gate does not list the intake of a Gram entry. A buffer
+       behind that gate would lose entries that arrive while it is idle.
+     - low
+     - The solve gate covers the Gram intake and is open whenever the
+       Cholesky gate is (section 9 of the Interface Specification).
+     - ``test_chol.py`` drops the Cholesky enable at random while it is
+       idle.

@@ -49,7 +49,7 @@ SWEEPS = {
     "ci": {"conds": ["natural", "29", "29weak"], "dl_snrs": [0.0, 20.0, 30.0],
            "spreads": [10.0, 20.0], "nulls": [0], "seeds": [0, 1]},
     "full": {"conds": list(SHAPES), "dl_snrs": [0.0, 10.0, 20.0, 30.0],
-             "spreads": [10.0, 20.0], "nulls": [0], "seeds": list(range(6))},
+             "spreads": [10.0, 20.0], "nulls": [0, 8], "seeds": list(range(6))},
 }
 LEVEL = os.environ.get("IVM_SWEEP", "ci")
 
