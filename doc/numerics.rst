@@ -678,7 +678,9 @@ ascending ``j``, which stay in rows ``ROW_BASIS + n_j``. ``R`` is written to
 the power of the original row. Its reset value ``0x0100`` drops a
 direction whose part outside the earlier kept directions carries at most
 ``2^-8`` of its power, that is at most 1/16 of its amplitude. A value of 0
-drops only rows that are exactly dependent in fixed point.
+drops only rows with ``d_j = 0``. A row that is an exact integer sum of
+earlier rows usually keeps a small ``d_j`` from the rounding of the removals,
+so it is kept unless the threshold is above that residue.
 
 The results above equal those of executing the operations one at a time in
 the order given. The RTL interleaves operations on different rows, which
