@@ -257,6 +257,13 @@ module ivm_proj
   )] && (!read_q || update_issue);
   assign read_addr = coef_address(user, basis);
 
+  // Power dot tags
+  proj_tag_t original_tag;
+  proj_tag_t projected_tag;
+
+  assign original_tag  = '{coef: 1'b0, user: user, basis: POWER_ORIGINAL};
+  assign projected_tag = '{coef: 1'b0, user: user, basis: POWER_PROJECTED};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= ST_IDLE;
@@ -313,10 +320,8 @@ module ivm_proj
             vop_req_o.row_a <= own_row(user);
             if (!power_sent_q) begin
               vop_req_o.row_b <= own_row(user);
-              vop_req_o.tag <= VEC_TAG_W'(proj_tag_t
-'{coef: 1'b0, user: user, basis: POWER_ORIGINAL}
-              );
-              power_sent_q <= 1'b1;
+              vop_req_o.tag   <= VEC_TAG_W'(original_tag);
+              power_sent_q    <= 1'b1;
             end else begin
               vop_req_o.row_b <= basis_row(basis);
               vop_req_o.tag   <= VEC_TAG_W'(proj_tag_t'{coef: 1'b1, user: user, basis: basis});
@@ -369,15 +374,13 @@ module ivm_proj
         // Projected powers
         ST_FINAL: begin
           if (issue_free) begin
-            vop_req_o <= '0;
+            vop_req_o       <= '0;
             vop_req_o.valid <= 1'b1;
-            vop_req_o.op <= VOP_DOT;
+            vop_req_o.op    <= VOP_DOT;
             vop_req_o.row_a <= own_row(user);
             vop_req_o.row_b <= own_row(user);
-            vop_req_o.tag <= VEC_TAG_W'(proj_tag_t
-'{coef: 1'b0, user: user, basis: POWER_PROJECTED}
-            );
-            user_left_q <= user_next;
+            vop_req_o.tag   <= VEC_TAG_W'(projected_tag);
+            user_left_q     <= user_next;
             if (user_next == '0) begin
               state_q <= ST_COMPARE;
             end
@@ -445,6 +448,10 @@ module ivm_proj
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n) vop_rsp_i.valid |-> (flight_q != '0));
+
+  // Every user of a group is consumed before the unit goes idle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q inside {ST_IDLE, ST_DRAIN}) |-> (user_left_q == '0));
 
   // Every coefficient is written once per group, before its update reads it
   assert property (@(posedge clk) disable iff (!rst_n) coef_valid |-> !coef_ready_q[coef_waddr]);

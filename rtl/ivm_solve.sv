@@ -435,6 +435,16 @@ module ivm_solve
 
   assign step_go = (|stream_advance) || (running && phase_issue && advance);
 
+  // Weight word read tag
+  read_tag_t word_tag;
+
+  assign word_tag = '{
+          read: 1'b1,
+          dir: ivm_dir_e'(phase_q == PH_UL_READ),
+          layer: layer_q,
+          quarter: quarter_q
+      };
+
   always_comb begin
     step       = '0;
     step.layer = layer_q;
@@ -447,13 +457,11 @@ module ivm_solve
         fac_addr = stream_fac_addr[stream_pick];
       end
       PH_UL_READ, PH_DL_READ: begin
-        step.op = VOP_READ;
-        step.set = (phase_q == PH_UL_READ);
-        step.row_a = work_row(step.set, layer_q);
+        step.op      = VOP_READ;
+        step.set     = (phase_q == PH_UL_READ);
+        step.row_a   = work_row(step.set, layer_q);
         step.quarter = quarter_q;
-        step.tag = VEC_TAG_W'(read_tag_t
-'{read: 1'b1, dir: ivm_dir_e'(step.set), layer: layer_q, quarter: quarter_q}
-        );
+        step.tag     = VEC_TAG_W'(word_tag);
       end
       PH_DL_PEAK: begin
         step.op    = VOP_POWER;

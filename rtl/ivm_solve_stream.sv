@@ -69,6 +69,11 @@ module ivm_solve_stream
   assign valid_o  = (phase_q != STEP_END);
   assign last_row = (row_q == last_layer_i);
 
+  // Layer power tag
+  result_tag_t power_tag;
+
+  assign power_tag = '{read: 1'b0, kind: RESULT_LAYER_POWER, layer: col_q};
+
   always_comb begin
     step_o       = '0;
     step_o.set   = UPLINK;
@@ -111,10 +116,8 @@ module ivm_solve_stream
             fac_addr_o  = lower_index(col_q, row_q);
           end
         end else if (!UPLINK) begin
-          step_o.op = VOP_DOT;
-          step_o.tag = VEC_TAG_W'(result_tag_t
-'{read: 1'b0, kind: RESULT_LAYER_POWER, layer: col_q}
-          );
+          step_o.op  = VOP_DOT;
+          step_o.tag = VEC_TAG_W'(power_tag);
         end else if (fill_q == 2'd1) begin
           step_o.op    = VOP_DOT;
           step_o.row_b = own_row_i[col_q];

@@ -15,6 +15,7 @@ for path in (DV, HERE):
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
+from cocotb.triggers import RisingEdge  # noqa: E402
 
 from common import runner  # noqa: E402
 from power_bench import PowerBench, SelectChecker  # noqa: E402
@@ -74,6 +75,18 @@ async def column_duty(dut):
     bench = PowerBench(dut, seed=71, num_groups=NUM_GROUPS, scheduled=SCHEDULED,
                        layers=LAYERS, signals=signals, traced=columns)
     await bench.start()
+
+    # Rising edges of every column's gated clock, by core cycle
+    edges = {column: [] for column in columns}
+
+    async def count_edges(column, clock):
+        while True:
+            await RisingEdge(clock)
+            edges[column].append(bench.env.cycle)
+
+    for index, column in enumerate(columns):
+        clock = handle(dut, COLUMN_GATE.format(index).rsplit(".", 1)[0] + ".gclk")
+        cocotb.start_soon(count_edges(column, clock))
     await bench.load_slot(20, dl_symbols=6, ul_symbols=6)
 
     windows = {
@@ -99,6 +112,13 @@ async def column_duty(dut):
             failed.append(text)
         if len(columns) > LAYERS:
             assert not any(duty[LAYERS:]), f"unused columns enabled: {text}"
+
+        # The gated clock pulses once for every enabled cycle and never otherwise
+        for index, column in enumerate(columns):
+            pulses = sum(first < cycle <= last + 1 for cycle in edges[column])
+            enabled = round(duty[index] * cycles)
+            assert abs(pulses - enabled) <= 2, \
+                f"{name}: {column} gated clock pulsed {pulses} times in {enabled} enabled cycles"
     assert not bench.counter.unknown, f"unknown enable values: {bench.counter.unknown[:3]}"
 
     # Empty nulling set, so the orthonormalizer and projection stay gated

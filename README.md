@@ -148,7 +148,21 @@ The items below are open. Each is listed with its reason.
 
 | Item | Reason |
 |---|---|
-@KNOWN@
+| Full-size synthesis and layout | `make synth` of `ivm_top` at the full preset did not finish in two attempts. Flat, the mapping of `ivm_weight_engine` alone ran 70 minutes without finishing. With the hierarchy kept, the whole top grew past 12 GB in its coarse pass and was stopped to protect the machine. The best figures are the per-unit runs of the table above. `make pnr` has not been run |
+| Timing of the apply array after the watchdog change | the expiry is now decided a cycle ahead and `ivm_apply_front` alone gains 101 ps on that path, but `make synth-ivm_apply_array` was not rerun to completion |
+| Solve saturation on three review channels | `dv/tests/engine/test_saturation_cases.py` cases `prescale`, `forward` and `backward` are bit-exact with the model but miss the accuracy target (-20.9, -21.2 and -12.8 dB uplink weight error), because an 18-bit lane of the solve saturates (Numerics Specification, section 7). The fix of the review (a prescale by `2^p` and more backward headroom) is not built |
+| Projection of full-scale line-of-sight rows | a projected lane can exceed 18 bits and saturate, which fills the null to about -23 dB (found by reasoning and a float model, not run on the RTL) |
+| Uplink SINR at condition number 29 with one weak direction | 0.316 dB from float64 against 0.3 dB (`make accuracy`, strict xfail; the CI seed gives 0.306 dB). Outside the stated class (shaped condition number 20 to 29 combined with a 20 dB layer power spread) the loss is 0.33 to 1.57 dB, measured outside the repository |
+| Null depth with weak neighbor rows | with one block exponent per group, neighbor rows 48 dB below the own rows give -30.1 dB and 60 dB below give about -24 dB (`test_top_null.py` case `extreme_exponents` logs it without asserting) |
+| Column clock enable duty at the layout preset | 12.9% and 13.2%: two columns need two passes at 4 layers. With both streams at the full-band rate at once (downlink lead and uplink lag overlapping) the full preset reaches 13.3%, which is measured and not checked, because the full-band rate is read as one stream at a time |
+| SINR estimate across descriptors | the gain and error sums are indexed by active layer, so a slot whose descriptors carry different `own_mask` blends users in one lane. A lane with `ul_noise` 0 reports `0x80` |
+| Power counters after 2^32 cycles | `PM_WINDOW` saturates while the column and unit counters go on, so a duty read over more than 11.6 s is wrong |
+| Weights-only build after a pause of 128 slots | the sequencer now accepts the far slot, but the task-order assertion of `ivm_chan_ingest` then fires (found in a scratch run, not committed as a test). The master infers accepted descriptors from the fall of the queue level. `ivm_axi_master_write.sv` holds 706 lines of logic |
+| Weights-only tests | nulled weights are checked for rate, status and rank only, not word by word. Rejected descriptors in the ring, DECERR, several failing beats in one read burst and the stop sequence followed by a reset with memory not reset are not tested |
+| Coverage target is not run | it joins CI once every unit runs at the top level of both builds |
+| Formal proof is bounded at 40 cycles | it cannot reach the 64-slot record window, and the weights-only mode of the sequencer is not in the proof |
+| Mutant rows 4 and 8 are waived | row 4 changes a flag only while every read of it is masked, and row 8 a reset value that is loaded before any use. Rows 16 and 24 are proved equivalent with Yosys's equivalence passes |
+| Weight store checks that cannot be driven from the top | a write into a complete bank or with a wrong slot at a chosen time, a side write in the same cycle as a clear, and the 24-bit gain wrap are no longer tested, because the weight store has no testbench of its own |
 
 ## Tools
 
