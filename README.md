@@ -117,17 +117,20 @@ The figures below were measured by the tests and targets named. Those in
 | Weights-only build, 64 antennas, 16 layers, memory latency 50 to 200 cycles with random stalls | 2,034 cycles per group with 8 nulls, 1,082 without | at most 2,400 | `dv/tests/top_weights/test_weights_rate.py` |
 | Null depth, 1 to 8 nulls, Rayleigh and shaped to condition number 29 | -52.6 dB worst (layout preset -56.5 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`null_depth`) |
 | Basis error, largest entry of Q^H Q - I | 7.4e-5 | bound 2.4e-4 (Numerics Specification, section 13.6) | every `dv/tests/top_null` case |
-| Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -41.5 dB worst | at most -40 dB | `make accuracy` |
-| Uplink SINR against float64 at 20 dB SNR, spreads up to 20 dB | within 0.054 dB, except 0.316 dB at condition number 29 with one weak direction | within 0.3 dB | `make accuracy` |
+| Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -41.5 dB worst without nulls, -43.5 dB with 8 nulls | at most -40 dB | `make accuracy` |
+| Uplink SINR against float64 at 20 dB SNR | within 0.27 dB with 8 nulls; without nulls 0.316 dB at condition number 29 with one weak direction and at most 0.054 dB elsewhere; 0.045 dB with layer power spreads up to 20 dB | within 0.3 dB | `make accuracy` |
+| Null depth in the accuracy sweep, 8 nulls | -40.0 dB worst | at most -30 dB | `make accuracy` |
 | Apply array, cycles per subcarrier at 16, 12, 6 layers | 3, 2, 1 | 3 at 16 layers | `dv/tests/apply/test_apply.py` |
 | Column clock enable duty, 4 layers, quarter of groups, full preset | 7.0% downlink, 7.4% uplink, 7.3% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
 | Column clock enable duty, same load, layout preset | 12.9% downlink, 13.2% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
 | Full slot run: margin of the reused bank before its first symbol | 16,837 cycles, no late slot, every subcarrier once and in order | complete before the first symbol | `make test-full-slot` |
 
-The accuracy sweep ran without nulls on the weight engine (132 groups). With 8
-nulls, the sweep was run only outside the repository before the numerics and
-nulling paths were merged. The null-depth tests also assert the accuracy
-targets on their own groups.
+The accuracy sweep runs on the weight engine over 264 groups: channels
+shaped to condition numbers of about 3, 10, 20 and 29 (also with one weak
+direction), downlink regularization for 0 to 30 dB SNR, 0 and 8 nulls, and
+uplink layer power spreads of 10 and 20 dB. A short seed set of it runs in
+`make test`. The null-depth tests also assert the accuracy targets on their
+own groups.
 
 Synthesis at the slow corner (2,713 ps) was run unit by unit with
 `make synth-<unit>`.
