@@ -53,7 +53,11 @@ def run_row(row):
     text = log.read_text()
     if "%Error" in text and "Exiting due to" in text:
         return "build error"
-    return "killed" if result.returncode != 0 else "survived"
+    # pytest returns 1 only when a collected test failed. Any other nonzero
+    # code (no test collected, usage or internal error) is not a kill.
+    if result.returncode == 0:
+        return "survived"
+    return "killed" if result.returncode == 1 else f"pytest exit {result.returncode}"
 
 
 def main():

@@ -133,7 +133,9 @@ uplink layer power spreads of 10 and 20 dB. A short seed set of it runs in
 own groups.
 
 Synthesis at the slow corner (2,713 ps) was run unit by unit with
-`make synth-<unit>`.
+`make synth-<unit>`. The whole weight engine was timed at the layout preset
+on the RTL with the nulling path and the power manager, before the numerics
+change of the solve was merged.
 
 | Unit | Preset | Cells | Worst setup slack |
 |---|---|---|---|
@@ -143,7 +145,7 @@ Synthesis at the slow corner (2,713 ps) was run unit by unit with
 | `ivm_solve` | layout | not recorded | 191.8 ps |
 | `ivm_apply_front` | layout | not recorded | 824.0 ps |
 | `ivm_apply_array` (before the watchdog change) | layout | 388,780 | 11.35 ps |
-@ENGINE_SYNTH@
+| `ivm_weight_engine` (whole, 19 `fakeregfile_128x64` macros, 51,653 um^2) | layout | 363,107 | 124.1 ps |
 
 ## Known Issues
 
