@@ -1979,10 +1979,14 @@ the engine without nulls, and the bank of a slot is then released later
      - Target
      - Test
    * - 64 antennas, 16 layers, empty nulling set, write latency 50 to 200
-       cycles, random backpressure
-     - not yet measured by a committed test
+       cycles, random stalls on every channel
+     - 1,082
      - 2,400 (with 8 nulls)
-     - weights-only top-level test (to be added)
+     - ``test_weights_rate.py`` (``make test``)
+   * - 64 antennas, 16 layers, 8 nulls, same memory
+     - 2,034
+     - 2,400
+     - ``test_weights_rate.py`` (``make test``)
 
 
 9. Errors and Interrupts
