@@ -346,35 +346,6 @@ def unpack_pair(layout, word):
 # Weight engine
 # ----------------------------------------------------------------------------
 
-GROUP = Layout("ivm_group_t", [
-    ("task_info", TASK),
-    ("muted",     1),
-    ("buf_index", 2),
-    ("group_exp", EXP_W),
-])
-
-GROUP_REQ = Layout("ivm_group_req_t", [
-    ("valid",      1),
-    ("group_info", GROUP),
-])
-
-BUF_RD_REQ = Layout("ivm_buf_rd_req_t", [
-    ("valid",     1),
-    ("buf_index", 2),
-    ("row",       CHAN_ROW_W),
-    ("beat",      2),
-])
-
-BUF_RD_RSP = Layout("ivm_buf_rd_rsp_t", [
-    ("valid", 1),
-    ("data",  CHAN_DATA_W),
-])
-
-BUF_RELEASE = Layout("ivm_buf_release_t", [
-    ("valid",     1),
-    ("buf_index", 2),
-])
-
 ENGINE_JOB = Layout("ivm_engine_job_t", [
     ("valid",      1),
     ("group_info", GROUP),
