@@ -75,16 +75,21 @@ The findings of the first review are listed below.
      - Top level: ``test_top_slots.py`` case ``slot_end_without_next``.
        ``test_weight_engine.py`` drains after the last group of every case
        list, under the drain assertion of ``ivm_weight_engine``.
+       Every ``test_top_null.py`` case ends its slot with no further
+       estimates queued.
    * - 5
      - With 1.5 symbols each of downlink lead and uplink lag, about 144,800
        cycles remain for a slot's weights, less than 68 x 2,400.
      - medium
      - The tolerated lead plus lag is specified, and the engine aims at about
        1,800 cycles per group.
-     - Throughput and slot completion are measured by ``test_engine.py`` at
-       the full preset. The tolerance is derived in Interface Specification
-       section 7.7. No top-level run at the stated lead and lag over full-
-       length slots has been made.
+     - Throughput and slot completion with 8 nulls are measured by
+       ``test_top_null_rate.py`` (2,035 cycles per group, slot complete
+       10,858 cycles after the last estimate). The tolerance is derived in
+       Interface Specification section 7.7. ``make test-full-slot`` runs
+       three slots of 68 groups with 16 layers and 8 nulls at the stated lead
+       and lag, with no late slot. It was run before the numerics change of
+       the solve was merged, and not again after it.
    * - 6
      - A downlink symbol that loses its tail never gets ``tlast``, and
        whole-symbol arbitration holds the uplink for many symbols.

@@ -22,6 +22,7 @@ SYN_ENV     := TMPDIR=$(SYN_WORK)/tmp TERM=xterm
 
 synth:
 	@$(MAKE) --no-print-directory synth-ivm_top PRESET=$(SYN_PRESET)
+	@$(MAKE) --no-print-directory synth-ivm_top_weights PRESET=$(SYN_PRESET)
 
 synth-units:
 	@for unit in $(SYN_UNITS); do \

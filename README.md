@@ -102,7 +102,7 @@ read_slang, Verible and GCC must be on the path.
 | `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI, about 18 to 25 minutes) |
 | `make accuracy` | the whole accuracy sweep against float64 (outside CI) |
 | `make formal` | bounded SymbiYosys proof of the job sequencer (outside CI) |
-| `make synth`, `make synth-<unit>` | OpenROAD flow synthesis and slow-corner timing (outside CI, needs `FLOW_HOME`) |
+| `make synth`, `make synth-<unit>` | OpenROAD flow synthesis and slow-corner timing of both builds at full size, or of one unit (outside CI, needs `FLOW_HOME`) |
 
 ## Measured Results
 
@@ -123,7 +123,7 @@ The figures below were measured by the tests and targets named. Those in
 | Apply array, cycles per subcarrier at 16, 12, 6 layers | 3, 2, 1 | 3 at 16 layers | `dv/tests/apply/test_apply.py` |
 | Column clock enable duty, 4 layers, quarter of groups, full preset | 7.0% downlink, 7.4% uplink, 7.3% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
 | Column clock enable duty, same load, layout preset | 12.9% downlink, 13.2% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
-| Full slot run: margin of the reused bank before its first symbol | 16,837 cycles, no late slot, every subcarrier once and in order | complete before the first symbol | `make test-full-slot` |
+| Full slot run: margin of the reused bank before its first symbol | 16,837 cycles, no late slot, every subcarrier once and in order (run before the numerics change of the solve was merged) | complete before the first symbol | `make test-full-slot` |
 
 The accuracy sweep runs on the weight engine over 264 groups: channels
 shaped to condition numbers of about 3, 10, 20 and 29 (also with one weak
