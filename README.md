@@ -164,7 +164,8 @@ The items below are open. Each is listed with its reason.
 | Power counters after 2^32 cycles | `PM_WINDOW` saturates while the column and unit counters go on, so a duty read over more than 11.6 s is wrong |
 | Weights-only build after a pause of 128 slots | the sequencer now accepts the far slot, but the task-order assertion of `ivm_chan_ingest` then fires (found in a scratch run, not committed as a test). The master infers accepted descriptors from the fall of the queue level. `ivm_axi_master_write.sv` holds 706 lines of logic |
 | Weights-only tests | nulled weights are checked for rate, status and rank only, not word by word. Rejected descriptors in the ring, DECERR, several failing beats in one read burst and the stop sequence followed by a reset with memory not reset are not tested |
-| Coverage target is not run | it joins CI once every unit runs at the top level of both builds |
+| Coverage and formal are not in CI | every unit now runs at the top level, so CI should add `make coverage` and `make formal`. No coverage target exists yet, and `make formal` (about 5 to 12 minutes) runs outside CI |
+| CI time | `make lint`, `make test` and `make elab` took about 13 minutes together with four test workers on a loaded machine (`make test` 9.6 minutes), against the ten minutes that CI aims at |
 | Formal proof is bounded at 40 cycles | it cannot reach the 64-slot record window, and the weights-only mode of the sequencer is not in the proof |
 | Mutant rows 4 and 8 are waived | row 4 changes a flag only while every read of it is masked, and row 8 a reset value that is loaded before any use. Rows 16 and 24 are proved equivalent with Yosys's equivalence passes |
 | Weight store checks that cannot be driven from the top | a write into a complete bank or with a wrong slot at a chosen time, a side write in the same cycle as a clear, and the 24-bit gain wrap are no longer tested, because the weight store has no testbench of its own |
