@@ -88,8 +88,8 @@ The findings of the first review are listed below.
        10,858 cycles after the last estimate). The tolerance is derived in
        Interface Specification section 7.7. ``make test-full-slot`` runs
        three slots of 68 groups with 16 layers and 8 nulls at the stated lead
-       and lag, with no late slot. It was run before the numerics change of
-       the solve was merged, and not again after it.
+       and lag, with no late slot and every subcarrier leaving once and in
+       order.
    * - 6
      - A downlink symbol that loses its tail never gets ``tlast``, and
        whole-symbol arbitration holds the uplink for many symbols.

@@ -331,6 +331,11 @@ async def weight_engine_extremes(dut):
                          num_ant, label=f"group_exp {group_exp}")
         case.group_exp, case.dl_reg, case.ul_noise = group_exp, dl_reg, ul_noise
         cases.append(case)
+
+    # Collapsed layers without regularization put many floor hits in one group
+    case = make_case(rng, 5, full, num_ant, zero_users=(0, 1, 2), label="floor hits")
+    case.dl_reg, case.ul_noise = 0, 0
+    cases.append(case)
     await run_cases(dut, cases, seed=53)
 
 

@@ -123,7 +123,7 @@ The figures below were measured by the tests and targets named. Those in
 | Apply array, cycles per subcarrier at 16, 12, 6 layers | 3, 2, 1 | 3 at 16 layers | `dv/tests/apply/test_apply.py` |
 | Column clock enable duty, 4 layers, quarter of groups, full preset | 7.0% downlink, 7.4% uplink, 7.3% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
 | Column clock enable duty, same load, layout preset | 12.9% downlink, 13.2% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
-| Full slot run: margin of the reused bank before its first symbol | 16,837 cycles, no late slot, every subcarrier once and in order (run before the numerics change of the solve was merged) | complete before the first symbol | `make test-full-slot` |
+| Full slot run: margin of the reused bank before its first symbol | 16,837 cycles, no late slot, every subcarrier once and in order (17 minutes) | complete before the first symbol | `make test-full-slot` |
 
 The accuracy sweep runs on the weight engine over 264 groups: channels
 shaped to condition numbers of about 3, 10, 20 and 29 (also with one weak
