@@ -47,15 +47,6 @@ module ivm_gram
     layer_t col;
   } entry_tag_t;
 
-  function automatic layer_t lowest_user(user_mask_t mask);
-    lowest_user = '0;
-    for (int u = MAX_LAYER - 1; u >= 0; u--) begin
-      if (mask[u]) begin
-        lowest_user = layer_t'(u);
-      end
-    end
-  endfunction
-
   function automatic user_mask_t lowest_bit(user_mask_t mask);
     return mask & (~mask + user_mask_t'(1));
   endfunction
@@ -137,8 +128,8 @@ module ivm_gram
   user_mask_t k_next;
   logic       row_end;
 
-  assign k_user  = lowest_user(k_left_q);
-  assign j_user  = lowest_user(j_left_q);
+  assign k_user  = layer_t'(lowest_set(32'(k_left_q)));
+  assign j_user  = layer_t'(lowest_set(32'(j_left_q)));
   assign j_next  = j_left_q & ~lowest_bit(j_left_q);
   assign k_next  = k_left_q & ~lowest_bit(k_left_q);
   assign row_end = (j_next == '0);

@@ -80,15 +80,6 @@ module ivm_orth
     ST_DRAIN   = 3'd7
   } state_e;
 
-  function automatic null_t lowest(null_mask_t mask);
-    lowest = '0;
-    for (int n = MAX_NULL - 1; n >= 0; n--) begin
-      if (mask[n]) begin
-        lowest = null_t'(n);
-      end
-    end
-  endfunction
-
   function automatic null_mask_t above(null_t row);
     above = '0;
     for (int n = 0; n < MAX_NULL; n++) begin
@@ -270,12 +261,12 @@ module ivm_orth
     advance_j      = j_q;
     advance_state  = ST_DRAIN;
     if (later != '0) begin
-      advance_j     = lowest(later);
+      advance_j     = null_t'(lowest_set(32'(later)));
       advance_state = ST_DIAG;
     end else if (!second_q) begin
       advance_second = 1'b1;
       if (kept_q != '0) begin
-        advance_j     = lowest(kept_q);
+        advance_j     = null_t'(lowest_set(32'(kept_q)));
         advance_state = ST_DIAG;
       end
     end
@@ -293,7 +284,7 @@ module ivm_orth
 
   assign issue_free = !vop_req_o.valid || vop_rsp_i.ready;
   assign accepted   = vop_req_o.valid && vop_rsp_i.ready;
-  assign left_row   = lowest(left_q);
+  assign left_row   = null_t'(lowest_set(32'(left_q)));
   assign left_next  = left_q & ~(null_mask_t'(1) << left_row);
   assign queue_pop  = (state_q == ST_UPDATES) && issue_free && queue_out_valid;
 
@@ -341,7 +332,7 @@ module ivm_orth
             left_q   <= job_rows;
             kept_q   <= '0;
             second_q <= 1'b0;
-            j_q      <= lowest(job_rows);
+            j_q      <= null_t'(lowest_set(32'(job_rows)));
             state_q  <= ST_POWER;
           end
         end

@@ -128,6 +128,16 @@ package ivm_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Index of the lowest set bit, zero for an empty mask
+  function automatic int unsigned lowest_set(logic [31:0] mask);
+    lowest_set = 0;
+    for (int n = 31; n >= 0; n--) begin
+      if (mask[n]) begin
+        lowest_set = n;
+      end
+    end
+  endfunction
+
   // Serial comparison of slot numbers modulo 2^SLOT_W
   function automatic logic slot_later(logic [SLOT_W-1:0] a, logic [SLOT_W-1:0] b);
     logic [SLOT_W-1:0] diff;

@@ -78,24 +78,6 @@ module ivm_proj
     ST_DRAIN   = 3'd6
   } state_e;
 
-  function automatic user_t lowest_user(user_mask_t mask);
-    lowest_user = '0;
-    for (int u = MAX_LAYER - 1; u >= 0; u--) begin
-      if (mask[u]) begin
-        lowest_user = user_t'(u);
-      end
-    end
-  endfunction
-
-  function automatic null_t lowest_basis(null_mask_t mask);
-    lowest_basis = '0;
-    for (int n = MAX_NULL - 1; n >= 0; n--) begin
-      if (mask[n]) begin
-        lowest_basis = null_t'(n);
-      end
-    end
-  endfunction
-
   function automatic logic [COEF_AW-1:0] coef_address(user_t user, null_t basis);
     return {user, basis};
   endfunction
@@ -244,8 +226,8 @@ module ivm_proj
 
   assign issue_free = !vop_req_o.valid || vop_rsp_i.ready;
   assign accepted = vop_req_o.valid && vop_rsp_i.ready;
-  assign user = lowest_user(user_left_q);
-  assign basis = lowest_basis(basis_left_q);
+  assign user = user_t'(lowest_set(32'(user_left_q)));
+  assign basis = null_t'(lowest_set(32'(basis_left_q)));
   assign user_next = user_left_q & ~(user_mask_t'(1) << user);
   assign basis_next = basis_left_q & ~(null_mask_t'(1) << basis);
 
