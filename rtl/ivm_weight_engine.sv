@@ -293,54 +293,21 @@ module ivm_weight_engine
 
   assign gate_en = unit_clk_en_i | {NUM_ENG_UNIT{!rst_n}};
 
-  logic vec_clk;
-  logic load_clk;
-  logic orth_clk;
-  logic proj_clk;
-  logic gram_clk;
-  logic solve_clk;
+  // The Cholesky gate sits inside the solve, behind the solve gate
+  logic [NUM_ENG_UNIT-1:0] unit_clk;
 
-  ivm_clock_gate u_vec_gate (
-      .clk    (clk),
-      .en     (gate_en[ENG_VEC]),
-      .test_en(1'b0),
-      .gclk   (vec_clk)
-  );
-
-  ivm_clock_gate u_load_gate (
-      .clk    (clk),
-      .en     (gate_en[ENG_LOAD]),
-      .test_en(1'b0),
-      .gclk   (load_clk)
-  );
-
-  ivm_clock_gate u_orth_gate (
-      .clk    (clk),
-      .en     (gate_en[ENG_ORTH]),
-      .test_en(1'b0),
-      .gclk   (orth_clk)
-  );
-
-  ivm_clock_gate u_proj_gate (
-      .clk    (clk),
-      .en     (gate_en[ENG_PROJ]),
-      .test_en(1'b0),
-      .gclk   (proj_clk)
-  );
-
-  ivm_clock_gate u_gram_gate (
-      .clk    (clk),
-      .en     (gate_en[ENG_GRAM]),
-      .test_en(1'b0),
-      .gclk   (gram_clk)
-  );
-
-  ivm_clock_gate u_solve_gate (
-      .clk    (clk),
-      .en     (gate_en[ENG_SOLVE]),
-      .test_en(1'b0),
-      .gclk   (solve_clk)
-  );
+  for (genvar u = 0; u < NUM_ENG_UNIT; u++) begin : g_unit_gate
+    if (u == ENG_CHOL) begin : g_inside_solve
+      assign unit_clk[u] = 1'b0;
+    end else begin : g_gate
+      ivm_clock_gate u_gate (
+          .clk    (clk),
+          .en     (gate_en[u]),
+          .test_en(1'b0),
+          .gclk   (unit_clk[u])
+      );
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Vector engine ownership
@@ -393,7 +360,7 @@ module ivm_weight_engine
       .vop_req_t(ivm_vop_req_t),
       .vop_rsp_t(ivm_vop_rsp_t)
   ) u_vec_engine (
-      .clk      (vec_clk),
+      .clk      (unit_clk[ENG_VEC]),
       .rst_n    (rst_n),
       .vop_req_i(vop_req),
       .vop_rsp_o(vop_rsp)
@@ -412,7 +379,7 @@ module ivm_weight_engine
       .vop_req_t    (ivm_vop_req_t),
       .vop_rsp_t    (ivm_vop_rsp_t)
   ) u_load (
-      .clk          (load_clk),
+      .clk          (unit_clk[ENG_LOAD]),
       .rst_n        (rst_n),
       .job_i        (load_job),
       .job_ready_o  (load_job_ready),
@@ -437,7 +404,7 @@ module ivm_weight_engine
       .vop_req_t   (ivm_vop_req_t),
       .vop_rsp_t   (ivm_vop_rsp_t)
   ) u_orth (
-      .clk        (orth_clk),
+      .clk        (unit_clk[ENG_ORTH]),
       .rst_n      (rst_n),
       .ctrl_i     (ctrl_i),
       .job_i      (orth_job),
@@ -465,7 +432,7 @@ module ivm_weight_engine
       .vop_req_t   (ivm_vop_req_t),
       .vop_rsp_t   (ivm_vop_rsp_t)
   ) u_proj (
-      .clk        (proj_clk),
+      .clk        (unit_clk[ENG_PROJ]),
       .rst_n      (rst_n),
       .ctrl_i     (ctrl_i),
       .job_i      (proj_job),
@@ -492,7 +459,7 @@ module ivm_weight_engine
       .vop_rsp_t   (ivm_vop_rsp_t),
       .gram_entry_t(ivm_gram_entry_t)
   ) u_gram (
-      .clk           (gram_clk),
+      .clk           (unit_clk[ENG_GRAM]),
       .rst_n         (rst_n),
       .ctrl_i        (ctrl_i),
       .job_i         (gram_job),
@@ -522,7 +489,7 @@ module ivm_weight_engine
       .ws_wr_t     (ws_wr_t),
       .side_wr_t   (side_wr_t)
   ) u_solve (
-      .clk           (solve_clk),
+      .clk           (unit_clk[ENG_SOLVE]),
       .rst_n         (rst_n),
       .ctrl_i        (ctrl_i),
       .gram_i        (gram_entry),
