@@ -216,6 +216,21 @@ package ivm_pkg;
     logic [DESC_LEVEL_W-1:0] level;
   } ivm_desc_push_rsp_t;
 
+  // Outcome of a descriptor taken from the head of the queue
+  typedef enum logic [2:0] {
+    TAKE_ACCEPTED    = 3'd0,
+    TAKE_FIELD       = 3'd1,
+    TAKE_SLOT_ORDER  = 3'd2,
+    TAKE_GROUP_ORDER = 3'd3,
+    TAKE_STARTED     = 3'd4
+  } ivm_take_e;
+
+  // One response per popped descriptor, in queue order
+  typedef struct packed {
+    logic      valid;
+    ivm_take_e outcome;
+  } ivm_desc_take_t;
+
   // --------------------------------------------------------------------------
   // Control from the registers, static between reconfigurations
   // --------------------------------------------------------------------------
