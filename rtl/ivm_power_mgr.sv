@@ -10,6 +10,7 @@ module ivm_power_mgr
     parameter  bit       COLUMN_GATES = 1'b1,
     parameter  type      pm_ctrl_t    = ivm_pkg::ivm_pm_ctrl_t,
     parameter  type      pm_status_t  = ivm_pkg::ivm_pm_status_t,
+    parameter  int       COUNT_W      = PM_COUNT_W,
     localparam int       NUM_GATE     = COLUMN_GATES ? CFG.NUM_COLUMN : 0,
     localparam int       COLUMN_PORTS = COLUMN_GATES ? CFG.NUM_COLUMN : 1
 ) (
@@ -28,7 +29,7 @@ module ivm_power_mgr
     output pm_status_t status_o
 );
 
-  typedef logic [PM_COUNT_W-1:0] count_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
   // --------------------------------------------------------------------------
   // Column clock gates
@@ -88,15 +89,18 @@ module ivm_power_mgr
     end
   end
 
-  function automatic count_t count_step(count_t value, logic increment);
-    return (value == '1) ? value : value + count_t'(increment);
-  endfunction
-
   count_t                    window_q;
+  logic                      window_full;
+  logic                      counting;
   count_t [  MAX_COLUMN-1:0] column_cycles;
   count_t [NUM_ENG_UNIT-1:0] unit_cycles_q;
 
-  // A clear wins over counting in its cycle, and a freeze holds every count
+  // Every counter stops with the window, so no enable counter can run past
+  // the window or wrap, and a full window still gives the duty
+  assign window_full = (window_q == '1);
+  assign counting    = !ctrl_i.freeze && !window_full;
+
+  // A clear wins over counting in its cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q      <= '0;
@@ -104,10 +108,10 @@ module ivm_power_mgr
     end else if (ctrl_i.clear) begin
       window_q      <= '0;
       unit_cycles_q <= '0;
-    end else if (!ctrl_i.freeze) begin
-      window_q <= count_step(window_q, 1'b1);
+    end else if (counting) begin
+      window_q <= window_q + 1'b1;
       for (int unit = 0; unit < NUM_ENG_UNIT; unit++) begin
-        unit_cycles_q[unit] <= count_step(unit_cycles_q[unit], unit_enable_q[unit]);
+        unit_cycles_q[unit] <= unit_cycles_q[unit] + count_t'(unit_enable_q[unit]);
       end
     end
   end
@@ -121,8 +125,8 @@ module ivm_power_mgr
           cycles_q <= '0;
         end else if (ctrl_i.clear) begin
           cycles_q <= '0;
-        end else if (!ctrl_i.freeze) begin
-          cycles_q <= count_step(cycles_q, column_enable_q[c]);
+        end else if (counting) begin
+          cycles_q <= cycles_q + count_t'(column_enable_q[c]);
         end
       end
 
@@ -136,9 +140,13 @@ module ivm_power_mgr
     status_o               = '0;
     status_o.column_enable = column_enable_q;
     status_o.unit_enable   = unit_enable_q;
-    status_o.window        = window_q;
-    status_o.column_cycles = column_cycles;
-    status_o.unit_cycles   = unit_cycles_q;
+    status_o.window        = PM_COUNT_W'(window_q);
+    for (int c = 0; c < MAX_COLUMN; c++) begin
+      status_o.column_cycles[c] = PM_COUNT_W'(column_cycles[c]);
+    end
+    for (int unit = 0; unit < NUM_ENG_UNIT; unit++) begin
+      status_o.unit_cycles[unit] = PM_COUNT_W'(unit_cycles_q[unit]);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -151,6 +159,8 @@ module ivm_power_mgr
   initial begin
     assert (NUM_GATE <= MAX_COLUMN)
     else $error("ivm_power_mgr: more columns than counter registers");
+    assert (COUNT_W >= 2 && COUNT_W <= PM_COUNT_W)
+    else $error("ivm_power_mgr: counter width out of range");
   end
 
   // Gates open for every reported activity, and only for it unless forced
@@ -166,6 +176,15 @@ module ivm_power_mgr
   for (genvar unit = 0; unit < NUM_ENG_UNIT; unit++) begin : g_unit_assert
     assert property (@(posedge clk) disable iff (!rst_n) unit_cycles_q[unit] <= window_q);
   end
+
+  // A full window holds every counter until a clear
+  assert property (@(posedge clk) disable iff (!rst_n) window_full && !ctrl_i.clear |=> $stable(
+      window_q
+  ) && $stable(
+      column_cycles
+  ) && $stable(
+      unit_cycles_q
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
