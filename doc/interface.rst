@@ -1007,26 +1007,66 @@ sequencer, not by the array.
 7.5 SINR estimate
 -----------------
 
-On the ``tlast`` beat of every uplink symbol, and in ``SINR[i]``, lane ``i``
-of an active layer ``k`` reports
+On the ``tlast`` beat of every uplink symbol, and in ``SINR[i]``, stream lane
+``i`` reports
 
-``SINR_k = 10 log10(sum_g mu[g][k] / sum_g e[g][k])``
+``SINR_i = 10 log10(sum_g mu[g] / sum_g e[g])``
 
-over the scheduled, unmuted groups of the serving bank in which layer ``k``
-is active. ``mu`` is the MMSE gain ``[V H_p^H]_kk`` and
-``e = 1 - mu = sigma^2 [(G + sigma^2 I)^-1]_kk``, both computed by the weight
-engine. The value is signed, in units of 0.5 dB, and saturates at -63.5 and
-+63.5 dB. A lane without an active layer, or with a zero sum, reports
-``0x80``. This is the post-combining SINR predicted from the estimates and
-the noise term, and it does not depend on the data carried.
+over the scheduled, unmuted groups ``g`` of the serving bank that place a
+layer on lane ``i``, that is, an active layer ``k`` with
+``layer_map[u_k] = i``. ``mu[g]`` is the MMSE gain ``[V H_p^H]_kk`` of that
+layer and ``e[g] = 1 - mu[g] = sigma^2 [(G + sigma^2 I)^-1]_kk`` its error,
+both computed by the weight engine. The estimate of a lane therefore belongs
+to the layer that leaves on that lane (section 7.2), and a user that keeps its
+lane in every descriptor of a slot is reported over all of its groups,
+whatever its layer index ``k`` in each descriptor. The value is signed, in
+units of 0.5 dB, and saturates at -63.5 and +63.5 dB. This is the
+post-combining SINR predicted from the estimates and the noise term, and it
+does not depend on the data carried.
 
-The sums are ``G = gain_sum[k]`` and ``E = error_sum[k]`` of the serving bank
-(``gain_sum_i``, 32-bit unsigned, indexed by active layer). The lane map is
-that of the last group of the symbol that was computed (scheduled, unmuted,
-with at least one active layer). Lane ``i`` reports ``0x80`` when the symbol
-has no serving bank, is stale, has no computed group, or when no active
-layer of that map uses lane ``i``. Otherwise, with ``G > 0`` and ``E > 0``,
-the value is formed in the log domain as follows.
+A lane reports when at least one computed group of the symbol (scheduled,
+unmuted, with at least one active layer) places a layer on it. Every other
+lane reports ``0x80``, and so does every lane of a symbol that has no serving
+bank, is stale or has no computed group. The sums cover every group of the
+bank, including groups beyond the symbol's ``GROUP_ACTIVE``.
+
+Two descriptors of one slot can place different own users (different bits of
+``own_mask``) on the same lane. One value cannot describe two users, so such
+a lane reports ``0x80`` for every symbol served from that bank, while the
+other lanes are unaffected. Software that needs an estimate for every user
+keeps each user on one lane in all descriptors of a slot, which is always
+possible with 16 lanes.
+
+A descriptor with ``ul_noise`` 0 asks for zero-forcing combining, for which
+the predicted SINR has no upper bound. The engine then writes ``e = 0`` for
+every layer of its groups, following the definition of ``e`` rather than the
+rounding left in ``1 - mu``. A lane whose error sum is zero reports +127, the
+top code, which reads as 63.5 dB or more. A lane that also carries groups of
+a descriptor with a nonzero noise term reports the ratio of its sums, to which
+the noise-free groups add gain and no error.
+
+The sums are ``G = gain_sum[i]`` and ``E = error_sum[i]`` of the serving bank
+(``gain_sum_i``, 32-bit unsigned, indexed by stream lane, section 10), whose
+flag ``mixed[i]`` marks a lane with two users. The reported code is selected
+as listed below.
+
+.. list-table:: SINR codes
+   :header-rows: 1
+
+   * - Lane
+     - Code
+   * - no layer in a computed group of the symbol, or no served symbol
+     - ``0x80``
+   * - ``mixed[i]`` set
+     - ``0x80``
+   * - ``G = 0`` (every layer on the lane collapsed, or a gain of zero)
+     - ``0x80``
+   * - ``G > 0`` and ``E = 0``
+     - ``0x7F`` (+63.5 dB)
+   * - ``G > 0`` and ``E > 0``
+     - the log-domain value below
+
+The log-domain value is formed as follows.
 
 1. ``L(x) = 256 n + TAB[m]``, where ``n = floor(log2 x)`` is the position
    of the leading one of ``x`` and ``m`` is the five bits just below it
@@ -1038,10 +1078,9 @@ the value is formed in the log domain as follows.
 5. The reported value is ``v`` clamped to ``[-127, 127]``, as an 8-bit two's
    complement.
 
-``G = 0`` or ``E = 0`` reports ``0x80``. The estimate is placed on
-``m_layer_tuser[16 + 8i +: 8]`` of the ``tlast`` beat (zero on other beats)
-and on the status of the array in the cycle in which that beat enters the
-``m_layer`` buffer.
+The estimate is placed on ``m_layer_tuser[16 + 8i +: 8]`` of the ``tlast``
+beat (zero on other beats) and on the status of the array in the cycle in
+which that beat enters the ``m_layer`` buffer.
 
 7.6 Weight and side reads
 -------------------------
@@ -1370,10 +1409,15 @@ a bus reset leaves them unchanged.
      - 0
      - cycles with the enable of engine unit ``u`` asserted (u = 0 to 6)
 
-In every core cycle in which ``FREEZE`` is clear, ``PM_WINDOW`` adds one,
-and each ``PM_COLUMN[c]`` and ``PM_UNIT[u]`` adds one if its enable was
-asserted in the cycle before. The counters saturate at 0xFFFF_FFFF, and none
-exceeds ``PM_WINDOW``. A write to ``PM_CLEAR`` sets them all to zero at once,
+In every core cycle in which ``FREEZE`` is clear and the window is not full,
+``PM_WINDOW`` adds one, and each ``PM_COLUMN[c]`` and ``PM_UNIT[u]`` adds one
+if its enable was asserted in the cycle before. The window is full when
+``PM_WINDOW`` reads 0xFFFF_FFFF, after 2^32 - 1 counted cycles (11.65 s at
+368.64 MHz). Every power counter then holds, as with ``FREEZE`` set, until
+``PM_CLEAR`` is written. All counters of a window therefore cover the same
+cycles, none exceeds ``PM_WINDOW`` and none wraps, and the duty read from a
+full window is that of its first 2^32 - 1 cycles. A write to ``PM_CLEAR``
+sets them all to zero at once,
 whatever its strobes, and a count in the same cycle is lost. The duty of an
 enable over a window is ``PM_COLUMN[c] / PM_WINDOW``. Software clears the
 counters, clears ``FREEZE``, waits, then sets ``FREEZE`` before it reads
@@ -2102,6 +2146,10 @@ every module takes them as type parameters. The boundaries are listed below.
      - ``ivm_weight_store``
      - ``ivm_ws_rd_req_t``, ``ivm_side_rd_req_t``
      - weight and side reads of the serving bank
+   * - ``ivm_weight_store``
+     - ``ivm_apply_array``
+     - ``ivm_gain_sum_t``
+     - gain and error sums and ``mixed`` flags of both banks, by stream lane
    * - ``ivm_regs``
      - ``ivm_axi_master``
      - ``ivm_axim_ctrl_t``, ``ivm_axim_status_t``
@@ -2117,11 +2165,16 @@ every module takes them as type parameters. The boundaries are listed below.
 
 The weight store accepts a weight or side write only into a writing bank
 whose slot matches the write, so writes of an abandoned slot are dropped. An
-accepted side write marks its group scheduled and adds the gain and error of
-each active layer ``k`` (``k`` below the number of set bits of ``own_mask``)
-of an unmuted group to the bank's sums at position ``k``. When a bank clear
+accepted side write marks its group scheduled. For an unmuted group it adds
+the gain and error of each active layer ``k`` (``k`` below the number of set
+bits of ``own_mask``) to the bank's sums at the stream lane
+``layer_map[u_k]`` of that layer, one cycle after the write. For each bank
+and lane the store keeps the first own user written to the lane, and sets
+``mixed`` when a later write places another user there. When a bank clear
 and a side write meet in one cycle, the clear takes effect first and the
-write lands in the cleared bank. The
+write lands in the cleared bank. A clear also drops the sums of a side write
+made in the cycle before it, which belong to the slot that leaves the bank.
+The
 engine never writes a bank that a stream can still read, so the single-port
 macros of a bank never see a read and a write together.
 

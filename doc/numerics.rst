@@ -421,9 +421,10 @@ layer has ``p_k = 0`` and ``qu_k = 0``, and its mantissas are zero.
 The gain is ``mu_k = g_k 2^(-Fb - sh)``. With ``gs = Fb + sh - 23``, the
 gain field is ``gain = rnd(g_k, gs)`` for ``gs >= 0`` and ``g_k 2^(-gs)``
 otherwise, clamped to ``[0, 2^23]``. The error field is
-``error = 2^23 - gain``. Both are unsigned Q1.23 (``GAIN_W`` bits, 1.0 is
-``2^23``). A collapsed layer has ``gain = error = 0``, so it adds nothing to
-the SINR sums.
+``error = 2^23 - gain``, and zero when the descriptor's ``ul_noise`` is 0,
+because ``sigma^2 [(G + sigma^2 I)^-1]_kk`` is then zero. Both are unsigned
+Q1.23 (``GAIN_W`` bits, 1.0 is ``2^23``). A collapsed layer has
+``gain = error = 0``, so it adds nothing to the SINR sums.
 
 10. Weight Store Writes
 =======================

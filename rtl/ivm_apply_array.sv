@@ -222,7 +222,6 @@ module ivm_apply_array
   logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right;
   logic     [    NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left;
   logic     [    NUM_LANE-1:0]                             next_lane_active;
-  logic     [    NUM_LANE-1:0][LAYER_W-1:0]                next_lane_layer;
 
   logic                                                    sinr_start;
   logic                                                    sinr_no_estimate;
@@ -268,7 +267,6 @@ module ivm_apply_array
       .next_shift_right(next_shift_right),
       .next_shift_left (next_shift_left),
       .next_lane_active(next_lane_active),
-      .next_lane_layer (next_lane_layer),
       .sinr_start      (sinr_start),
       .sinr_no_estimate(sinr_no_estimate),
       .sinr_bank       (sinr_bank)
@@ -301,7 +299,6 @@ module ivm_apply_array
   logic                                       pass_symbol_last;
 
   logic     [    NUM_LANE-1:0]                sinr_lane_active;
-  logic     [    NUM_LANE-1:0][  LAYER_W-1:0] sinr_lane_layer;
 
   ivm_apply_issue #(
       .CFG(CFG)
@@ -318,7 +315,6 @@ module ivm_apply_array
       .next_shift_right(next_shift_right),
       .next_shift_left (next_shift_left),
       .next_lane_active(next_lane_active),
-      .next_lane_layer (next_lane_layer),
       .dl_valid        (dl_beat_valid),
       .dl_ready        (dl_beat_ready),
       .dl_data         (dl_beat_data),
@@ -352,8 +348,7 @@ module ivm_apply_array
       .pass_user       (pass_user),
       .pass_symbol_last(pass_symbol_last),
       .sinr_clear      (sinr_start),
-      .sinr_lane_active(sinr_lane_active),
-      .sinr_lane_layer (sinr_lane_layer)
+      .sinr_lane_active(sinr_lane_active)
   );
 
   // --------------------------------------------------------------------------
@@ -487,7 +482,6 @@ module ivm_apply_array
       .no_estimate(sinr_no_estimate),
       .gain_sum   (gain_sum_i[sinr_bank]),
       .lane_active(sinr_lane_active),
-      .lane_layer (sinr_lane_layer),
       .done       (sinr_done),
       .lane_sinr  (lane_sinr)
   );

@@ -30,7 +30,6 @@ module ivm_apply_issue
     input  logic     [NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right,
     input  logic     [NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left,
     input  logic     [NUM_LANE-1:0]                             next_lane_active,
-    input  logic     [NUM_LANE-1:0][LAYER_W-1:0]                next_lane_layer,
 
     // Buffered downlink subcarriers
     input  logic                    dl_valid,
@@ -76,10 +75,9 @@ module ivm_apply_issue
     output logic     [LAYER_USER_W-1:0]                pass_user,
     output logic                                       pass_symbol_last,
 
-    // Lane map for the SINR of the open uplink symbol
-    input  logic                             sinr_clear,
-    output logic [NUM_LANE-1:0]              sinr_lane_active,
-    output logic [NUM_LANE-1:0][LAYER_W-1:0] sinr_lane_layer
+    // Lanes of the open uplink symbol for its SINR
+    input  logic                sinr_clear,
+    output logic [NUM_LANE-1:0] sinr_lane_active
 );
 
   // --------------------------------------------------------------------------
@@ -210,18 +208,18 @@ module ivm_apply_issue
   end
 
   // --------------------------------------------------------------------------
-  // SINR lane map
+  // SINR lanes
   // --------------------------------------------------------------------------
 
+  // Every computed group of the symbol adds its lanes, so the groups of two
+  // descriptors with different layer maps all report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sinr_lane_active <= '0;
-      sinr_lane_layer  <= '0;
     end else if (sinr_clear) begin
       sinr_lane_active <= '0;
     end else if (next_take && (next_dir == DIR_UL) && !next_zero) begin
-      sinr_lane_active <= next_lane_active;
-      sinr_lane_layer  <= next_lane_layer;
+      sinr_lane_active <= sinr_lane_active | next_lane_active;
     end
   end
 

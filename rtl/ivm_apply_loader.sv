@@ -61,7 +61,6 @@ module ivm_apply_loader
     output logic     [NUM_PASS-1:0][NUM_COL-1:0][SHIFT_R_W-1:0] next_shift_right,
     output logic     [NUM_PASS-1:0][NUM_COL-1:0][SHIFT_L_W-1:0] next_shift_left,
     output logic     [NUM_LANE-1:0]                             next_lane_active,
-    output logic     [NUM_LANE-1:0][LAYER_W-1:0]                next_lane_layer,
 
     // SINR of a new uplink symbol
     output logic sinr_start,
@@ -220,7 +219,6 @@ module ivm_apply_loader
   logic                  decode_zero;
   layer_t                lane_of_layer[NUM_LANE];
   logic   [NUM_LANE-1:0] lane_active;
-  layer_t                lane_layer   [NUM_LANE];
 
   assign decode_zero = !scheduled_q || muted_q || (num_layer == '0);
 
@@ -228,13 +226,11 @@ module ivm_apply_loader
     for (int k = 0; k < NUM_LANE; k++) begin
       lane_of_layer[k] = '0;
       lane_active[k]   = 1'b0;
-      lane_layer[k]    = '0;
     end
     for (int u = 0; u < NUM_LANE; u++) begin
       if (mask[u]) begin
         lane_of_layer[prefix[u][LAYER_W-1:0]] = layer_map_q[u];
         lane_active[layer_map_q[u]]           = 1'b1;
-        lane_layer[layer_map_q[u]]            = prefix[u][LAYER_W-1:0];
       end
     end
   end
@@ -267,10 +263,7 @@ module ivm_apply_loader
         end
       end
       next_lane_active <= lane_active;
-      for (int i = 0; i < NUM_LANE; i++) begin
-        next_lane_layer[i] <= lane_layer[i];
-      end
-      layers_q <= num_layer;
+      layers_q         <= num_layer;
     end
   end
 

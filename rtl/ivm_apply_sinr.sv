@@ -16,9 +16,8 @@ module ivm_apply_sinr
     input logic      no_estimate,
     input gain_sum_t gain_sum,
 
-    // Lane map of the last computed group
-    input logic [NUM_LANE-1:0]              lane_active,
-    input logic [NUM_LANE-1:0][LAYER_W-1:0] lane_layer,
+    // Lanes of the computed groups of the symbol
+    input logic [NUM_LANE-1:0] lane_active,
 
     output logic                            done,
     output logic [NUM_LANE-1:0][SINR_W-1:0] lane_sinr
@@ -45,41 +44,41 @@ module ivm_apply_sinr
   localparam logic [SINR_W-1:0] NO_ESTIMATE = 8'h80;
   localparam int SINR_MAX = 127;
 
-  typedef logic [LAYER_W-1:0] layer_t;
+  typedef logic [LANE_W-1:0] lane_t;
 
   // --------------------------------------------------------------------------
-  // Layer sequencing
+  // Lane sequencing
   // --------------------------------------------------------------------------
 
-  logic                running_q;
-  layer_t              layer_q;
-  logic                none_q;
-  logic   [STAGES-1:0] valid_q;
-  layer_t              layer_pipe_q[STAGES];
+  logic               running_q;
+  lane_t              lane_q;
+  logic               none_q;
+  logic  [STAGES-1:0] valid_q;
+  lane_t              lane_pipe_q[STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
-      layer_q   <= '0;
+      lane_q    <= '0;
       none_q    <= 1'b1;
       valid_q   <= '0;
     end else begin
       if (start) begin
         running_q <= !no_estimate;
-        layer_q   <= '0;
+        lane_q    <= '0;
         none_q    <= no_estimate;
       end else if (running_q) begin
-        layer_q   <= layer_q + 1'b1;
-        running_q <= (layer_q != layer_t'(NUM_LANE - 1));
+        lane_q    <= lane_q + 1'b1;
+        running_q <= (lane_q != lane_t'(NUM_LANE - 1));
       end
       valid_q <= {valid_q[STAGES-2:0], running_q && !start};
     end
   end
 
   always_ff @(posedge clk) begin
-    layer_pipe_q[0] <= layer_q;
+    lane_pipe_q[0] <= lane_q;
     for (int s = 1; s < STAGES; s++) begin
-      layer_pipe_q[s] <= layer_pipe_q[s-1];
+      lane_pipe_q[s] <= lane_pipe_q[s-1];
     end
   end
 
@@ -89,10 +88,12 @@ module ivm_apply_sinr
 
   logic [GAIN_SUM_W-1:0] gain_q;
   logic [GAIN_SUM_W-1:0] error_q;
+  logic                  mixed_q;
 
   always_ff @(posedge clk) begin
-    gain_q  <= gain_sum.gain_sum[layer_q];
-    error_q <= gain_sum.error_sum[layer_q];
+    gain_q  <= gain_sum.gain_sum[lane_q];
+    error_q <= gain_sum.error_sum[lane_q];
+    mixed_q <= gain_sum.mixed[lane_q];
   end
 
   // --------------------------------------------------------------------------
@@ -113,13 +114,17 @@ module ivm_apply_sinr
   logic [ EXP_BIT_W-1:0] gain_zeros_q;
   logic [ EXP_BIT_W-1:0] error_zeros_q;
   logic                  empty_2_q;
+  logic                  unbounded_2_q;
 
+  // A lane with signal and no error sum, as with a zero noise term, reports
+  // the largest code instead of a ratio
   always_ff @(posedge clk) begin
     gain_lz_q     <= gain_q;
     error_lz_q    <= error_q;
     gain_zeros_q  <= leading_zeros(gain_q);
     error_zeros_q <= leading_zeros(error_q);
-    empty_2_q     <= (gain_q == '0) || (error_q == '0);
+    empty_2_q     <= (gain_q == '0) || mixed_q;
+    unbounded_2_q <= (error_q == '0);
   end
 
   // --------------------------------------------------------------------------
@@ -150,11 +155,13 @@ module ivm_apply_sinr
   logic [LOG_W-1:0] gain_log_q;
   logic [LOG_W-1:0] error_log_q;
   logic             empty_3_q;
+  logic             unbounded_3_q;
 
   always_ff @(posedge clk) begin
-    gain_log_q  <= {EXP_BIT_W'(GAIN_SUM_W - 1) - gain_zeros_q, gain_frac};
-    error_log_q <= {EXP_BIT_W'(GAIN_SUM_W - 1) - error_zeros_q, error_frac};
-    empty_3_q   <= empty_2_q;
+    gain_log_q    <= {EXP_BIT_W'(GAIN_SUM_W - 1) - gain_zeros_q, gain_frac};
+    error_log_q   <= {EXP_BIT_W'(GAIN_SUM_W - 1) - error_zeros_q, error_frac};
+    empty_3_q     <= empty_2_q;
+    unbounded_3_q <= unbounded_2_q;
   end
 
   // --------------------------------------------------------------------------
@@ -163,10 +170,12 @@ module ivm_apply_sinr
 
   logic signed [DIFF_W-1:0] diff_q;
   logic                     empty_4_q;
+  logic                     unbounded_4_q;
 
   always_ff @(posedge clk) begin
-    diff_q    <= $signed({1'b0, gain_log_q}) - $signed({1'b0, error_log_q});
-    empty_4_q <= empty_3_q;
+    diff_q        <= $signed({1'b0, gain_log_q}) - $signed({1'b0, error_log_q});
+    empty_4_q     <= empty_3_q;
+    unbounded_4_q <= unbounded_3_q;
   end
 
   // --------------------------------------------------------------------------
@@ -175,10 +184,12 @@ module ivm_apply_sinr
 
   logic signed [PRODUCT_W-1:0] product_q;
   logic                        empty_5_q;
+  logic                        unbounded_5_q;
 
   always_ff @(posedge clk) begin
-    product_q <= PRODUCT_W'(diff_q) * PRODUCT_W'(DB_SCALE);
-    empty_5_q <= empty_4_q;
+    product_q     <= PRODUCT_W'(diff_q) * PRODUCT_W'(DB_SCALE);
+    empty_5_q     <= empty_4_q;
+    unbounded_5_q <= unbounded_4_q;
   end
 
   // --------------------------------------------------------------------------
@@ -199,16 +210,19 @@ module ivm_apply_sinr
     end else if (half_db < -PRODUCT_W'(SINR_MAX)) begin
       value = SINR_W'(-SINR_MAX);
     end
+    if (unbounded_5_q) begin
+      value = SINR_W'(SINR_MAX);
+    end
     if (empty_5_q) begin
       value = NO_ESTIMATE;
     end
   end
 
-  logic [SINR_W-1:0] layer_sinr_q[NUM_LANE];
+  logic [SINR_W-1:0] estimate_q[NUM_LANE];
 
   always_ff @(posedge clk) begin
     if (valid_q[STAGES-2]) begin
-      layer_sinr_q[layer_pipe_q[STAGES-2]] <= value;
+      estimate_q[lane_pipe_q[STAGES-2]] <= value;
     end
   end
 
@@ -230,7 +244,7 @@ module ivm_apply_sinr
     for (int i = 0; i < NUM_LANE; i++) begin
       lane_sinr[i] = NO_ESTIMATE;
       if (!none_q && lane_active[i]) begin
-        lane_sinr[i] = layer_sinr_q[lane_layer[i]];
+        lane_sinr[i] = estimate_q[i];
       end
     end
   end

@@ -398,10 +398,12 @@ package ivm_pkg;
     ivm_side_t side;
   } ivm_side_rd_rsp_t;
 
-  // Per-bank sums of the uplink gain and error over its scheduled groups
+  // Per-bank sums of the uplink gain and error by stream lane, and the lanes
+  // that two users share in the bank
   typedef struct packed {
-    logic [MAX_LAYER-1:0][GAIN_SUM_W-1:0] gain_sum;
-    logic [MAX_LAYER-1:0][GAIN_SUM_W-1:0] error_sum;
+    logic [NUM_LANE-1:0][GAIN_SUM_W-1:0] gain_sum;
+    logic [NUM_LANE-1:0][GAIN_SUM_W-1:0] error_sum;
+    logic [NUM_LANE-1:0]                 mixed;
   } ivm_gain_sum_t;
 
   // --------------------------------------------------------------------------

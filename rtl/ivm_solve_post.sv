@@ -448,13 +448,14 @@ module ivm_solve_post
           side_wr_o.side.dl_exp    <= dl_exp_q;
           side_wr_o.side.ul_exp    <= ul_exp_q;
           side_wr_o.side.collapsed <= collapsed_q;
+          // Without a noise term the error is zero, not the rounding left in 1 - mu
           for (int layer = 0; layer < MAX_LAYER; layer++) begin
             if (collapsed_q[layer] || !active_q[layer]) begin
               side_wr_o.gain[layer]  <= '0;
               side_wr_o.error[layer] <= '0;
             end else begin
               side_wr_o.gain[layer]  <= gain_q[layer];
-              side_wr_o.error[layer] <= GAIN_ONE - gain_q[layer];
+              side_wr_o.error[layer] <= (task_i.ul_noise == '0) ? '0 : GAIN_ONE - gain_q[layer];
             end
           end
         end

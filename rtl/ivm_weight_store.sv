@@ -197,53 +197,118 @@ module ivm_weight_store
   end
 
   // --------------------------------------------------------------------------
-  // Gain and error sums
+  // Gain and error sums by stream lane
   // --------------------------------------------------------------------------
 
-  sum_t [ NUM_BANK-1:0][MAX_LAYER-1:0] gain_sum_q;
-  sum_t [ NUM_BANK-1:0][MAX_LAYER-1:0] error_sum_q;
-  logic [MAX_LAYER-1:0]                sum_layer;
+  typedef logic [LAYER_W-1:0] user_t;
+  typedef logic [GAIN_W-1:0] gain_t;
 
-  logic [    LAYER_W:0]                layer_count;
+  // Layer k of a group is its k-th own user, and its lane is layer_map of that user
+  logic  [ LAYER_W-1:0]                layer_of_user[MAX_LAYER];
+  logic  [NUM_LANE-1:0][MAX_LAYER-1:0] lane_owner;
+  logic  [NUM_LANE-1:0]                lane_hit;
+  user_t [NUM_LANE-1:0]                lane_user;
+  gain_t [NUM_LANE-1:0]                lane_gain;
+  gain_t [NUM_LANE-1:0]                lane_error;
+  logic  [   LAYER_W:0]                user_count;
 
-  // Layer k is the k-th set bit of own_mask, so the first popcount layers count
   always_comb begin
-    layer_count = '0;
-    for (int user = 0; user < CFG.NUM_LAYER; user++) begin
-      layer_count = layer_count + (LAYER_W + 1)'(side_wr_i.side.own_mask[user]);
+    user_count = '0;
+    for (int user = 0; user < MAX_LAYER; user++) begin
+      layer_of_user[user] = user_count[LAYER_W-1:0];
+      user_count          = user_count + (LAYER_W + 1)'(side_wr_i.side.own_mask[user]);
     end
-    sum_layer = '0;
-    for (int layer = 0; layer < CFG.NUM_LAYER; layer++) begin
-      sum_layer[layer] = (layer_count > (LAYER_W + 1)'(layer)) && !side_wr_i.side.muted;
+    for (int lane = 0; lane < NUM_LANE; lane++) begin
+      lane_user[lane]  = '0;
+      lane_gain[lane]  = '0;
+      lane_error[lane] = '0;
+      for (int user = 0; user < MAX_LAYER; user++) begin
+        lane_owner[lane][user] = (user < CFG.NUM_LAYER) && side_wr_i.side.own_mask[user]
+            && (side_wr_i.side.layer_map[user] == LANE_W'(lane));
+        if (lane_owner[lane][user]) begin
+          lane_user[lane]  = lane_user[lane] | user_t'(user);
+          lane_gain[lane]  = lane_gain[lane] | side_wr_i.gain[layer_of_user[user]];
+          lane_error[lane] = lane_error[lane] | side_wr_i.error[layer_of_user[user]];
+        end
+      end
+      lane_hit[lane] = |lane_owner[lane];
     end
   end
 
-  for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_sum
-    sum_t [MAX_LAYER-1:0] gain_base;
-    sum_t [MAX_LAYER-1:0] error_base;
-    sum_t [MAX_LAYER-1:0] gain_add;
-    sum_t [MAX_LAYER-1:0] error_add;
+  // Lane terms of an accepted unmuted side write, added one cycle later
+  logic                 term_valid_q;
+  logic                 term_bank_q;
+  logic  [NUM_LANE-1:0] term_hit_q;
+  user_t [NUM_LANE-1:0] term_user_q;
+  gain_t [NUM_LANE-1:0] term_gain_q;
+  gain_t [NUM_LANE-1:0] term_error_q;
 
-    // A side write in the clear cycle is counted after the clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_valid_q <= 1'b0;
+    end else begin
+      term_valid_q <= side_accept && !side_wr_i.side.muted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_accept) begin
+      term_bank_q  <= side_wr_i.bank;
+      term_hit_q   <= lane_hit;
+      term_user_q  <= lane_user;
+      term_gain_q  <= lane_gain;
+      term_error_q <= lane_error;
+    end
+  end
+
+  sum_t  [NUM_BANK-1:0][NUM_LANE-1:0] gain_sum_q;
+  sum_t  [NUM_BANK-1:0][NUM_LANE-1:0] error_sum_q;
+  logic  [NUM_BANK-1:0][NUM_LANE-1:0] lane_used_q;
+  user_t [NUM_BANK-1:0][NUM_LANE-1:0] lane_user_q;
+  logic  [NUM_BANK-1:0][NUM_LANE-1:0] lane_mixed_q;
+
+  for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_sum
+    logic [NUM_LANE-1:0] term_add;
+    sum_t [NUM_LANE-1:0] gain_base;
+    sum_t [NUM_LANE-1:0] error_base;
+    sum_t [NUM_LANE-1:0] gain_add;
+    sum_t [NUM_LANE-1:0] error_add;
+
+    // A clear drops the terms of a write from the cycle before, which belong
+    // to the slot that leaves the bank. A write in the clear cycle counts.
     always_comb begin
-      for (int layer = 0; layer < MAX_LAYER; layer++) begin
-        gain_base[layer] = bank_ctrl_i[bank].clear ? '0 : gain_sum_q[bank][layer];
-        error_base[layer] = bank_ctrl_i[bank].clear ? '0 : error_sum_q[bank][layer];
-        gain_add[layer]   = (side_ram_write[bank] && sum_layer[layer]) ?
-            sum_t'(side_wr_i.gain[layer]) : '0;
-        error_add[layer]  = (side_ram_write[bank] && sum_layer[layer]) ?
-            sum_t'(side_wr_i.error[layer]) : '0;
+      for (int lane = 0; lane < NUM_LANE; lane++) begin
+        term_add[lane] = term_valid_q && (term_bank_q == 1'(bank)) && term_hit_q[lane]
+            && !bank_ctrl_i[bank].clear;
+        gain_base[lane] = bank_ctrl_i[bank].clear ? '0 : gain_sum_q[bank][lane];
+        error_base[lane] = bank_ctrl_i[bank].clear ? '0 : error_sum_q[bank][lane];
+        gain_add[lane] = term_add[lane] ? sum_t'(term_gain_q[lane]) : '0;
+        error_add[lane] = term_add[lane] ? sum_t'(term_error_q[lane]) : '0;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        gain_sum_q[bank]  <= '0;
-        error_sum_q[bank] <= '0;
+        gain_sum_q[bank]   <= '0;
+        error_sum_q[bank]  <= '0;
+        lane_used_q[bank]  <= '0;
+        lane_user_q[bank]  <= '0;
+        lane_mixed_q[bank] <= '0;
       end else begin
-        for (int layer = 0; layer < MAX_LAYER; layer++) begin
-          gain_sum_q[bank][layer]  <= gain_base[layer] + gain_add[layer];
-          error_sum_q[bank][layer] <= error_base[layer] + error_add[layer];
+        for (int lane = 0; lane < NUM_LANE; lane++) begin
+          gain_sum_q[bank][lane]  <= gain_base[lane] + gain_add[lane];
+          error_sum_q[bank][lane] <= error_base[lane] + error_add[lane];
+          if (bank_ctrl_i[bank].clear) begin
+            lane_used_q[bank][lane]  <= 1'b0;
+            lane_mixed_q[bank][lane] <= 1'b0;
+          end else if (term_add[lane]) begin
+            lane_used_q[bank][lane] <= 1'b1;
+            if (!lane_used_q[bank][lane]) begin
+              lane_user_q[bank][lane] <= term_user_q[lane];
+            end else if (lane_user_q[bank][lane] != term_user_q[lane]) begin
+              lane_mixed_q[bank][lane] <= 1'b1;
+            end
+          end
         end
       end
     end
@@ -252,6 +317,7 @@ module ivm_weight_store
       gain_sum_o[bank]           = '0;
       gain_sum_o[bank].gain_sum  = gain_sum_q[bank];
       gain_sum_o[bank].error_sum = error_sum_q[bank];
+      gain_sum_o[bank].mixed     = lane_mixed_q[bank];
     end
   end
 
@@ -334,6 +400,14 @@ module ivm_weight_store
     else $error("ivm_weight_store: NUM_ANT must be 16, 32, 48 or 64");
     assert (longint'(CFG.NUM_GROUP) << GAIN_W <= (longint'(1) << GAIN_SUM_W))
     else $error("ivm_weight_store: gain sums can overflow");
+  end
+
+  // Acceptance keeps the active users of one descriptor on distinct lanes
+  for (genvar lane = 0; lane < NUM_LANE; lane++) begin : g_lane_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     side_accept && !side_wr_i.side.muted |-> $onehot0(
+        lane_owner[lane]
+    ));
   end
 
   for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_assert

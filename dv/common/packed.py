@@ -93,6 +93,7 @@ def _unpack_kind(kind, word):
 SLOT_W        = 8
 GROUP_W       = 7
 LANE_W        = 4
+NUM_LANE      = 16
 MAX_LAYER     = 16
 MAX_NULL      = 8
 REG_TERM_W    = 32
@@ -331,8 +332,9 @@ SIDE_RD_RSP = Layout("ivm_side_rd_rsp_t", [
 ])
 
 GAIN_SUM = Layout("ivm_gain_sum_t", [
-    ("gain_sum",  Array(GAIN_SUM_W, MAX_LAYER)),
-    ("error_sum", Array(GAIN_SUM_W, MAX_LAYER)),
+    ("gain_sum",  Array(GAIN_SUM_W, NUM_LANE)),
+    ("error_sum", Array(GAIN_SUM_W, NUM_LANE)),
+    ("mixed",     NUM_LANE),
 ])
 
 

@@ -82,8 +82,11 @@ def sinr_log(value):
 
 
 def sinr_code(gain_sum, error_sum):
-    if gain_sum == 0 or error_sum == 0:
+    """No estimate without gain, the largest code without error."""
+    if gain_sum == 0:
         return SINR_NONE
+    if error_sum == 0:
+        return SINR_LIMIT
     difference = sinr_log(gain_sum) - sinr_log(error_sum)
     value = (SINR_SCALE * difference + (1 << 15)) >> 16
     return max(-SINR_LIMIT, min(SINR_LIMIT, value)) & 0xFF
@@ -148,12 +151,14 @@ class GroupEntry:
 
 
 class BankImage:
-    """Groups of one weight store bank and its uplink gain and error sums."""
+    """Groups of one weight store bank and its uplink gain and error sums by
+    stream lane, with the lanes that two users share."""
 
     def __init__(self):
         self.groups = {}
         self.gain_sum = [0] * NUM_LANE
         self.error_sum = [0] * NUM_LANE
+        self.mixed = [False] * NUM_LANE
 
     def entry(self, group):
         return self.groups.get(group)
@@ -343,15 +348,14 @@ class StreamModel:
         if not record.answer.served:
             return codes
         bank = self.banks[record.answer.bank]
-        last_entry = None
+        lanes = set()
         for group in range(record.length // GROUP_SC):
             entry = bank.entry(group)
             if entry is not None and entry.computed:
-                last_entry = entry
-        if last_entry is None:
-            return codes
-        for layer, lane in enumerate(last_entry.lanes):
-            codes[lane] = sinr_code(bank.gain_sum[layer], bank.error_sum[layer])
+                lanes.update(entry.lanes)
+        for lane in lanes:
+            if not bank.mixed[lane]:
+                codes[lane] = sinr_code(bank.gain_sum[lane], bank.error_sum[lane])
         return codes
 
     # ---- inputs ------------------------------------------------------------

@@ -544,6 +544,10 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
     ul_re, ul_im, ul_exp, gain, error, raw_gain, ul_peaks = uplink_finish(
         engine, ul_rows, own_rows, ul_shifts, ul_factor.sh, group_exp, collapsed)
 
+    # The error sigma^2 [(G + sigma^2 I)^-1]_kk is exactly zero without a noise term
+    if int(ul_noise) == 0:
+        error = [0] * len(error)
+
     return GroupResult(
         num_layer=num_layer,
         dl_re=dl_re, dl_im=dl_im, ul_re=ul_re, ul_im=ul_im,
@@ -702,6 +706,7 @@ def apply_uplink(v_re, v_im, ul_exp, s_re, s_im):
 # ----------------------------------------------------------------------------
 
 SINR_NONE = 0x80
+SINR_MAX  = 127
 SINR_TABLE = [int(np.floor(256 * np.log2(1 + (2 * m + 1) / 64) + 0.5)) for m in range(32)]
 
 
@@ -712,31 +717,61 @@ def sinr_log(value):
 
 
 def sinr_code(gain_sum, error_sum):
-    """8-bit SINR estimate in 0.5 dB units from the bank sums of one layer."""
-    if gain_sum == 0 or error_sum == 0:
+    """8-bit SINR estimate in 0.5 dB units from the bank sums of one lane."""
+    if gain_sum == 0:
         return SINR_NONE
+    if error_sum == 0:
+        return SINR_MAX
     difference = sinr_log(gain_sum) - sinr_log(error_sum)
     value = (1541 * difference + (1 << 15)) >> 16
-    return min(max(value, -127), 127) & 0xFF
+    return min(max(value, -SINR_MAX), SINR_MAX) & 0xFF
 
 
-def sinr_lanes(groups, lane_map_group):
-    """Per stream lane SINR codes for a bank of scheduled groups.
+def lane_sums(groups):
+    """Gain and error sums of a bank by stream lane, and the lanes that carry
+    more than one user.
 
-    groups lists the GroupWeights of the bank, and lane_map_group is the last
-    computed group of the symbol, whose layer map places the layers.
+    groups lists (own_mask, layer_map, gain, error) of the unmuted groups,
+    with gain and error indexed by active layer.
     """
     gain_sum = [0] * 16
     error_sum = [0] * 16
-    for weights in groups:
-        if weights is None or weights.muted:
-            continue
-        for k in range(16):
-            gain_sum[k] += weights.gain[k]
-            error_sum[k] += weights.error[k]
+    owner = [None] * 16
+    mixed = [False] * 16
+    for own_mask, layer_map, gain, error in groups:
+        for k, user in enumerate(active_users(own_mask)):
+            lane = layer_map[user]
+            gain_sum[lane] = (gain_sum[lane] + gain[k]) & 0xFFFFFFFF
+            error_sum[lane] = (error_sum[lane] + error[k]) & 0xFFFFFFFF
+            if owner[lane] is None:
+                owner[lane] = user
+            elif owner[lane] != user:
+                mixed[lane] = True
+    return gain_sum, error_sum, mixed
+
+
+def lane_codes(gain_sum, error_sum, mixed, lanes):
+    """Codes of one symbol: lanes lists the lanes of its computed groups."""
     codes = [SINR_NONE] * 16
-    if lane_map_group is None:
-        return codes
-    for k, lane in enumerate(lane_map_group.lanes):
-        codes[lane] = sinr_code(gain_sum[k] & 0xFFFFFFFF, error_sum[k] & 0xFFFFFFFF)
+    for lane in set(lanes):
+        if not mixed[lane]:
+            codes[lane] = sinr_code(gain_sum[lane], error_sum[lane])
     return codes
+
+
+def sinr_lanes(groups, symbol_groups):
+    """Per stream lane SINR codes for a bank of scheduled groups.
+
+    groups lists the GroupWeights of the bank, and symbol_groups the computed
+    groups of the symbol (one GroupWeights, a list, or None), whose lanes
+    report.
+    """
+    gain_sum, error_sum, mixed = lane_sums(
+        [(weights.own_mask, weights.layer_map, weights.gain, weights.error)
+         for weights in groups if weights is not None and not weights.muted])
+    if symbol_groups is None:
+        symbol_groups = []
+    elif not isinstance(symbol_groups, (list, tuple)):
+        symbol_groups = [symbol_groups]
+    lanes = [lane for weights in symbol_groups for lane in weights.lanes]
+    return lane_codes(gain_sum, error_sum, mixed, lanes)

@@ -33,6 +33,10 @@ IDLE_DATA = int("5A" * (WS_WORD_W // 8), 16)
 SUM_PAIRS = [(0xFFFFFFFF, 1), (1, 0xFFFFFFFF), (0, 12345), (12345, 0), (1, 1),
              None, None, None, None, None]
 
+# Share of lanes that the bank marks as carrying two users
+MIXED_RATE = 0.2
+MIXED_SEED = 7919
+
 # ----------------------------------------------------------------------------
 # Struct layouts of the apply array boundary
 # ----------------------------------------------------------------------------
@@ -76,6 +80,7 @@ SIDE_RD_RSP = Layout("ivm_side_rd_rsp_t", [
 GAIN_SUM = Layout("ivm_gain_sum_t", [
     ("gain_sum",  Array(32, 16)),
     ("error_sum", Array(32, 16)),
+    ("mixed",     16),
 ])
 
 APPLY_STATUS = Layout("ivm_apply_status_t", [
@@ -154,6 +159,9 @@ class ApplyBench:
         self.quarters = self.num_ant // 16
         self.rng = np.random.default_rng(seed)
         self.random = random.Random(seed)
+        # Shared-lane flags draw from their own generator, which leaves the
+        # other stimulus of a seed unchanged
+        self.mixed_random = random.Random(seed + MIXED_SEED)
         self.watchdog = watchdog
         self.group_active = group_active
         self.cycle = 0
@@ -232,6 +240,7 @@ class ApplyBench:
                         self.random.getrandbits(self.random.choice([12, 24, 32])))
             image.gain_sum.append(pair[0])
             image.error_sum.append(pair[1])
+        image.mixed = [self.mixed_random.random() < MIXED_RATE for _ in range(NUM_LANE)]
 
     def ctrl_word(self):
         return CTRL.pack(enable=1, num_group_active=self.group_active,
@@ -240,7 +249,9 @@ class ApplyBench:
     def gain_word(self):
         pair = 0
         for index, image in enumerate(self.banks):
-            word = GAIN_SUM.pack(gain_sum=image.gain_sum, error_sum=image.error_sum)
+            mixed = sum(1 << lane for lane, flag in enumerate(image.mixed) if flag)
+            word = GAIN_SUM.pack(gain_sum=image.gain_sum, error_sum=image.error_sum,
+                                 mixed=mixed)
             pair |= word << (GAIN_SUM.width * index)
         return pair
 

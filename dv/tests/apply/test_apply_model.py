@@ -14,6 +14,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 if str(HERE.parents[1]) not in sys.path:
     sys.path.insert(0, str(HERE.parents[1]))
 
+from model import numerics  # noqa: E402
 from model.apply import (DL, UL, SINR_NONE, SINR_TABLE, Answer, BankImage, GroupEntry,  # noqa: E402
                          InBeat, StreamModel, combine, precode, scale, sinr_code)
 
@@ -62,7 +63,9 @@ def test_weighted_sums_against_float():
 
 def test_sinr_table_and_codes():
     assert SINR_TABLE[0] == 6 and SINR_TABLE[31] == 253
-    assert sinr_code(0, 5) == SINR_NONE and sinr_code(5, 0) == SINR_NONE
+    # no gain is no estimate, and gain without error (zero noise term) is the top code
+    assert sinr_code(0, 5) == SINR_NONE and sinr_code(0, 0) == SINR_NONE
+    assert sinr_code(5, 0) == 127
     assert sinr_code(0xFFFFFFFF, 1) == 127
     assert sinr_code(1, 0xFFFFFFFF) == 0x81
     assert sinr_code(12345, 12345) == 0
@@ -96,3 +99,19 @@ def test_symbol_framing():
     assert stream.outputs[0].re[0] == 16 and stream.outputs[0].im[0] == 16
     assert stream.outputs[3].user == 7 and not stream.outputs[3].re.any()
     assert [(e.code, e.slot, e.group) for e in stream.errors] == [(6, 7, 0)]
+
+
+def test_lane_sums_of_two_descriptors():
+    """Sums follow the stream lane of each layer: one user on one lane across two
+    descriptors pools, and two users on one lane mark it mixed."""
+    first = (0b0111, [5, 2, 9, 0] + list(range(4, 16)), [100, 200, 300], [10, 20, 30])
+    second = (0b1010, [0, 2, 4, 9] + list(range(4, 16)), [1000, 2000], [1, 2])
+    gain, error, mixed = numerics.lane_sums([first, first, second])
+    assert gain[5] == 200 and error[5] == 20
+    assert gain[2] == 400 + 1000 and error[2] == 40 + 1
+    assert gain[9] == 600 + 2000 and error[9] == 60 + 2
+    assert [lane for lane in range(16) if mixed[lane]] == [9]
+    codes = numerics.lane_codes(gain, error, mixed, [5, 2, 9, 3])
+    assert codes[9] == SINR_NONE and codes[3] == SINR_NONE
+    assert codes[5] == sinr_code(200, 20) and codes[2] == sinr_code(1400, 41)
+    assert numerics.lane_codes([7] * 16, [0] * 16, [False] * 16, [1])[1] == 127

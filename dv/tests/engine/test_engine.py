@@ -169,7 +169,7 @@ def check_uplink(env, slot, symbol, sinr_codes, start=0):
 def expected_sinr(plans):
     computed = [plan for plan in plans if plan.computed]
     return num.sinr_lanes([plan.weights for plan in plans],
-                          computed[-1].weights if computed else None)
+                          [plan.weights for plan in computed])
 
 
 def report_errors(log, errors):

@@ -22,7 +22,7 @@ from common.descriptor import Descriptor  # noqa: E402
 from common.packed import (BANK_CTRL, GAIN_SUM, GROUP_DONE, SIDE_RD_REQ,  # noqa: E402
                            SIDE_RD_RSP, SIDE_WR, WS_RD_REQ, unpack_pair)
 from common.env import Beat, IvmEnv, pack_iq, unpack_iq  # noqa: E402
-from model import numerics  # noqa: E402
+from model import numerics, reference  # noqa: E402
 from model.apply import (DL, UL, GROUP_SC, NUM_LANE, SINR_NONE, SYMBOL_START,  # noqa: E402
                          Answer, BankImage, GroupEntry, InBeat, StreamModel,
                          saturation_counts)
@@ -43,6 +43,12 @@ TERM_MAX       = 0xFFFFFFFF
 
 WS_READ_LATENCY = 2
 
+# SINR estimate against float64: the engine's fixed-point sums, and the reported
+# code with its 0.5 dB step and five-bit log table
+SUMS_FLOAT_DB   = 0.1
+SINR_FLOAT_DB   = 0.6
+SINR_TOP        = 127
+
 # Cycles after a bank clear in which the weight store may still select its RAMs
 CLEAR_CYCLES    = 80
 
@@ -60,7 +66,7 @@ class Slot:
     """Channel estimates, descriptor and expected bank image of one slot."""
 
     def __init__(self, number, groups, own_mask, layer_map, rng, num_ant, row_exp=(-9, -7),
-                 muted=()):
+                 muted=(), ul_noise=None):
         self.number = number
         self.groups = groups
         self.muted = set(muted)
@@ -71,11 +77,11 @@ class Slot:
         self.mantissa = {}
         self.row_exp = {}
         self.image = BankImage()
+        self.terms = {}
         noise = CHANNEL_RMS ** 2 * 4.0 ** row_exp[1] * 10 ** (-SNR_DB / 10)
-        self.ul_noise = min(int(noise * TERM_ONE), TERM_MAX)
-        self.dl_reg = min(self.ul_noise * layers, TERM_MAX)
-        gain_sum = [0] * NUM_LANE
-        error_sum = [0] * NUM_LANE
+        self.ul_noise = min(int(noise * TERM_ONE), TERM_MAX) if ul_noise is None else ul_noise
+        self.dl_reg = min(int(noise * TERM_ONE) * layers, TERM_MAX)
+        self.end_of_slot = True
         for group in groups:
             scale = CHANNEL_RMS / np.sqrt(2)
             rows = []
@@ -101,18 +107,32 @@ class Slot:
                 own_mask=own_mask, layer_map=list(layer_map), dl_exp=weights.dl_exp,
                 ul_exp=weights.ul_exp,
                 weights={DL: (result.dl_re, result.dl_im), UL: (result.ul_re, result.ul_im)})
-            for layer in range(layers):
-                gain_sum[layer] = (gain_sum[layer] + weights.gain[layer]) & 0xFFFFFFFF
-                error_sum[layer] = (error_sum[layer] + weights.error[layer]) & 0xFFFFFFFF
-        self.image.gain_sum = gain_sum
-        self.image.error_sum = error_sum
+            self.terms[group] = (own_mask, list(layer_map), weights.gain, weights.error)
+        self.image.gain_sum, self.image.error_sum, self.image.mixed = \
+            numerics.lane_sums(self.terms[group] for group in sorted(self.terms))
 
     def descriptor(self, dl_symbols, ul_symbols):
         return Descriptor(slot=self.number, first_group=self.groups[0],
                           last_group=self.groups[-1], own_mask=self.own_mask,
-                          end_of_slot=True, dl_reg=self.dl_reg, ul_noise=self.ul_noise,
-                          layer_map=self.layer_map, num_dl_symbols=dl_symbols,
-                          num_ul_symbols=ul_symbols)
+                          end_of_slot=self.end_of_slot, dl_reg=self.dl_reg,
+                          ul_noise=self.ul_noise, layer_map=self.layer_map,
+                          num_dl_symbols=dl_symbols if self.end_of_slot else 0,
+                          num_ul_symbols=ul_symbols if self.end_of_slot else 0)
+
+    def descriptors(self, dl_symbols, ul_symbols):
+        return [self.descriptor(dl_symbols, ul_symbols)]
+
+    def part(self, group):
+        return self
+
+    def channel(self, group):
+        """float64 channel of the group, antennas in columns."""
+        return np.array([(re + 1j * im) * 2.0 ** exponent for (re, im), exponent
+                         in zip(self.mantissa[group], self.row_exp[group])])
+
+    @property
+    def sigma2(self):
+        return self.ul_noise / TERM_ONE
 
     def chan_corruption(self, group):
         """A malformed group leaves out its first row (Interface Specification, section 5.4)."""
@@ -126,6 +146,37 @@ class Slot:
             rows[("u", user)] = [complex(int(a), int(b)) for a, b in zip(re, im)]
             exponents[("u", user)] = self.row_exp[group][index]
         return rows, exponents
+
+
+class SplitSlot:
+    """One slot written by several descriptors, each a Slot over its own groups.
+    The bank image holds the groups of every part and the lane sums over all."""
+
+    def __init__(self, parts):
+        self.parts = parts
+        self.number = parts[0].number
+        self.groups = [group for part in parts for group in part.groups]
+        self.muted = set().union(*(part.muted for part in parts))
+        self.image = BankImage()
+        terms = {}
+        for index, part in enumerate(parts):
+            part.end_of_slot = index == len(parts) - 1
+            self.image.groups.update(part.image.groups)
+            terms.update(part.terms)
+        self.image.gain_sum, self.image.error_sum, self.image.mixed = \
+            numerics.lane_sums(terms[group] for group in sorted(terms))
+
+    def descriptors(self, dl_symbols, ul_symbols):
+        return [part.descriptor(dl_symbols, ul_symbols) for part in self.parts]
+
+    def part(self, group):
+        return next(part for part in self.parts if group in part.groups)
+
+    def chan_corruption(self, group):
+        return self.part(group).chan_corruption(group)
+
+    def chan_rows(self, group):
+        return self.part(group).chan_rows(group)
 
 
 # ----------------------------------------------------------------------------
@@ -270,13 +321,17 @@ class TopApply:
         await self.env.write("CTRL", 1)
         self.control.set_enable(True)
 
-    def slot(self, number, layers, row_exp=(-9, -7), groups=None, muted=()):
-        users = sorted(int(u) for u in self.rng.choice(self.env.num_layer, size=layers,
-                                                       replace=False))
+    def slot(self, number, layers, row_exp=(-9, -7), groups=None, muted=(), users=None,
+             layer_map=None, ul_noise=None):
+        if users is None:
+            users = sorted(int(u) for u in self.rng.choice(self.env.num_layer, size=layers,
+                                                           replace=False))
         own_mask = sum(1 << user for user in users)
-        layer_map = [int(lane) for lane in self.rng.permutation(NUM_LANE)]
+        if layer_map is None:
+            layer_map = [int(lane) for lane in self.rng.permutation(NUM_LANE)]
         groups = list(range(self.group_active)) if groups is None else list(groups)
-        return Slot(number, groups, own_mask, layer_map, self.rng, self.num_ant, row_exp, muted)
+        return Slot(number, groups, own_mask, layer_map, self.rng, self.num_ant, row_exp, muted,
+                    ul_noise)
 
     def aligned(self, direction, slot, position):
         """Full-scale samples in phase with the weights of one antenna (downlink) or
@@ -321,9 +376,9 @@ class TopApply:
     async def ready_slot(self, slot, dl_symbols, ul_symbols, timeout=300000):
         """Push the slot, send its estimates and wait until its bank is complete.
         The bank is the control model's, and the design must agree."""
-        descriptor = slot.descriptor(dl_symbols, ul_symbols)
-        await self.env.push_descriptor(descriptor)
-        self.control.push(descriptor)
+        for descriptor in slot.descriptors(dl_symbols, ul_symbols):
+            await self.env.push_descriptor(descriptor)
+            self.control.push(descriptor)
         for group in slot.groups:
             self.send_estimates(slot, group, slot.chan_corruption(group))
         self.write_groups(slot)
@@ -344,8 +399,8 @@ class TopApply:
 
     def send_estimates(self, slot, group, corrupt=None):
         rows, exponents = slot.chan_rows(group)
-        return self.env.chan.send_group(slot.number, group, 0, slot.own_mask, rows=rows,
-                                        row_exp=exponents, corrupt=corrupt)
+        return self.env.chan.send_group(slot.number, group, 0, slot.part(group).own_mask,
+                                        rows=rows, row_exp=exponents, corrupt=corrupt)
 
     # ---- symbols -----------------------------------------------------------
 
@@ -514,6 +569,8 @@ class TopApply:
                 f"slot {slot}: gain sums {sums['gain_sum']}, model {image.gain_sum}"
             assert list(sums["error_sum"]) == image.error_sum, \
                 f"slot {slot}: error sums {sums['error_sum']}, model {image.error_sum}"
+            mixed = [bool(sums["mixed"] >> lane & 1) for lane in range(NUM_LANE)]
+            assert mixed == image.mixed, f"slot {slot}: mixed lanes {mixed}, model {image.mixed}"
 
         if not coverage:
             return
@@ -892,12 +949,122 @@ async def skipped_slot_abandoned(dut):
 
 
 # ----------------------------------------------------------------------------
+# SINR estimate by stream lane
+# ----------------------------------------------------------------------------
+
+def float_lane_sums(slot):
+    """Sums of the float64 MMSE gain mu and error e by stream lane over the
+    unmuted groups, with the users seen on each lane."""
+    gain = [0.0] * NUM_LANE
+    error = [0.0] * NUM_LANE
+    users = [set() for _ in range(NUM_LANE)]
+    for part in getattr(slot, "parts", [slot]):
+        for group in part.groups:
+            if group in part.muted:
+                continue
+            mu, e = reference.mmse_gains(part.channel(group), part.sigma2)
+            for k, user in enumerate(part.users):
+                lane = part.layer_map[user]
+                gain[lane] += mu[k]
+                error[lane] += e[k]
+                users[lane].add(user)
+    return gain, error, users
+
+
+def half_db(code):
+    return (code - 256 if code >= 128 else code) / 2.0
+
+
+def check_lane_estimates(bench, slot, codes):
+    """Reported codes against float64: a lane of one user within SINR_FLOAT_DB
+    of 10 log10(sum mu / sum e), a lane of two users without an estimate."""
+    gain, error, users = float_lane_sums(slot)
+    image = slot.image
+    lines = []
+    for lane in range(NUM_LANE):
+        if not users[lane]:
+            assert codes[lane] == SINR_NONE, f"lane {lane} without a layer: {codes[lane]:#x}"
+            continue
+        if len(users[lane]) > 1:
+            assert codes[lane] == SINR_NONE, \
+                f"lane {lane} carries users {sorted(users[lane])}: {codes[lane]:#x}"
+            lines.append(f"lane {lane}: users {sorted(users[lane])}, no estimate")
+            continue
+        if error[lane] == 0.0:
+            assert codes[lane] == SINR_TOP, f"lane {lane} without error: {codes[lane]:#x}"
+            lines.append(f"lane {lane}: user {min(users[lane])}, no error, code {codes[lane]}")
+            continue
+        want = 10 * np.log10(gain[lane] / error[lane])
+        fixed = 10 * np.log10(image.gain_sum[lane] / image.error_sum[lane])
+        got = half_db(codes[lane])
+        lines.append(f"lane {lane}: user {min(users[lane])}, float64 {want:.3f} dB, engine sums "
+                     f"{fixed:.3f} dB, reported {got:.1f} dB")
+        assert abs(fixed - want) <= SUMS_FLOAT_DB, \
+            f"lane {lane}: engine sums give {fixed:.3f} dB, float64 {want:.3f} dB"
+        assert abs(got - want) <= SINR_FLOAT_DB, \
+            f"lane {lane}: reported {got:.1f} dB, float64 {want:.3f} dB"
+    bench.log.info("; ".join(lines))
+
+
+@cocotb.test()
+async def sinr_two_descriptors(dut):
+    """Two descriptors of one slot with different own_mask. User 1 keeps its lane
+    at another layer index, user 2 moves to another lane, and user 3 takes the
+    lane of user 0, so that lane reports no estimate. Every other lane reports
+    its own user, bit-exact with the model and close to float64."""
+    bench = TopApply(dut, seed=31, group_active=4)
+    await bench.start()
+    lanes = [int(lane) for lane in bench.rng.permutation(NUM_LANE)]
+    first_map = list(lanes)
+    second_map = list(lanes)
+    second_map[2], second_map[4] = lanes[4], lanes[2]
+    second_map[3], second_map[0] = lanes[0], lanes[3]
+    first = bench.slot(130, 3, groups=[0, 1], users=[0, 1, 2], layer_map=first_map)
+    second = bench.slot(130, 3, groups=[2, 3], users=[1, 2, 3], layer_map=second_map)
+    slot = SplitSlot([first, second])
+    assert slot.image.mixed[lanes[0]] and sum(slot.image.mixed) == 1
+    bank = await bench.ready_slot(slot, dl_symbols=1, ul_symbols=2)
+    served(bench.symbol(DL, 130), bank, 130)
+    served(bench.symbol(UL, 130), bank, 130)
+    served(bench.symbol(UL, 130), bank, 130)
+    await bench.wait_outputs()
+    bench.check()
+    await bench.check_error_log()
+    codes = await bench.check_sinr_registers()
+    check_lane_estimates(bench, slot, codes)
+    reported = [lane for lane in range(NUM_LANE) if codes[lane] != SINR_NONE]
+    assert reported == sorted([lanes[1], lanes[2], lanes[4]]), f"lanes with an estimate {reported}"
+
+
+@cocotb.test()
+async def sinr_zero_noise(dut):
+    """ul_noise of 0: every lane of a layer reports the top code +127, bit-exact
+    with the model and as float64 gives no error at all."""
+    bench = TopApply(dut, seed=32, group_active=2)
+    await bench.start()
+    slot = bench.slot(140, layers=3, ul_noise=0)
+    bank = await bench.ready_slot(slot, dl_symbols=1, ul_symbols=1)
+    served(bench.symbol(DL, 140), bank, 140)
+    served(bench.symbol(UL, 140), bank, 140)
+    await bench.wait_outputs()
+    bench.check()
+    await bench.check_error_log()
+    codes = await bench.check_sinr_registers()
+    check_lane_estimates(bench, slot, codes)
+    lanes = [slot.layer_map[user] for user in slot.users]
+    assert [codes[lane] for lane in lanes] == [SINR_TOP] * len(lanes), codes
+    assert any(slot.image.error_sum[lane] == 0 for lane in lanes), \
+        f"no lane with a zero error sum: {[slot.image.error_sum[lane] for lane in lanes]}"
+
+
+# ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
 
 TESTS = ["interleaved_streams", "lead_and_lag", "truncated_downlink", "symbol_length_faults",
          "stale_slot", "reset_mid_symbol", "weight_store_rules", "beats_outside_symbols",
-         "partial_group_of_late_slot", "skipped_slot_abandoned"]
+         "partial_group_of_late_slot", "skipped_slot_abandoned", "sinr_two_descriptors",
+         "sinr_zero_noise"]
 
 
 KNOWN_ISSUES = {}

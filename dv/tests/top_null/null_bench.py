@@ -448,7 +448,7 @@ class SlotRun:
 def expected_sinr(plans):
     computed = [plan for plan in plans if plan.computed]
     return num.sinr_lanes([plan.weights for plan in plans],
-                          computed[-1].weights if computed else None)
+                          [plan.weights for plan in computed])
 
 
 def check_downlink(env, slot, symbol, start):

@@ -248,7 +248,7 @@ class PowerBench:
         errors = []
         computed = [plan for plan in self.plans if plan.computed]
         codes = num.sinr_lanes([plan.weights for plan in self.plans],
-                               computed[-1].weights if computed else None)
+                               [plan.weights for plan in computed])
         for index, expected in enumerate(symbol.expected):
             beat = env.layer_sink.beats[start + index]
             samples = np.array(unpack_iq(beat.data, 16))
