@@ -544,8 +544,9 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
     ul_re, ul_im, ul_exp, gain, error, raw_gain, ul_peaks = uplink_finish(
         engine, ul_rows, own_rows, ul_shifts, ul_factor.sh, group_exp, collapsed)
 
-    # The error sigma^2 [(G + sigma^2 I)^-1]_kk is exactly zero without a noise term
-    if int(ul_noise) == 0:
+    # The error sigma^2 [(G + sigma^2 I)^-1]_kk is exactly zero without a noise
+    # term. The engine reads the 32-bit descriptor field of the task.
+    if int(ul_noise) & 0xFFFFFFFF == 0:
         error = [0] * len(error)
 
     return GroupResult(
