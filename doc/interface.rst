@@ -2056,6 +2056,14 @@ not logged as errors.
 10. Internal Boundaries
 =======================
 
+Both tops instantiate ``ivm_core``, which contains the register port, the
+job sequencer, the channel ingest, the weight engine, the weight store and the
+power manager. The inline top adds the apply array and its streams, and the
+weights-only top adds the AXI4 master. ``ivm_core`` takes the build as its
+``WEIGHTS_ONLY`` parameter, which selects the source of descriptors (the
+register window or the ring), the meaning of slot ready and whether the
+column clock gates exist.
+
 The units exchange request and response structs defined in ``ivm_pkg``, and
 every module takes them as type parameters. The boundaries are listed below.
 

@@ -54,4 +54,5 @@ ivm_vec_row_file.sv
 ivm_weight_engine.sv
 ivm_weight_store.sv
 ivm_power_mgr.sv
+ivm_core.sv
 ivm_top.sv

@@ -45,4 +45,5 @@ ivm_vec_max_tree.sv
 ivm_vec_row_file.sv
 ivm_weight_engine.sv
 ivm_weight_store.sv
+ivm_core.sv
 ivm_top_weights.sv

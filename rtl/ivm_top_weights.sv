@@ -83,290 +83,94 @@ module ivm_top_weights
 );
 
   // --------------------------------------------------------------------------
-  // Core reset
-  // --------------------------------------------------------------------------
-
-  logic core_rst_n;
-
-  ivm_reset_sync u_core_reset_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(core_rst_n)
-  );
-
-  // --------------------------------------------------------------------------
   // Internal buses
   // --------------------------------------------------------------------------
 
-  ivm_reg_req_t                          reg_req;
-  ivm_reg_rsp_t                          reg_rsp;
-  ivm_ctrl_t                             ctrl;
-  ivm_desc_push_t                        desc_push;
-  ivm_desc_push_rsp_t                    desc_push_rsp;
-
-  ivm_task_req_t                         task_req;
-  ivm_task_rsp_t                         task_rsp;
-  ivm_abandon_t                          abandon;
-  ivm_group_req_t                        group_req;
-  ivm_group_rsp_t                        group_rsp;
-  ivm_buf_rd_req_t                       buf_rd_req;
-  ivm_buf_rd_rsp_t                       buf_rd_rsp;
-  ivm_buf_release_t                      buf_release;
-
-  ivm_ws_wr_t                            ws_wr;
-  ivm_side_wr_t                          side_wr;
-  ivm_group_done_t                       group_done;
-  ivm_bank_ctrl_t     [             1:0] bank_ctrl;
-  ivm_ws_rd_req_t                        ws_rd_req;
-  ivm_ws_rd_rsp_t                        ws_rd_rsp;
-  ivm_side_rd_req_t                      side_rd_req;
-  ivm_side_rd_rsp_t                      side_rd_rsp;
-
-  ivm_bank_release_t                     bank_release;
-  ivm_axim_ctrl_t                        axim_ctrl;
-  ivm_axim_status_t                      axim_status;
-  logic                                  status_written;
-  ivm_axi_req_t                          axi_req;
-  ivm_axi_rsp_t                          axi_rsp;
-
-  // Outputs that no unit of this build reads
-  /* verilator lint_off UNUSEDSIGNAL */
-  ivm_gain_sum_t      [             1:0] gain_sum;
-  ivm_desc_push_t                        regs_desc_push;
-  ivm_sym_rsp_t                          sym_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ivm_seq_status_t                       seq_status;
-  ivm_seq_status_t                       regs_seq_status;
-  ivm_desc_push_rsp_t                    regs_push_rsp;
-  ivm_ingest_status_t                    ingest_status;
-  ivm_engine_status_t                    engine_status;
-  logic               [NUM_ENG_UNIT-1:0] engine_active;
-  logic               [NUM_ENG_UNIT-1:0] engine_clk_en;
-  ivm_pm_ctrl_t                          pm_ctrl;
-  ivm_pm_status_t                        pm_status;
+  logic                     core_rst_n;
+  ivm_ctrl_t                ctrl;
+  ivm_desc_push_t           desc_push;
+  ivm_desc_push_rsp_t       desc_push_rsp;
+  ivm_seq_status_t          seq_status;
+  ivm_bank_ctrl_t     [1:0] bank_ctrl;
+  ivm_bank_release_t        bank_release;
+  ivm_group_done_t          group_done;
+  ivm_ws_wr_t               ws_wr;
+  ivm_side_wr_t             side_wr;
+  ivm_ws_rd_req_t           ws_rd_req;
+  ivm_ws_rd_rsp_t           ws_rd_rsp;
+  ivm_side_rd_req_t         side_rd_req;
+  ivm_side_rd_rsp_t         side_rd_rsp;
+  ivm_axim_ctrl_t           axim_ctrl;
+  ivm_axim_status_t         axim_status;
+  logic                     status_written;
+  ivm_axi_req_t             axi_req;
+  ivm_axi_rsp_t             axi_rsp;
 
   // --------------------------------------------------------------------------
-  // Build differences seen by the register file
+  // Shared core
   // --------------------------------------------------------------------------
 
-  // Slot ready means that the slot's status record has been written, which
-  // is when its weights can be read from memory
-  always_comb begin
-    regs_seq_status            = seq_status;
-    regs_seq_status.slot_ready = status_written;
-  end
-
-  // The queue takes descriptors only from the ring, so the register window
-  // refuses every push as if the queue were full
-  always_comb begin
-    regs_push_rsp       = desc_push_rsp;
-    regs_push_rsp.ready = 1'b0;
-  end
-
-  // --------------------------------------------------------------------------
-  // Register port and control
-  // --------------------------------------------------------------------------
-
-  ivm_axil_cdc #(
-      .reg_req_t(ivm_reg_req_t),
-      .reg_rsp_t(ivm_reg_rsp_t)
-  ) u_axil_cdc (
-      .s_axil_aclk   (s_axil_aclk),
-      .s_axil_aresetn(s_axil_aresetn),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .reg_req_o     (reg_req),
-      .reg_rsp_i     (reg_rsp)
+  // No apply array in this build: no symbols, gain sums or column clocks
+  /* verilator lint_off PINCONNECTEMPTY */
+  ivm_core #(
+      .CFG         (CFG),
+      .WEIGHTS_ONLY(1'b1)
+  ) u_core (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .core_rst_n_o    (core_rst_n),
+      .s_axil_aclk     (s_axil_aclk),
+      .s_axil_aresetn  (s_axil_aresetn),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .irq             (irq),
+      .s_chan_tvalid   (s_chan_tvalid),
+      .s_chan_tready   (s_chan_tready),
+      .s_chan_tdata    (s_chan_tdata),
+      .s_chan_tuser    (s_chan_tuser),
+      .s_chan_tlast    (s_chan_tlast),
+      .ctrl_o          (ctrl),
+      .seq_status_o    (seq_status),
+      .apply_status_i  ('0),
+      .axim_ctrl_o     (axim_ctrl),
+      .axim_status_i   (axim_status),
+      .status_written_i(status_written),
+      .desc_push_i     (desc_push),
+      .desc_push_rsp_o (desc_push_rsp),
+      .bank_ctrl_o     (bank_ctrl),
+      .bank_release_i  (bank_release),
+      .group_done_o    (group_done),
+      .ws_wr_o         (ws_wr),
+      .side_wr_o       (side_wr),
+      .ws_rd_req_i     (ws_rd_req),
+      .ws_rd_rsp_o     (ws_rd_rsp),
+      .side_rd_req_i   (side_rd_req),
+      .side_rd_rsp_o   (side_rd_rsp),
+      .gain_sum_o      (),
+      .sym_req_i       ('0),
+      .sym_rsp_o       (),
+      .sym_end_i       ('0),
+      .column_active_i ('0),
+      .column_clk_o    ()
   );
-
-  ivm_regs #(
-      .CFG            (CFG),
-      .WEIGHTS_ONLY   (1'b1),
-      .reg_req_t      (ivm_reg_req_t),
-      .reg_rsp_t      (ivm_reg_rsp_t),
-      .ctrl_t         (ivm_ctrl_t),
-      .desc_push_t    (ivm_desc_push_t),
-      .desc_push_rsp_t(ivm_desc_push_rsp_t),
-      .seq_status_t   (ivm_seq_status_t),
-      .ingest_status_t(ivm_ingest_status_t),
-      .engine_status_t(ivm_engine_status_t),
-      .apply_status_t (ivm_apply_status_t),
-      .axim_ctrl_t    (ivm_axim_ctrl_t),
-      .axim_status_t  (ivm_axim_status_t),
-      .pm_ctrl_t      (ivm_pm_ctrl_t),
-      .pm_status_t    (ivm_pm_status_t)
-  ) u_regs (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .reg_req_i      (reg_req),
-      .reg_rsp_o      (reg_rsp),
-      .ctrl_o         (ctrl),
-      .desc_push_o    (regs_desc_push),
-      .desc_push_rsp_i(regs_push_rsp),
-      .seq_status_i   (regs_seq_status),
-      .ingest_status_i(ingest_status),
-      .engine_status_i(engine_status),
-      .apply_status_i ('0),
-      .axim_ctrl_o    (axim_ctrl),
-      .axim_status_i  (axim_status),
-      .pm_ctrl_o      (pm_ctrl),
-      .pm_status_i    (pm_status),
-      .irq_o          (irq)
-  );
-
-  // --------------------------------------------------------------------------
-  // Job sequencer
-  // --------------------------------------------------------------------------
-
-  ivm_job_seq #(
-      .CFG            (CFG),
-      .ctrl_t         (ivm_ctrl_t),
-      .desc_push_t    (ivm_desc_push_t),
-      .desc_push_rsp_t(ivm_desc_push_rsp_t),
-      .task_req_t     (ivm_task_req_t),
-      .task_rsp_t     (ivm_task_rsp_t),
-      .abandon_t      (ivm_abandon_t),
-      .bank_ctrl_t    (ivm_bank_ctrl_t),
-      .group_done_t   (ivm_group_done_t),
-      .sym_req_t      (ivm_sym_req_t),
-      .sym_rsp_t      (ivm_sym_rsp_t),
-      .sym_end_t      (ivm_sym_end_t),
-      .seq_status_t   (ivm_seq_status_t),
-      .bank_release_t (ivm_bank_release_t),
-      .WEIGHTS_ONLY   (1'b1)
-  ) u_job_seq (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .ctrl_i         (ctrl),
-      .desc_push_i    (desc_push),
-      .desc_push_rsp_o(desc_push_rsp),
-      .task_req_o     (task_req),
-      .task_rsp_i     (task_rsp),
-      .abandon_o      (abandon),
-      .bank_ctrl_o    (bank_ctrl),
-      .group_done_i   (group_done),
-      .sym_req_i      ('0),
-      .sym_rsp_o      (sym_rsp),
-      .sym_end_i      ('0),
-      .bank_release_i (bank_release),
-      .status_o       (seq_status)
-  );
-
-  // --------------------------------------------------------------------------
-  // Channel ingest
-  // --------------------------------------------------------------------------
-
-  ivm_chan_ingest #(
-      .CFG            (CFG),
-      .ctrl_t         (ivm_ctrl_t),
-      .task_req_t     (ivm_task_req_t),
-      .task_rsp_t     (ivm_task_rsp_t),
-      .abandon_t      (ivm_abandon_t),
-      .group_req_t    (ivm_group_req_t),
-      .group_rsp_t    (ivm_group_rsp_t),
-      .buf_rd_req_t   (ivm_buf_rd_req_t),
-      .buf_rd_rsp_t   (ivm_buf_rd_rsp_t),
-      .buf_release_t  (ivm_buf_release_t),
-      .ingest_status_t(ivm_ingest_status_t)
-  ) u_chan_ingest (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .ctrl_i       (ctrl),
-      .s_chan_tvalid(s_chan_tvalid),
-      .s_chan_tready(s_chan_tready),
-      .s_chan_tdata (s_chan_tdata),
-      .s_chan_tuser (s_chan_tuser),
-      .s_chan_tlast (s_chan_tlast),
-      .task_req_i   (task_req),
-      .task_rsp_o   (task_rsp),
-      .abandon_i    (abandon),
-      .group_req_o  (group_req),
-      .group_rsp_i  (group_rsp),
-      .buf_rd_req_i (buf_rd_req),
-      .buf_rd_rsp_o (buf_rd_rsp),
-      .buf_release_i(buf_release),
-      .status_o     (ingest_status)
-  );
-
-  // --------------------------------------------------------------------------
-  // Weight engine
-  // --------------------------------------------------------------------------
-
-  ivm_weight_engine #(
-      .CFG            (CFG),
-      .ctrl_t         (ivm_ctrl_t),
-      .group_req_t    (ivm_group_req_t),
-      .group_rsp_t    (ivm_group_rsp_t),
-      .buf_rd_req_t   (ivm_buf_rd_req_t),
-      .buf_rd_rsp_t   (ivm_buf_rd_rsp_t),
-      .buf_release_t  (ivm_buf_release_t),
-      .ws_wr_t        (ivm_ws_wr_t),
-      .side_wr_t      (ivm_side_wr_t),
-      .engine_status_t(ivm_engine_status_t)
-  ) u_weight_engine (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .ctrl_i       (ctrl),
-      .group_req_i  (group_req),
-      .group_rsp_o  (group_rsp),
-      .buf_rd_req_o (buf_rd_req),
-      .buf_rd_rsp_i (buf_rd_rsp),
-      .buf_release_o(buf_release),
-      .ws_wr_o      (ws_wr),
-      .side_wr_o    (side_wr),
-      .status_o     (engine_status),
-      .unit_active_o(engine_active),
-      .unit_clk_en_i(engine_clk_en)
-  );
-
-  // --------------------------------------------------------------------------
-  // Weight store
-  // --------------------------------------------------------------------------
-
-  ivm_weight_store #(
-      .CFG          (CFG),
-      .bank_ctrl_t  (ivm_bank_ctrl_t),
-      .ws_wr_t      (ivm_ws_wr_t),
-      .side_wr_t    (ivm_side_wr_t),
-      .group_done_t (ivm_group_done_t),
-      .ws_rd_req_t  (ivm_ws_rd_req_t),
-      .ws_rd_rsp_t  (ivm_ws_rd_rsp_t),
-      .side_rd_req_t(ivm_side_rd_req_t),
-      .side_rd_rsp_t(ivm_side_rd_rsp_t),
-      .gain_sum_t   (ivm_gain_sum_t)
-  ) u_weight_store (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .bank_ctrl_i  (bank_ctrl),
-      .ws_wr_i      (ws_wr),
-      .side_wr_i    (side_wr),
-      .group_done_o (group_done),
-      .ws_rd_req_i  (ws_rd_req),
-      .ws_rd_rsp_o  (ws_rd_rsp),
-      .side_rd_req_i(side_rd_req),
-      .side_rd_rsp_o(side_rd_rsp),
-      .gain_sum_o   (gain_sum)
-  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // --------------------------------------------------------------------------
   // Memory master
@@ -458,29 +262,6 @@ module ivm_top_weights
   end
 
   // --------------------------------------------------------------------------
-  // Power manager
-  // --------------------------------------------------------------------------
-
-  // No apply array in this build, so only the engine enables are used
-  /* verilator lint_off PINCONNECTEMPTY */
-  ivm_power_mgr #(
-      .CFG         (CFG),
-      .COLUMN_GATES(1'b0),
-      .pm_ctrl_t   (ivm_pm_ctrl_t),
-      .pm_status_t (ivm_pm_status_t)
-  ) u_power_mgr (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .ctrl_i         (pm_ctrl),
-      .column_active_i('0),
-      .column_clk_o   (),
-      .unit_active_i  (engine_active),
-      .unit_clk_en_o  (engine_clk_en),
-      .status_o       (pm_status)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
@@ -512,13 +293,9 @@ module ivm_top_weights
     m_axi_arvalid |-> 32'(m_axi_araddr[11:AXI_BEAT_SHIFT]) + 32'(m_axi_arlen) < AXI_PAGE_BEATS);
 
   // Nothing leaves or is taken in reset
-  assert property (@(posedge clk) !core_rst_n |-> !s_chan_tready && !m_axi_awvalid
+  assert property (@(posedge clk) !core_rst_n |-> !m_axi_awvalid
                                                   && !m_axi_wvalid && !m_axi_arvalid
                                                   && !m_axi_bready && !m_axi_rready);
-
-  // The master reads only the bank that it is writing out
-  assert property (@(posedge clk) disable iff (!core_rst_n)
-    ws_rd_req.valid |-> bank_ctrl[ws_rd_req.bank].state != BANK_FREE);
 `endif
 
 endmodule

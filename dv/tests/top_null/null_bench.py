@@ -213,7 +213,7 @@ class WriteTap:
 
     def __init__(self, dut):
         self.dut = dut
-        self.unit = dut.u_weight_engine
+        self.unit = dut.u_core.u_weight_engine
         self.words = []
         self.sides = []
         self.side_cycles = []

@@ -23,8 +23,8 @@ from power_bench import PowerBench, SelectChecker  # noqa: E402
 DUTY_LIMIT = 0.12
 
 # Enable nets named from ivm_top
-COLUMN_GATE = "u_power_mgr.g_column[{}].u_column_gate.en"
-UNIT_ENABLE = "u_weight_engine.unit_clk_en_i"
+COLUMN_GATE = "u_core.u_power_mgr.g_column[{}].u_column_gate.en"
+UNIT_ENABLE = "u_core.u_weight_engine.unit_clk_en_i"
 UNIT_ORTH   = 2
 UNIT_PROJ   = 3
 
@@ -138,7 +138,7 @@ async def weight_store_selects(dut):
     signals, columns = enable_nets(dut)
     bench = PowerBench(dut, seed=72, num_groups=NUM_GROUPS, scheduled=SCHEDULED,
                        layers=LAYERS, signals=signals, traced=())
-    checker = SelectChecker(bench.env, dut.u_weight_store, SCHEDULED, LAYERS)
+    checker = SelectChecker(bench.env, dut.u_core.u_weight_store, SCHEDULED, LAYERS)
     bench.env.components.append(checker)
     await bench.start()
     await bench.load_slot(30, dl_symbols=2, ul_symbols=2)

@@ -9,8 +9,10 @@ layers on 64 antennas, through a Gram matrix and a Cholesky factorization in
 fixed point with a block exponent per group. Both weight sets therefore place
 nulls toward the protected users.
 
-Two builds are made from the same units. The inline build (`ivm_top`) applies
-the weights to the layer and antenna sample streams with a 384-MAC array.
+Two builds are made from the same units. Both tops instantiate `ivm_core`,
+which holds everything the builds share, and add what differs. The inline
+build (`ivm_top`) applies the weights to the layer and antenna sample streams
+with a 384-MAC array.
 
 ```
  s_axil ──> ivm_axil_cdc ──> ivm_regs ───────────────────────────────────> irq
