@@ -63,8 +63,16 @@ def candidates(files):
     rows = []
     for name in files:
         path = ROOT / name
+        checker = 0
         for number, text in enumerate(path.read_text().splitlines(), start=1):
-            if mutation(text):
+            # Simulation-only checker logic is not part of the product
+            if text.startswith("`ifndef SYNTHESIS"):
+                checker += 1
+            elif checker and text.startswith("`if"):
+                checker += 1
+            elif checker and text.startswith("`endif"):
+                checker -= 1
+            elif not checker and mutation(text):
                 rows.append(f"{name}:{number}")
     return rows
 
