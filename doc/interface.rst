@@ -1333,9 +1333,9 @@ The column gates exist only in the inline build.
    * - Enable
      - Net
    * - column ``c``, ``c`` = 0 to ``NUM_COLUMN - 1``
-     - ``u_power_mgr.g_column[c].u_column_gate.en``
+     - ``u_core.u_power_mgr.g_column[c].u_column_gate.en``
    * - engine unit ``u``, ``u`` = 0 to 6
-     - ``u_weight_engine.unit_clk_en_i[u]``
+     - ``u_core.u_weight_engine.unit_clk_en_i[u]``
 
 7.10.1 Operand isolation
 ^^^^^^^^^^^^^^^^^^^^^^^^
