@@ -4,9 +4,11 @@
 # ============================================================================
 """Append freshly drawn one-line faults to table.csv.
 
-Lines are drawn once with shuf from the units given, half from control units
-and half from datapath units. Each line's fault is the first operator of the
-fixed list below that applies to it. Existing rows are never rewritten.
+Lines are drawn once with shuf from the files given. Each line's fault is the
+first operator of the fixed list below that applies to it, and that operator
+also decides the line's kind: an arithmetic operator marks a data or counter
+line, any other a control line. Only lines of the kind asked for are drawn.
+Existing rows are never rewritten.
 """
 
 import argparse
@@ -17,7 +19,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.csv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "note"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "note", "ci"]
 
 # Operators in order of preference: pattern, replacement
 OPERATORS = [
@@ -38,6 +40,9 @@ OPERATORS = [
     (r"'0\b", "'1"),
 ]
 
+# Operators of data and counter lines, by their place in the list above
+DATA_OPERATORS = {6, 7, 8, 9}
+
 # Declarations, assertions and reset conditions are left alone
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|"
                   r"assert|assume|cover|typedef|function|endfunction|logic\s)")
@@ -45,21 +50,23 @@ RESET = re.compile(r"\brst_n\b")
 
 
 def mutation(text):
+    """Old and new code of the line's fault and the line's kind, or None."""
     code = text.split("//")[0]
     if not code.strip() or SKIP.match(code) or RESET.search(code):
         return None
-    for pattern, replacement in OPERATORS:
+    for index, (pattern, replacement) in enumerate(OPERATORS):
         # Nonblocking assignment is not a comparison
         probe = code.replace("<=", "\0\0") if pattern.startswith("(?<![<>=!])") else code
         match = re.search(pattern, probe)
         if match:
             start, end = match.span()
             new_code = code[:start] + replacement + code[end:]
-            return code.rstrip(), new_code.rstrip()
+            kind = "data" if index in DATA_OPERATORS else "control"
+            return code.rstrip(), new_code.rstrip(), kind
     return None
 
 
-def candidates(files):
+def candidates(files, kind):
     rows = []
     for name in files:
         path = ROOT / name
@@ -72,7 +79,7 @@ def candidates(files):
                 checker += 1
             elif checker and text.startswith("`endif"):
                 checker -= 1
-            elif not checker and mutation(text):
+            elif not checker and mutation(text) and mutation(text)[2] == kind:
                 rows.append(f"{name}:{number}")
     return rows
 
@@ -101,16 +108,19 @@ def main():
 
     rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [entry for entry in candidates(args.files) if tuple(entry.split(":")) not in taken]
+    pool = [entry for entry in candidates(args.files, args.kind)
+            if tuple(entry.split(":")) not in taken]
+    if len(pool) < args.count:
+        raise SystemExit(f"draw: {len(pool)} {args.kind} lines left, {args.count} asked for")
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
 
     for entry in shuf(pool, args.count, f"{args.seed}-{args.unit}"):
         name, number = entry.split(":")
         text = (ROOT / name).read_text().splitlines()[int(number) - 1]
-        old, new = mutation(text)
-        rows.append({"id": next_id, "unit": args.unit, "kind": args.kind, "file": name,
+        old, new, kind = mutation(text)
+        rows.append({"id": next_id, "unit": args.unit, "kind": kind, "file": name,
                      "line": number, "old": old.strip(), "new": new.strip(), "test": "",
-                     "note": ""})
+                     "note": "", "ci": ""})
         next_id += 1
 
     with TABLE.open("w", newline="") as handle:

@@ -5,13 +5,16 @@
 """Prove that a mutant of table.csv does not change its module.
 
 The row's note names the module and the RTL files that it needs, as
-"equivalent TOP file ... [nomatch=net,...]". The nets named are left out of
-the matching because the mutant changes them only where nothing reads them.
-Gold is the unchanged RTL and gate the mutated copy, both at the layout
-preset. RAM wrappers are the same black box on both sides, and async2sync
-models the asynchronous resets. equiv_make pairs the nets by name,
-equiv_simple and equiv_induct prove the pairs, and equiv_status must report
-none unproven.
+"equivalent TOP file ... [nomatch=net,...] [define=NAME] [param=NAME=VALUE]
+[blackbox=FILE]". A file named with a folder is read from that path of the
+repository, and a model named by blackbox (a RAM macro, for example) is read
+as its ports only, the same black box on both sides. The nets named by nomatch are left out of the matching
+because the mutant changes them only where nothing reads them. Gold is the
+unchanged RTL and gate the mutated copy, both at the layout preset and with
+the defines and parameters named. RAM wrappers are the same black box on both
+sides unless the mutant is in the wrapper itself, and async2sync models the
+asynchronous resets. equiv_make pairs the nets by name, equiv_simple and
+equiv_induct prove the pairs, and equiv_status must report none unproven.
 """
 
 import csv
@@ -37,9 +40,21 @@ def mutated_text(row, text):
     return "".join(lines)
 
 
-def read_side(files, top, name):
+def port_stub(model, work):
+    """The model's module header alone, marked as a black box."""
+    text = (ROOT / model).read_text()
+    start = text.index("module ")
+    header = text[start:text.index(");", start) + 2]
+    stub = work / f"blackbox_{pathlib.Path(model).name}"
+    stub.write_text(f"(* blackbox *)\n{header}\nendmodule\n")
+    return str(stub)
+
+
+def read_side(files, top, name, defines=(), params=()):
+    options = "".join(f" -D {define}" for define in defines)
+    options += "".join(f" -G {param}" for param in params)
     return [
-        f"read_slang -D SYNTHESIS {' '.join(files)} --top {top} -G CFG={CFG}",
+        f"read_slang -D SYNTHESIS{options} {' '.join(files)} --top {top} -G CFG={CFG}",
         f"hierarchy -top {top}",
         "proc",
         "flatten",
@@ -54,18 +69,26 @@ def read_side(files, top, name):
 def prove(row, work):
     words = row["note"].split()
     top = words[1]
-    names = [word for word in words[2:] if not word.startswith("nomatch=")]
+    options = ("nomatch=", "define=", "param=", "blackbox=")
+    names = [word for word in words[2:] if not word.startswith(options)]
     nomatch = [name for word in words[2:] if word.startswith("nomatch=")
                for name in word.split("=", 1)[1].split(",")]
+    defines = [word.split("=", 1)[1] for word in words[2:] if word.startswith("define=")]
+    params = [word.split("=", 1)[1] for word in words[2:] if word.startswith("param=")]
+    stubs = [word.split("=", 1)[1] for word in words[2:] if word.startswith("blackbox=")]
     work = work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     mutated = pathlib.Path(row["file"]).name
     gold, gate = [str(ROOT / "rtl" / "ivm_pkg.sv")], [str(ROOT / "rtl" / "ivm_pkg.sv")]
     for name in names:
-        if name in BLACKBOX:
+        if name in BLACKBOX and name != mutated:
             path = str(HERE / "equiv" / BLACKBOX[name])
             gold.append(path)
             gate.append(path)
+            continue
+        if "/" in name:
+            gold.append(str(ROOT / name))
+            gate.append(str(ROOT / name))
             continue
         gold.append(str(ROOT / "rtl" / name))
         if name == mutated:
@@ -77,11 +100,15 @@ def prove(row, work):
             gate.append(str(copy))
         else:
             gate.append(str(ROOT / "rtl" / name))
+    for model in stubs:
+        gold.append(port_stub(model, work))
+        gate.append(gold[-1])
     blacklist = work / "nomatch.txt"
     blacklist.write_text("".join(f"{name}\n" for name in nomatch))
     script = work / "proof.ys"
     script.write_text("\n".join(
-        read_side(gold, top, "gold") + read_side(gate, top, "gate") + [
+        read_side(gold, top, "gold", defines, params)
+        + read_side(gate, top, "gate", defines, params) + [
             "design -copy-from gold -as gold gold",
             "design -copy-from gate -as gate gate",
             f"equiv_make -blacklist {blacklist} gold gate equiv",

@@ -7,11 +7,12 @@
 Every row is applied to its own copy of rtl/ and its named test is run
 against the copy. A row counts as killed only when the test fails after a
 successful build. A row noted as equivalent is proved so by equiv.py
-instead. A survivor, a failed proof, a row whose text no longer matches, or a
-build error is reported, and the run fails unless the row carries a waiver
-note.
+instead. A survivor, a failed proof, a row whose text no longer matches, a
+build error, or a row with neither a test nor an equivalence note is reported,
+and the run fails unless the row carries a waiver note.
 """
 
+import argparse
 import concurrent.futures
 import csv
 import os
@@ -19,6 +20,7 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 import equiv
 
@@ -39,6 +41,8 @@ def apply(row, rtl_copy):
 def run_row(row):
     if row["note"].startswith("equivalent"):
         return equiv.prove(row, WORK / row["id"])
+    if not row["test"]:
+        return "no test"
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     rtl_copy = work / "rtl"
@@ -60,21 +64,49 @@ def run_row(row):
     return "killed" if result.returncode == 1 else f"pytest exit {result.returncode}"
 
 
+def timed(row):
+    started = time.monotonic()
+    try:
+        outcome = run_row(row)
+    except Exception as error:  # a crash of the runner is never a kill
+        outcome = f"error {type(error).__name__}"
+    return outcome, time.monotonic() - started
+
+
 def main():
-    rows = [row for row in csv.DictReader(TABLE.open()) if row["test"]]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--ci", action="store_true", help="only the rows marked for CI")
+    parser.add_argument("ids", nargs="*", help="row ids, all rows when none are given")
+    args = parser.parse_args()
+
+    rows = list(csv.DictReader(TABLE.open()))
+    if args.ci:
+        rows = [row for row in rows if row.get("ci") == "yes"]
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            print(f"mutants: no such row: {' '.join(sorted(unknown, key=int))}")
+            return 1
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
-        print("mutants: no row of table.csv names a test")
+        print("mutants: no row selected")
         return 1
     jobs = int(os.environ.get("MUTANT_JOBS", "4"))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(run_row, rows))
     failures = 0
-    for row, outcome in zip(rows, outcomes):
-        waived = row["note"].startswith("waived")
-        ok = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
-        failures += not ok
-        print(f"mutant {row['id']:>3} {row['unit']:<16} {outcome:<12} {row['test']}")
-    print(f"mutants: {len(rows) - failures} of {len(rows)} killed, proved equivalent or waived")
+    started = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(timed, row): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, seconds = future.result()
+            waived = row["note"].startswith("waived")
+            ok = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
+            failures += not ok
+            print(f"mutant {row['id']:>3} {row['unit']:<16} {outcome:<12} {seconds:6.0f} s "
+                  f"{row['test']}", flush=True)
+    minutes = (time.monotonic() - started) / 60
+    print(f"mutants: {len(rows) - failures} of {len(rows)} killed, proved equivalent or waived "
+          f"in {minutes:.1f} minutes with {jobs} jobs")
     return 1 if failures else 0
 
 
