@@ -7,7 +7,8 @@
 The row's note names the module and the RTL files that it needs, as
 "equivalent TOP file ... [nomatch=net,...] [define=NAME] [param=NAME=VALUE]
 [blackbox=FILE]". A file named with a folder is read from that path of the
-repository, and a model named by blackbox (a RAM macro, for example) is read
+repository, a file list (.f) stands for the files that it lists, and a model
+named by blackbox (a RAM macro, for example) is read
 as its ports only, the same black box on both sides. The nets named by nomatch are left out of the matching
 because the mutant changes them only where nothing reads them. Gold is the
 unchanged RTL and gate the mutated copy, both at the layout preset and with
@@ -18,6 +19,7 @@ equiv_induct prove the pairs, and equiv_status must report none unproven.
 """
 
 import csv
+import os
 import pathlib
 import subprocess
 import sys
@@ -26,6 +28,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).resolve().parent
 TABLE = HERE / "table.csv"
 CFG = "192'h000000100000000400000008000000440000000200000030"
+TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "2400"))
 BLACKBOX = {"ivm_ram_1rw.sv": "ivm_ram_1rw_blackbox.sv",
             "ivm_ram_1r1w.sv": "ivm_ram_1r1w_blackbox.sv"}
 
@@ -71,6 +74,10 @@ def prove(row, work):
     top = words[1]
     options = ("nomatch=", "define=", "param=", "blackbox=")
     names = [word for word in words[2:] if not word.startswith(options)]
+    names = [line.split("//")[0].strip() for name in names
+             for line in ((ROOT / "rtl" / name).read_text().splitlines()
+                          if name.endswith(".f") else [name])]
+    names = [name for name in names if name and name != "ivm_pkg.sv"]
     nomatch = [name for word in words[2:] if word.startswith("nomatch=")
                for name in word.split("=", 1)[1].split(",")]
     defines = [word.split("=", 1)[1] for word in words[2:] if word.startswith("define=")]
@@ -118,8 +125,11 @@ def prove(row, work):
             "equiv_induct -undef",
             "equiv_status -assert",
             ""]))
-    result = subprocess.run(["yosys", "-q", "-l", str(work / "proof.log"), str(script)],
-                            cwd=work, capture_output=True, text=True)
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", str(work / "proof.log"), str(script)],
+                                cwd=work, capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "proof time-out"
     log = (work / "proof.log").read_text() if (work / "proof.log").exists() else ""
     proven = result.returncode == 0 and "Equivalence successfully proven" in log
     return "equivalent" if proven else "not proved"

@@ -18,6 +18,7 @@ import csv
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -27,6 +28,9 @@ import equiv
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.csv")
 WORK = ROOT / "build" / "mutants"
+
+# Wall-clock limit of one row's test. A row that reaches it is not killed.
+TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "2400"))
 
 
 def apply(row, rtl_copy):
@@ -51,17 +55,26 @@ def run_row(row):
         return "line gone"
     env = dict(os.environ, IVM_RTL_DIR=str(rtl_copy), IVM_BUILD_DIR=str(work / "build"))
     log = work / "test.log"
+    # The test runs in its own process group, so that a time-out also ends
+    # the simulator that it started
     with log.open("w") as handle:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", row["test"]],
-                                cwd=ROOT, env=env, stdout=handle, stderr=subprocess.STDOUT)
+        process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", "-x", row["test"]],
+                                   cwd=ROOT, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            returncode = process.wait(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "time-out"
     text = log.read_text()
     if "%Error" in text and "Exiting due to" in text:
         return "build error"
     # pytest returns 1 only when a collected test failed. Any other nonzero
     # code (no test collected, usage or internal error) is not a kill.
-    if result.returncode == 0:
+    if returncode == 0:
         return "survived"
-    return "killed" if result.returncode == 1 else f"pytest exit {result.returncode}"
+    return "killed" if returncode == 1 else f"pytest exit {returncode}"
 
 
 def timed(row):
