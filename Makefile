@@ -18,11 +18,11 @@ YOSYS       ?= yosys
 VERIBLE     ?= verible-verilog-format
 RTL_SOURCES  = $(wildcard rtl/*.sv)
 
-.PHONY: all ci lint format test test-long test-full-slot elab mutants formal accuracy tables clean
+.PHONY: all ci lint format test test-long test-full-slot elab mutants mutants-ci formal accuracy tables clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants-ci
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each preset of each shipped build
@@ -106,8 +106,13 @@ elab:
 # Mutants: deliberate one-line faults on copies of rtl
 # ----------------------------------------------------------------------------
 
+# Every row, outside CI because of its length
 mutants:
 	$(PYTHON) dv/mutants/run.py
+
+# The rows marked for CI in the ci column of the table
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --ci
 
 # ----------------------------------------------------------------------------
 # Formal: bounded proof of the job sequencer
