@@ -595,7 +595,8 @@ serves it.
    symbol beyond the declared symbol count of that slot leaves as zeros and
    ``SYMBOL_COUNT`` is logged.
 5. A symbol of a slot older than the stream's current slot leaves as zeros and
-   ``STALE_SLOT`` is logged.
+   ``STALE_SLOT`` is logged. A slot exactly 128 slots from the current one is
+   neither later nor older by serial comparison, and it is treated as older.
 
 Every subcarrier of a symbol is therefore computed with the weights of one
 bank, or is zero.
@@ -650,6 +651,11 @@ stream is dropped, the next symbol of that stream begins a new slot. When the
 fallback is dropped, a slot declared late afterwards has no fallback bank and
 its symbols leave as zeros. A complete bank whose slot lies outside the window
 is no longer held for a stream that has not reached it (section 5.3).
+
+A record made while the window stands still is kept until a stream next
+begins a slot, even when it lies outside the window. A descriptor accepted 65
+to 127 slots after the newest slot therefore keeps its bank, and it still
+orders the next descriptor, until the streams move.
 
 5.3 Releasing a bank
 --------------------
@@ -737,7 +743,10 @@ The ingest remembers the last four distinct slots named by an abandon, and a
 group of any of them is drained silently, whether or not a group is expected.
 A remembered slot is forgotten once it is 64 or more slots behind the newest
 slot seen in a task, an abandon or a ``group_start`` beat, as with the slot
-records of the sequencer (section 5.2). A slot number that comes round again
+records of the sequencer (section 5.2). The first task of a descriptor that
+the sequencer accepted without a last accepted slot to compare it with
+(section 4.1) is marked as an order start. Its slot becomes the newest slot,
+however far it lies from the one before, because the two are not ordered. A slot number that comes round again
 after the wrap is therefore taken as a new slot. A group of a forgotten slot
 is compared with the expected group like any other.
 
@@ -2077,7 +2086,8 @@ every module takes them as type parameters. The boundaries are listed below.
    * - ``ivm_job_seq``
      - ``ivm_chan_ingest``
      - ``ivm_task_req_t``, ``ivm_task_rsp_t``, ``ivm_abandon_t``
-     - groups in dispatch order, abandoned slot
+     - groups in dispatch order with the order start (section 5.4), abandoned
+       slot
    * - ``ivm_chan_ingest``
      - weight engine
      - ``ivm_group_req_t``, ``ivm_buf_rd_req_t``, ``ivm_buf_release_t``

@@ -165,30 +165,31 @@ module ivm_chan_ingest
       .CFG      (CFG),
       .abandon_t(abandon_t)
   ) u_match (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .beat_valid_i    (beat_valid),
-      .beat_user_i     (beat.user),
-      .beat_last_i     (beat.last),
-      .beat_pop_o      (beat_pop),
-      .task_push_i     (task_req_i.valid && task_rsp_o.ready),
-      .task_push_slot_i(task_req_i.task_info.slot),
-      .head_valid_i    (head_valid),
-      .head_i          (head),
-      .head_pop_o      (head_pop),
-      .abandon_i       (abandon_i),
-      .buffer_free_i   (!used_full),
-      .group_ready_i   (group_in_ready),
-      .write_valid_o   (write_beat),
-      .write_first_o   (write_first),
-      .write_row_o     (write_row),
-      .write_beat_o    (write_beat_index),
-      .write_row_exp_o (write_row_exp),
-      .commit_o        (commit),
-      .push_valid_o    (push_group),
-      .push_task_o     (push_task),
-      .push_muted_o    (push_muted),
-      .err_o           (err_event)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .beat_valid_i           (beat_valid),
+      .beat_user_i            (beat.user),
+      .beat_last_i            (beat.last),
+      .beat_pop_o             (beat_pop),
+      .task_push_i            (task_req_i.valid && task_rsp_o.ready),
+      .task_push_slot_i       (task_req_i.task_info.slot),
+      .task_push_order_start_i(task_req_i.task_info.order_start),
+      .head_valid_i           (head_valid),
+      .head_i                 (head),
+      .head_pop_o             (head_pop),
+      .abandon_i              (abandon_i),
+      .buffer_free_i          (!used_full),
+      .group_ready_i          (group_in_ready),
+      .write_valid_o          (write_beat),
+      .write_first_o          (write_first),
+      .write_row_o            (write_row),
+      .write_beat_o           (write_beat_index),
+      .write_row_exp_o        (write_row_exp),
+      .commit_o               (commit),
+      .push_valid_o           (push_group),
+      .push_task_o            (push_task),
+      .push_muted_o           (push_muted),
+      .err_o                  (err_event)
   );
 
   ivm_group_t push_data;
@@ -412,7 +413,8 @@ module ivm_chan_ingest
                    && !entry_out_q[group_out.buf_index]
                    && (entry_rows_q[group_out.buf_index] == handoff_rows));
 
-  // Tasks arrive and groups leave in strictly increasing slot and group order
+  // Tasks arrive and groups leave in strictly increasing slot and group order,
+  // which restarts at a task marked as an order start
   typedef struct packed {
     logic [SLOT_W-1:0]  slot;
     logic [GROUP_W-1:0] group;
@@ -458,9 +460,11 @@ module ivm_chan_ingest
   );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   task_req_i.valid && task_rsp_o.ready && accepted_valid_q |-> task_in_order);
+                   task_req_i.valid && task_rsp_o.ready && accepted_valid_q
+                   && !task_req_i.task_info.order_start |-> task_in_order);
 
-  assert property (@(posedge clk) disable iff (!rst_n) handoff && left_valid_q |-> group_out_order);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   handoff && left_valid_q && !group_out.task_info.order_start |-> group_out_order);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -17,6 +17,7 @@ module ivm_chan_ingest_match
     output logic                           beat_pop_o,
     input  logic                           task_push_i,
     input  logic         [     SLOT_W-1:0] task_push_slot_i,
+    input  logic                           task_push_order_start_i,
     input  logic                           head_valid_i,
     input  ivm_task_t                      head_i,
     output logic                           head_pop_o,
@@ -110,12 +111,18 @@ module ivm_chan_ingest_match
   slot_t newest_slot;
   logic  start_taken;
 
-  assign start_taken = beat_pop_o && user.group_start;
+  logic  task_push_newer;
+
+  assign start_taken     = beat_pop_o && user.group_start;
+
+  // The sequencer compared an order start with no earlier slot, so it can lie
+  // any distance from the newest slot and is taken as the newest
+  assign task_push_newer = task_push_order_start_i || slot_later(task_push_slot_i, newest_slot_q);
 
   always_comb begin
     newest_valid = newest_valid_q;
     newest_slot  = newest_slot_q;
-    if (task_push_i && (!newest_valid || slot_later(task_push_slot_i, newest_slot))) begin
+    if (task_push_i && (!newest_valid || task_push_newer)) begin
       newest_valid = 1'b1;
       newest_slot  = task_push_slot_i;
     end
@@ -372,6 +379,20 @@ module ivm_chan_ingest_match
   assign beat_pop_o = take_beat;
   assign head_pop_o = take_task || head_dead;
 
+  // An order start dropped with an abandoned head moves to the next group
+  // pushed, so the groups leaving still mark where the order restarts
+  logic order_carry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_carry_q <= 1'b0;
+    end else if (head_dead && head_i.order_start) begin
+      order_carry_q <= 1'b1;
+    end else if (commit || mute) begin
+      order_carry_q <= 1'b0;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Row state
   // --------------------------------------------------------------------------
@@ -411,8 +432,12 @@ module ivm_chan_ingest_match
   assign commit_o        = commit;
 
   assign push_valid_o    = commit || mute;
-  assign push_task_o     = mute ? mute_task : (at_start ? head_i : current_q);
   assign push_muted_o    = mute;
+
+  always_comb begin
+    push_task_o             = mute ? mute_task : (at_start ? head_i : current_q);
+    push_task_o.order_start = push_task_o.order_start || order_carry_q;
+  end
 
   always_comb begin
     err_o = '0;

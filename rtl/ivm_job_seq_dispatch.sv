@@ -49,7 +49,8 @@ module ivm_job_seq_dispatch
     end else if (final_issue) begin
       task_q.valid <= 1'b0;
     end else if (issue) begin
-      task_q.task_info.group <= task_q.task_info.group + 1'b1;
+      task_q.task_info.group       <= task_q.task_info.group + 1'b1;
+      task_q.task_info.order_start <= 1'b0;
     end
   end
 

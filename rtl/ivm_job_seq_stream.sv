@@ -115,7 +115,9 @@ module ivm_job_seq_stream
     req_dir        = req_dir_i;
     req_slot       = req_slot_i;
     req_new        = !stream_q[req_dir].valid || slot_later(req_slot, stream_q[req_dir].slot);
-    req_stale      = stream_q[req_dir].valid && slot_later(stream_q[req_dir].slot, req_slot);
+    // A slot exactly 128 from the current one is neither later nor earlier by
+    // serial comparison, and it is taken as stale
+    req_stale      = !req_new && (req_slot != stream_q[req_dir].slot);
 
     // Newest slot begun on either stream
     newest_valid_d = newest_valid_q;

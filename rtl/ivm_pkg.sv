@@ -277,6 +277,7 @@ package ivm_pkg;
     logic [REG_TERM_W-1:0]            dl_reg;
     logic [REG_TERM_W-1:0]            ul_noise;
     logic [MAX_LAYER-1:0][LANE_W-1:0] layer_map;
+    logic                             order_start;
   } ivm_task_t;
 
   typedef struct packed {

@@ -186,6 +186,7 @@ TASK = Layout("ivm_task_t", [
     ("dl_reg",    REG_TERM_W),
     ("ul_noise",  REG_TERM_W),
     ("layer_map", Array(LANE_W, MAX_LAYER)),
+    ("order_start", 1),
 ])
 
 TASK_REQ = Layout("ivm_task_req_t", [
