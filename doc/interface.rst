@@ -2128,6 +2128,10 @@ every module takes them as type parameters. The boundaries are listed below.
      - ``ivm_job_seq``
      - ``ivm_desc_push_t``, ``ivm_bank_release_t``
      - fetched descriptors, bank freed after the status record
+   * - ``ivm_job_seq``
+     - ``ivm_axi_master``
+     - ``ivm_desc_take_t``
+     - outcome of every descriptor taken from the queue, in push order
    * - ``ivm_axi_master``
      - ``ivm_weight_store``
      - ``ivm_ws_rd_req_t``, ``ivm_side_rd_req_t``
@@ -2146,10 +2150,44 @@ macros of a bank never see a read and a write together.
 In the weights-only build ``ivm_axi_master`` takes the place of the apply
 array and reads a bank while the engine is still writing it. The master
 withholds a read in any cycle in which the engine writes the same macro.
-The master also watches ``group_done`` and the bank states, and it tells an
-accepted descriptor from a rejected one by the fall of the queue level
-together with the ``desc_reject`` status pulse, because the queue does not
-keep the destination address.
+The master also watches ``group_done`` and the bank states. The queue does
+not keep the destination address, so the master keeps its own copy of every
+descriptor that it pushes and learns the fate of each from the take response
+of the sequencer. Every descriptor that leaves the head of the queue,
+accepted or rejected, is answered exactly once, one cycle after it is taken
+and in push order. The response carries the outcome and the push count of
+the descriptor modulo 32 (``seq``), which the master checks against its own
+count. The outcomes are listed below, and a descriptor that fails several
+checks of section 4.1 reports the first in this order.
+
+.. list-table:: Take outcomes (``ivm_take_e``)
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Check of section 4.1 that failed
+   * - 0
+     - ``TAKE_ACCEPTED``
+     - none
+   * - 1
+     - ``TAKE_FIELD``
+     - group range, ``own_mask`` or a lane used twice
+   * - 2
+     - ``TAKE_SLOT_ORDER``
+     - slot older than the last accepted one, that slot closed, or the slot
+       held by a bank while not open
+   * - 3
+     - ``TAKE_GROUP_ORDER``
+     - range not above the previous range of the open slot
+   * - 4
+     - ``TAKE_STARTED``
+     - slot already started on a stream, or a later slot begun
+
+In the inline build the take response is left unconnected and the register
+map is unchanged. A rejection is logged as ``DESC_REJECT`` with its slot and
+first group as before, and software finds the reason from the descriptor and
+the checks of section 4.1. ``TAKE_STARTED`` never occurs in the weights-only
+build, because no stream begins a slot there.
 
 The weight engine reports the activity of its units on ``unit_active_o`` and
 clocks each unit through its own clock gate, enabled by ``unit_clk_en_i``

@@ -34,6 +34,7 @@ module ivm_job_seq_props
       .ctrl_i         (ctrl_i),
       .desc_push_i    (desc_push_i),
       .desc_push_rsp_o(desc_push_rsp),
+      .desc_take_o    (),
       .task_req_o     (task_req),
       .task_rsp_i     (task_rsp_i),
       .abandon_o      (abandon),

@@ -14,7 +14,7 @@ module ivm_axi_master
     parameter type      axim_status_t   = ivm_pkg::ivm_axim_status_t,
     parameter type      desc_push_t     = ivm_pkg::ivm_desc_push_t,
     parameter type      desc_push_rsp_t = ivm_pkg::ivm_desc_push_rsp_t,
-    parameter type      seq_status_t    = ivm_pkg::ivm_seq_status_t,
+    parameter type      desc_take_t     = ivm_pkg::ivm_desc_take_t,
     parameter type      bank_ctrl_t     = ivm_pkg::ivm_bank_ctrl_t,
     parameter type      group_done_t    = ivm_pkg::ivm_group_done_t,
     parameter type      ws_wr_t         = ivm_pkg::ivm_ws_wr_t,
@@ -42,10 +42,7 @@ module ivm_axi_master
     // Job sequencer
     output desc_push_t           desc_push_o,
     input  desc_push_rsp_t       desc_push_rsp_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the reject pulse is read
-    input  seq_status_t          seq_status_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  desc_take_t           desc_take_i,
     input  bank_ctrl_t     [1:0] bank_ctrl_i,
     output bank_release_t        bank_release_o,
 
@@ -122,35 +119,27 @@ module ivm_axi_master
   // --------------------------------------------------------------------------
 
   // The queue drops the destination address, so every pushed descriptor is
-  // also kept here. The sequencer reports no acceptance, so a take is seen as
-  // a queue level that falls short of the pushes, and it was a rejection when
-  // the reject pulse comes with it. Both appear one cycle after the take.
-  entry_t                    entry_q      [DESC_TRACK_DEPTH];
-  ptr_t                      push_ptr_q;
-  ptr_t                      take_ptr_q;
-  ptr_t                      out_ptr_q;
-  logic                      entry_pop;
-  logic                      push_prev_q;
-  logic   [DESC_LEVEL_W-1:0] level_prev_q;
-  logic                      take_seen;
+  // also kept here. The sequencer answers every descriptor that it takes, in
+  // push order, one cycle after the take.
+  entry_t entry_q       [DESC_TRACK_DEPTH];
+  ptr_t   push_ptr_q;
+  ptr_t   take_ptr_q;
+  ptr_t   out_ptr_q;
+  logic   entry_pop;
+  logic   take_rejected;
 
-  assign take_seen = (DESC_LEVEL_W'(level_prev_q + DESC_LEVEL_W'(push_prev_q))
-                      != desc_push_rsp_i.level);
+  assign take_rejected = desc_take_i.valid && (desc_take_i.outcome != TAKE_ACCEPTED);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_ptr_q   <= '0;
-      take_ptr_q   <= '0;
-      out_ptr_q    <= '0;
-      push_prev_q  <= 1'b0;
-      level_prev_q <= '0;
+      push_ptr_q <= '0;
+      take_ptr_q <= '0;
+      out_ptr_q  <= '0;
     end else begin
-      push_prev_q  <= desc_push_o.valid;
-      level_prev_q <= desc_push_rsp_i.level;
       if (desc_push_o.valid) begin
         push_ptr_q <= push_ptr_q + 1'b1;
       end
-      if (take_seen) begin
+      if (desc_take_i.valid) begin
         take_ptr_q <= take_ptr_q + 1'b1;
       end
       if (entry_pop) begin
@@ -170,8 +159,8 @@ module ivm_axi_master
           rejected: 1'b0
       };
     end
-    if (take_seen) begin
-      entry_q[take_ptr_q[PTR_W-2:0]].rejected <= seq_status_i.desc_reject;
+    if (desc_take_i.valid) begin
+      entry_q[take_ptr_q[PTR_W-2:0]].rejected <= take_rejected;
     end
   end
 
@@ -224,7 +213,7 @@ module ivm_axi_master
       .entry_last_i    (out_entry.last_group),
       .entry_line_i    (out_entry.line),
       .entry_index_i   (out_entry.index),
-      .reject_valid_i  (take_seen && seq_status_i.desc_reject),
+      .reject_valid_i  (take_rejected),
       .reject_slot_i   (entry_q[take_ptr_q[PTR_W-2:0]].slot),
       .entry_pop_o     (entry_pop),
       .bank_ctrl_i     (bank_ctrl_i),
@@ -316,12 +305,18 @@ module ivm_axi_master
   // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
 
-  // Every take and every rejection belongs to a descriptor pushed from here
-  assert property (@(posedge clk) disable iff (!rst_n) take_seen |-> (take_ptr_q != push_ptr_q));
-  assert property (@(posedge clk) disable iff (!rst_n) seq_status_i.desc_reject |-> take_seen);
+  // Every pushed descriptor gets exactly one take response, in push order.
+  // Until its response arrives a descriptor is in the queue or was taken in
+  // the cycle before.
+  ptr_t in_queue;
+
+  assign in_queue = push_ptr_q - take_ptr_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n) desc_take_i.valid |-> (in_queue != '0));
   assert property (@(posedge clk) disable iff (!rst_n)
-                   DESC_LEVEL_W'(level_prev_q + DESC_LEVEL_W'(push_prev_q))
-                   - desc_push_rsp_i.level <= DESC_LEVEL_W'(1));
+                   desc_take_i.valid |-> (desc_take_i.seq == take_ptr_q[DESC_SEQ_W-1:0]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_queue == ptr_t'(desc_push_rsp_i.level) + ptr_t'(desc_take_i.valid));
 
   assert property (@(posedge clk) disable iff (!rst_n) held <= ptr_t'(DESC_TRACK_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> (out_ptr_q != take_ptr_q));

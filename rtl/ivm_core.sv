@@ -11,6 +11,7 @@ module ivm_core
     parameter  type      ctrl_t          = ivm_pkg::ivm_ctrl_t,
     parameter  type      desc_push_t     = ivm_pkg::ivm_desc_push_t,
     parameter  type      desc_push_rsp_t = ivm_pkg::ivm_desc_push_rsp_t,
+    parameter  type      desc_take_t     = ivm_pkg::ivm_desc_take_t,
     parameter  type      seq_status_t    = ivm_pkg::ivm_seq_status_t,
     parameter  type      bank_ctrl_t     = ivm_pkg::ivm_bank_ctrl_t,
     parameter  type      bank_release_t  = ivm_pkg::ivm_bank_release_t,
@@ -76,6 +77,7 @@ module ivm_core
     // Descriptors from the ring
     input  desc_push_t     desc_push_i,
     output desc_push_rsp_t desc_push_rsp_o,
+    output desc_take_t     desc_take_o,
 
     // Banks
     output bank_ctrl_t    [1:0] bank_ctrl_o,
@@ -245,6 +247,7 @@ module ivm_core
       .ctrl_t         (ctrl_t),
       .desc_push_t    (desc_push_t),
       .desc_push_rsp_t(desc_push_rsp_t),
+      .desc_take_t    (desc_take_t),
       .task_req_t     (ivm_task_req_t),
       .task_rsp_t     (ivm_task_rsp_t),
       .abandon_t      (ivm_abandon_t),
@@ -262,6 +265,7 @@ module ivm_core
       .ctrl_i         (ctrl),
       .desc_push_i    (seq_desc_push),
       .desc_push_rsp_o(desc_push_rsp),
+      .desc_take_o    (desc_take_o),
       .task_req_o     (task_req),
       .task_rsp_i     (task_rsp),
       .abandon_o      (abandon),

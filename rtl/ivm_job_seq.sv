@@ -10,6 +10,7 @@ module ivm_job_seq
     parameter type      ctrl_t          = ivm_pkg::ivm_ctrl_t,
     parameter type      desc_push_t     = ivm_pkg::ivm_desc_push_t,
     parameter type      desc_push_rsp_t = ivm_pkg::ivm_desc_push_rsp_t,
+    parameter type      desc_take_t     = ivm_pkg::ivm_desc_take_t,
     parameter type      task_req_t      = ivm_pkg::ivm_task_req_t,
     parameter type      task_rsp_t      = ivm_pkg::ivm_task_rsp_t,
     parameter type      abandon_t       = ivm_pkg::ivm_abandon_t,
@@ -27,6 +28,7 @@ module ivm_job_seq
     input  ctrl_t                ctrl_i,
     input  desc_push_t           desc_push_i,
     output desc_push_rsp_t       desc_push_rsp_o,
+    output desc_take_t           desc_take_o,
     output task_req_t            task_req_o,
     input  task_rsp_t            task_rsp_i,
     output abandon_t             abandon_o,
@@ -109,32 +111,33 @@ module ivm_job_seq
   // State
   // --------------------------------------------------------------------------
 
-  bank_t      [NUM_BANK-1:0]               bank_q;
-  stream_t    [ NUM_DIR-1:0]               stream_q;
-  late_t      [NUM_LATE-1:0]               late_q;
-  inflight_t  [ NUM_DIR-1:0][NUM_BANK-1:0] inflight;
+  bank_t      [  NUM_BANK-1:0]               bank_q;
+  stream_t    [   NUM_DIR-1:0]               stream_q;
+  late_t      [  NUM_LATE-1:0]               late_q;
+  inflight_t  [   NUM_DIR-1:0][NUM_BANK-1:0] inflight;
 
-  logic                                    open_valid_q;
-  logic                                    open_valid_d;
-  logic       [  SLOT_W-1:0]               open_slot_q;
-  logic       [  SLOT_W-1:0]               open_slot_d;
-  logic                                    open_bank_q;
-  logic                                    open_bank_d;
-  logic       [ GROUP_W-1:0]               open_last_q;
-  logic       [ GROUP_W-1:0]               open_last_d;
+  logic                                      open_valid_q;
+  logic                                      open_valid_d;
+  logic       [    SLOT_W-1:0]               open_slot_q;
+  logic       [    SLOT_W-1:0]               open_slot_d;
+  logic                                      open_bank_q;
+  logic                                      open_bank_d;
+  logic       [   GROUP_W-1:0]               open_last_q;
+  logic       [   GROUP_W-1:0]               open_last_d;
 
-  logic                                    last_valid_q;
-  logic                                    last_valid_d;
-  logic       [  SLOT_W-1:0]               last_slot_q;
-  logic       [  SLOT_W-1:0]               last_slot_d;
+  logic                                      last_valid_q;
+  logic                                      last_valid_d;
+  logic       [    SLOT_W-1:0]               last_slot_q;
+  logic       [    SLOT_W-1:0]               last_slot_d;
 
   // --------------------------------------------------------------------------
   // Descriptor intake
   // --------------------------------------------------------------------------
 
-  desc_push_t                              head;
-  logic                                    head_fault;
-  logic                                    head_take;
+  desc_push_t                                head;
+  logic                                      head_fault;
+  logic       [DESC_SEQ_W-1:0]               head_seq;
+  logic                                      head_take;
 
   ivm_job_seq_intake #(
       .CFG            (CFG),
@@ -147,6 +150,7 @@ module ivm_job_seq
       .desc_push_rsp_o(desc_push_rsp_o),
       .head_o         (head),
       .head_fault_o   (head_fault),
+      .head_seq_o     (head_seq),
       .head_take_i    (head_take)
   );
 
@@ -554,10 +558,28 @@ module ivm_job_seq
   // Outputs
   // --------------------------------------------------------------------------
 
-  logic     [NUM_DIR-1:0] swap_q;
-  logic                   late_job_q;
-  logic                   desc_reject_q;
-  abandon_t               abandon_q;
+  // Reject reasons in the order of the acceptance checks
+  ivm_take_e take_outcome;
+
+  always_comb begin
+    if (head_fault) begin
+      take_outcome = TAKE_FIELD;
+    end else if (!head_order_ok) begin
+      take_outcome = TAKE_SLOT_ORDER;
+    end else if (!head_range_ok) begin
+      take_outcome = TAKE_GROUP_ORDER;
+    end else if (head_started) begin
+      take_outcome = TAKE_STARTED;
+    end else begin
+      take_outcome = TAKE_ACCEPTED;
+    end
+  end
+
+  logic       [NUM_DIR-1:0] swap_q;
+  logic                     late_job_q;
+  logic                     desc_reject_q;
+  abandon_t                 abandon_q;
+  desc_take_t               take_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,6 +587,7 @@ module ivm_job_seq
       late_job_q    <= 1'b0;
       desc_reject_q <= 1'b0;
       abandon_q     <= '0;
+      take_q        <= '0;
     end else begin
       for (int d = 0; d < NUM_DIR; d++) begin
         swap_q[d] <= swap && (req_dir == ivm_dir_e'(d));
@@ -573,10 +596,14 @@ module ivm_job_seq
       desc_reject_q   <= head_reject;
       abandon_q.valid <= abandon;
       abandon_q.slot  <= abandon_slot;
+      take_q.valid    <= head_take;
+      take_q.outcome  <= take_outcome;
+      take_q.seq      <= head_seq;
     end
   end
 
-  assign abandon_o = abandon_q;
+  assign abandon_o   = abandon_q;
+  assign desc_take_o = take_q;
 
   always_comb begin
     status_o             = '0;
@@ -635,6 +662,10 @@ module ivm_job_seq
 
   // The window moves only at a symbol decision, never with a descriptor take
   assert property (@(posedge clk) disable iff (!rst_n) window_move |-> !head_take);
+
+  // Exactly the committed descriptors are reported accepted
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_take |-> ((take_outcome == TAKE_ACCEPTED) == head_commit));
 
   // Tasks go only into the writing bank of their slot
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,13 +10,14 @@ module ivm_job_seq_intake
     parameter type      desc_push_t     = ivm_pkg::ivm_desc_push_t,
     parameter type      desc_push_rsp_t = ivm_pkg::ivm_desc_push_rsp_t
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  desc_push_t     desc_push_i,
-    output desc_push_rsp_t desc_push_rsp_o,
-    output desc_push_t     head_o,
-    output logic           head_fault_o,
-    input  logic           head_take_i
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  desc_push_t                      desc_push_i,
+    output desc_push_rsp_t                  desc_push_rsp_o,
+    output desc_push_t                      head_o,
+    output logic                            head_fault_o,
+    output logic           [DESC_SEQ_W-1:0] head_seq_o,
+    input  logic                            head_take_i
 );
 
   // --------------------------------------------------------------------------
@@ -26,6 +27,7 @@ module ivm_job_seq_intake
   // Reserved words and the destination address are not kept, which holds the
   // queue to about 3 kbit of flops.
   typedef struct packed {
+    logic [DESC_SEQ_W-1:0]            seq;
     logic [SYMBOL_CNT_W-1:0]          num_ul_symbols;
     logic [SYMBOL_CNT_W-1:0]          num_dl_symbols;
     logic [MAX_LAYER-1:0][LANE_W-1:0] layer_map;
@@ -51,12 +53,14 @@ module ivm_job_seq_intake
   logic   [DESC_LEVEL_W-1:0] level_q;
   logic   [DESC_LEVEL_W-1:0] level_d;
   logic                      push_ready_q;
+  logic   [  DESC_SEQ_W-1:0] push_seq_q;
   logic                      push;
   logic                      fifo_in_ready;
   entry_t                    push_entry;
 
   always_comb begin
     push_entry                = '0;
+    push_entry.seq            = push_seq_q;
     push_entry.slot           = desc_push_i.desc.slot;
     push_entry.end_of_slot    = desc_push_i.desc.end_of_slot;
     push_entry.first_group    = desc_push_i.desc.first_group;
@@ -79,9 +83,13 @@ module ivm_job_seq_intake
     if (!rst_n) begin
       level_q      <= '0;
       push_ready_q <= 1'b1;
+      push_seq_q   <= '0;
     end else begin
       level_q      <= level_d;
       push_ready_q <= (level_d < DESC_LEVEL_W'(DESC_QUEUE_DEPTH));
+      if (push) begin
+        push_seq_q <= push_seq_q + 1'b1;
+      end
     end
   end
 
@@ -186,6 +194,7 @@ module ivm_job_seq_intake
   end
 
   assign head_fault_o = head_fault_q;
+  assign head_seq_o   = head_q.seq;
 
   // --------------------------------------------------------------------------
   // Unused fields
@@ -220,6 +229,22 @@ module ivm_job_seq_intake
   assert property (@(posedge clk) disable iff (!rst_n) level_q <= DESC_LEVEL_W'(DESC_QUEUE_DEPTH));
 
   assert property (@(posedge clk) disable iff (!rst_n) head_take_i |-> head_valid_q);
+
+  // Every push is taken exactly once, in push order
+  logic [DESC_SEQ_W-1:0] take_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_seq_q <= '0;
+    end else if (head_take_i) begin
+      take_seq_q <= take_seq_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid_q |-> (head_q.seq == take_seq_q));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   DESC_SEQ_W'(push_seq_q - take_seq_q) == DESC_SEQ_W'(level_q));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

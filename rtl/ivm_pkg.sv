@@ -103,6 +103,7 @@ package ivm_pkg;
   localparam int DESC_WORDS = DESC_W / 32;
   localparam int DESC_QUEUE_DEPTH = 16;
   localparam int DESC_LEVEL_W = 5;
+  localparam int DESC_SEQ_W = 5;
 
   // --------------------------------------------------------------------------
   // Derived sizes
@@ -225,10 +226,12 @@ package ivm_pkg;
     TAKE_STARTED     = 3'd4
   } ivm_take_e;
 
-  // One response per popped descriptor, in queue order
+  // One response per popped descriptor, in queue order, with the push count
+  // of that descriptor modulo 2^DESC_SEQ_W
   typedef struct packed {
-    logic      valid;
-    ivm_take_e outcome;
+    logic                  valid;
+    ivm_take_e             outcome;
+    logic [DESC_SEQ_W-1:0] seq;
   } ivm_desc_take_t;
 
   // --------------------------------------------------------------------------

@@ -138,6 +138,7 @@ module ivm_top
       .status_written_i(1'b0),
       .desc_push_i     ('0),
       .desc_push_rsp_o (),
+      .desc_take_o     (),
       .bank_ctrl_o     (),
       .bank_release_i  ('0),
       .group_done_o    (),

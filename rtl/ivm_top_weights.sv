@@ -90,7 +90,7 @@ module ivm_top_weights
   ivm_ctrl_t                ctrl;
   ivm_desc_push_t           desc_push;
   ivm_desc_push_rsp_t       desc_push_rsp;
-  ivm_seq_status_t          seq_status;
+  ivm_desc_take_t           desc_take;
   ivm_bank_ctrl_t     [1:0] bank_ctrl;
   ivm_bank_release_t        bank_release;
   ivm_group_done_t          group_done;
@@ -147,13 +147,14 @@ module ivm_top_weights
       .s_chan_tuser    (s_chan_tuser),
       .s_chan_tlast    (s_chan_tlast),
       .ctrl_o          (ctrl),
-      .seq_status_o    (seq_status),
+      .seq_status_o    (),
       .apply_status_i  ('0),
       .axim_ctrl_o     (axim_ctrl),
       .axim_status_i   (axim_status),
       .status_written_i(status_written),
       .desc_push_i     (desc_push),
       .desc_push_rsp_o (desc_push_rsp),
+      .desc_take_o     (desc_take),
       .bank_ctrl_o     (bank_ctrl),
       .bank_release_i  (bank_release),
       .group_done_o    (group_done),
@@ -185,7 +186,7 @@ module ivm_top_weights
       .axim_status_t  (ivm_axim_status_t),
       .desc_push_t    (ivm_desc_push_t),
       .desc_push_rsp_t(ivm_desc_push_rsp_t),
-      .seq_status_t   (ivm_seq_status_t),
+      .desc_take_t    (ivm_desc_take_t),
       .bank_ctrl_t    (ivm_bank_ctrl_t),
       .group_done_t   (ivm_group_done_t),
       .ws_wr_t        (ivm_ws_wr_t),
@@ -206,7 +207,7 @@ module ivm_top_weights
       .m_axi_rsp_i     (axi_rsp),
       .desc_push_o     (desc_push),
       .desc_push_rsp_i (desc_push_rsp),
-      .seq_status_i    (seq_status),
+      .desc_take_i     (desc_take),
       .bank_ctrl_i     (bank_ctrl),
       .bank_release_o  (bank_release),
       .group_done_i    (group_done),

@@ -98,6 +98,7 @@ MAX_NULL      = 8
 REG_TERM_W    = 32
 SYMBOL_CNT_W  = 8
 DESC_LEVEL_W  = 5
+DESC_SEQ_W    = 5
 EXP_W         = 8
 NULL_W        = 3
 LAYER_W       = 4
@@ -165,6 +166,19 @@ DESC_PUSH = Layout("ivm_desc_push_t", [
 DESC_PUSH_RSP = Layout("ivm_desc_push_rsp_t", [
     ("ready", 1),
     ("level", DESC_LEVEL_W),
+])
+
+# ivm_take_e
+TAKE_ACCEPTED    = 0
+TAKE_FIELD       = 1
+TAKE_SLOT_ORDER  = 2
+TAKE_GROUP_ORDER = 3
+TAKE_STARTED     = 4
+
+DESC_TAKE = Layout("ivm_desc_take_t", [
+    ("valid",   1),
+    ("outcome", 3),
+    ("seq",     DESC_SEQ_W),
 ])
 
 CTRL = Layout("ivm_ctrl_t", [

@@ -52,6 +52,26 @@ ERR_NAME = {
     ERR_WATCHDOG: "WATCHDOG", ERR_AXI: "AXI",
 }
 
+# Take responses of the sequencer (ivm_take_e), one per descriptor popped
+TAKE_ACCEPTED    = 0
+TAKE_FIELD       = 1
+TAKE_SLOT_ORDER  = 2
+TAKE_GROUP_ORDER = 3
+TAKE_STARTED     = 4
+
+TAKE_OF_REASON = {
+    "first group above last group": TAKE_FIELD,
+    "last group beyond NUM_GROUP": TAKE_FIELD,
+    "empty own mask": TAKE_FIELD,
+    "own mask above NUM_LAYER": TAKE_FIELD,
+    "two users on one lane": TAKE_FIELD,
+    "slot older than the previous descriptor": TAKE_SLOT_ORDER,
+    "slot of the previous descriptor already closed": TAKE_SLOT_ORDER,
+    "slot still held by a bank": TAKE_SLOT_ORDER,
+    "range not above the previous range of the slot": TAKE_GROUP_ORDER,
+    "slot already started": TAKE_STARTED,
+}
+
 # Interrupt bits
 IRQ_ERROR      = 0
 IRQ_SLOT_READY = 1
@@ -230,7 +250,8 @@ class ControlModel:
     ``events`` collects what the design reports, in order, as tuples:
     ("error", ErrorEvent), ("assign", bank, slot), ("complete", bank, slot),
     ("release", bank, slot), ("abandon", slot, bank), ("swap", direction, bank),
-    ("reject", descriptor), ("drop", descriptor). ``take_events`` empties it.
+    ("reject", descriptor), ("drop", descriptor), and ("take", descriptor, outcome)
+    for every descriptor popped, in queue order. ``take_events`` empties it.
     """
 
     def __init__(self, num_group=68, num_layer=16, regs=None):
@@ -346,6 +367,7 @@ class ControlModel:
     def _rejected(self, desc, reason):
         slot = desc.slot % SLOT_MOD
         self.queue.popleft()
+        self.events.append(("take", desc, TAKE_OF_REASON[reason]))
         self._error(ERR_DESC_REJECT, slot, desc.first_group)
         self.regs.count("CNT_DESC_REJECT")
         self.events.append(("reject", desc, reason))
@@ -387,6 +409,7 @@ class ControlModel:
                     self.events.append(("assign", bank, slot))
 
                 self.queue.popleft()
+                self.events.append(("take", desc, TAKE_ACCEPTED))
                 self.open_slot = slot
                 self.previous_slot = slot
                 record.last_group = desc.last_group

@@ -45,6 +45,7 @@ class SeqBench:
         packed.TASK_REQ.check_width(dut.task_req_o)
         packed.SEQ_STATUS.check_width(dut.status_o)
         packed.DESC_PUSH.check_width(dut.desc_push_i)
+        packed.DESC_TAKE.check_width(dut.desc_take_o)
 
     def _clear_tracking(self):
         self.push_pending = deque()
@@ -63,6 +64,8 @@ class SeqBench:
         self.last_clear = [0, 0]
         self.model_errors = []
         self.model_abandons = []
+        self.dut_takes = []
+        self.model_takes = []
         self.abandoned_unseen = set()
         self.history = deque(maxlen=80)
         self.last_banks = None
@@ -278,6 +281,9 @@ class SeqBench:
         abandon = packed.ABANDON.unpack(dut.abandon_o.value)
         bank_view = packed.unpack_pair(packed.BANK_CTRL, dut.bank_ctrl_o.value)
         sym_rsp = packed.SYM_RSP.unpack(dut.sym_rsp_o.value)
+        take = packed.DESC_TAKE.unpack(dut.desc_take_o.value)
+        if take["valid"]:
+            self.dut_takes.append((take["outcome"], take["seq"]))
 
         # status pulses and errors
         for name in self.dut_pulses:
@@ -408,7 +414,10 @@ class SeqBench:
             kind = event[0]
             if kind != "reject":
                 self.note("model " + " ".join(str(item) for item in event))
-            if kind == "error":
+            if kind == "take":
+                sequence = len(self.model_takes) % (1 << packed.DESC_SEQ_W)
+                self.model_takes.append((event[2], sequence))
+            elif kind == "error":
                 self.model_errors.append(event[1])
                 if event[1].code == control.ERR_LATE_JOB:
                     self.model_pulses["late_job"] += 1
@@ -533,6 +542,16 @@ class SeqBench:
 
         if self.dut_abandons != self.model_abandons:
             self.fail(f"abandoned slots {self.dut_abandons}, expected {self.model_abandons}")
+
+        # Take responses in push order, with the reason of every rejection
+        if self.dut_takes != self.model_takes:
+            first = next((index for index, (seen, want) in
+                          enumerate(zip(self.dut_takes, self.model_takes)) if seen != want),
+                         min(len(self.dut_takes), len(self.model_takes)))
+            self.fail(f"{len(self.dut_takes)} take responses, expected "
+                      f"{len(self.model_takes)}; first difference at take {first}: "
+                      f"{self.dut_takes[first:first + 1]} expected "
+                      f"{self.model_takes[first:first + 1]}")
 
         self._compare_errors()
 
