@@ -175,76 +175,141 @@ module ivm_axi_master
   // Write-out
   // --------------------------------------------------------------------------
 
-  logic                  aw_valid;
-  ivm_axi_addr_t         aw;
-  logic                  w_valid;
-  ivm_axi_wdata_t        w;
-  logic                  b_ready;
-  ivm_err_evt_t          write_err;
-  logic                  status_written;
-  logic           [31:0] status_count;
-  logic           [ 3:0] write_outstanding;
-  logic                  slot_busy;
-  logic                  status_pending;
-  logic                  write_quiet;
+  logic                              group_start;
+  logic                              group_bank;
+  logic             [    SLOT_W-1:0] group_slot;
+  logic             [   GROUP_W-1:0] group;
+  logic             [AXI_LINE_W-1:0] group_line;
+  logic                              status_start;
+  logic             [AXI_LINE_W-1:0] status_line;
+  ivm_axim_record_t                  status_record;
+  logic                              write_idle;
+  logic                              group_busy;
+  logic                              tag_full;
+  logic             [           3:0] write_outstanding;
+  logic                              burst_start;
+  logic                              burst_bank;
+  logic                              response;
+  logic                              response_status;
+  logic                              response_bank;
+  logic             [   GROUP_W-1:0] response_group;
+  logic                              response_group_last;
+  ivm_err_evt_t                      write_err;
+  logic                              status_written;
+  logic             [          31:0] status_count;
+  logic                              slot_busy;
+  logic                              status_pending;
+  logic                              write_quiet;
 
-  ivm_axi_master_write #(
+  ivm_axi_master_record #(
       .CFG           (CFG),
       .axim_ctrl_t   (axim_ctrl_t),
-      .axi_addr_t    (ivm_axi_addr_t),
-      .axi_wdata_t   (ivm_axi_wdata_t),
       .bank_ctrl_t   (bank_ctrl_t),
       .group_done_t  (group_done_t),
-      .ws_wr_t       (ws_wr_t),
-      .side_wr_t     (side_wr_t),
-      .ws_rd_req_t   (ws_rd_req_t),
-      .ws_rd_rsp_t   (ws_rd_rsp_t),
-      .side_rd_req_t (side_rd_req_t),
-      .side_rd_rsp_t (side_rd_rsp_t),
+      .record_t      (ivm_axim_record_t),
       .bank_release_t(bank_release_t)
+  ) u_record (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .axim_ctrl_i          (axim_ctrl_i),
+      .entry_valid_i        (out_ptr_q != take_ptr_q),
+      .entry_rejected_i     (out_entry.rejected),
+      .entry_slot_i         (out_entry.slot),
+      .entry_first_i        (out_entry.first_group),
+      .entry_last_i         (out_entry.last_group),
+      .entry_line_i         (out_entry.line),
+      .entry_index_i        (out_entry.index),
+      .entry_pop_o          (entry_pop),
+      .reject_valid_i       (take_rejected),
+      .reject_slot_i        (entry_q[take_ptr_q[PTR_W-2:0]].slot),
+      .bank_ctrl_i          (bank_ctrl_i),
+      .group_done_i         (group_done_i),
+      .bank_release_o       (bank_release_o),
+      .fail_valid_i         (fail_valid),
+      .fail_index_i         (fail_index),
+      .fail_resp_i          (fail_resp),
+      .fail_ack_o           (fail_ack),
+      .group_start_o        (group_start),
+      .group_bank_o         (group_bank),
+      .group_slot_o         (group_slot),
+      .group_o              (group),
+      .group_line_o         (group_line),
+      .status_start_o       (status_start),
+      .status_line_o        (status_line),
+      .status_record_o      (status_record),
+      .idle_i               (write_idle),
+      .group_busy_i         (group_busy),
+      .tag_full_i           (tag_full),
+      .outstanding_i        (write_outstanding),
+      .burst_start_i        (burst_start),
+      .burst_bank_i         (burst_bank),
+      .response_i           (response),
+      .response_status_i    (response_status),
+      .response_bank_i      (response_bank),
+      .response_group_i     (response_group),
+      .response_group_last_i(response_group_last),
+      .b_resp_i             (m_axi_rsp_i.b_resp),
+      .err_o                (write_err),
+      .status_written_o     (status_written),
+      .status_count_o       (status_count),
+      .slot_busy_o          (slot_busy),
+      .status_pending_o     (status_pending),
+      .quiet_o              (write_quiet)
+  );
+
+  logic           aw_valid;
+  ivm_axi_addr_t  aw;
+  logic           w_valid;
+  ivm_axi_wdata_t w;
+  logic           b_ready;
+
+  ivm_axi_master_write #(
+      .CFG          (CFG),
+      .axi_addr_t   (ivm_axi_addr_t),
+      .axi_wdata_t  (ivm_axi_wdata_t),
+      .record_t     (ivm_axim_record_t),
+      .ws_wr_t      (ws_wr_t),
+      .side_wr_t    (side_wr_t),
+      .ws_rd_req_t  (ws_rd_req_t),
+      .ws_rd_rsp_t  (ws_rd_rsp_t),
+      .side_rd_req_t(side_rd_req_t),
+      .side_rd_rsp_t(side_rd_rsp_t)
   ) u_write (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .axim_ctrl_i     (axim_ctrl_i),
-      .entry_valid_i   (out_ptr_q != take_ptr_q),
-      .entry_rejected_i(out_entry.rejected),
-      .entry_slot_i    (out_entry.slot),
-      .entry_first_i   (out_entry.first_group),
-      .entry_last_i    (out_entry.last_group),
-      .entry_line_i    (out_entry.line),
-      .entry_index_i   (out_entry.index),
-      .reject_valid_i  (take_rejected),
-      .reject_slot_i   (entry_q[take_ptr_q[PTR_W-2:0]].slot),
-      .entry_pop_o     (entry_pop),
-      .bank_ctrl_i     (bank_ctrl_i),
-      .group_done_i    (group_done_i),
-      .ws_wr_i         (ws_wr_i),
-      .side_wr_i       (side_wr_i),
-      .ws_rd_req_o     (ws_rd_req_o),
-      .ws_rd_rsp_i     (ws_rd_rsp_i),
-      .side_rd_req_o   (side_rd_req_o),
-      .side_rd_rsp_i   (side_rd_rsp_i),
-      .bank_release_o  (bank_release_o),
-      .fail_valid_i    (fail_valid),
-      .fail_index_i    (fail_index),
-      .fail_resp_i     (fail_resp),
-      .fail_ack_o      (fail_ack),
-      .aw_valid_o      (aw_valid),
-      .aw_o            (aw),
-      .aw_ready_i      (m_axi_rsp_i.aw_ready),
-      .w_valid_o       (w_valid),
-      .w_o             (w),
-      .w_ready_i       (m_axi_rsp_i.w_ready),
-      .b_valid_i       (m_axi_rsp_i.b_valid),
-      .b_resp_i        (m_axi_rsp_i.b_resp),
-      .b_ready_o       (b_ready),
-      .err_o           (write_err),
-      .status_written_o(status_written),
-      .status_count_o  (status_count),
-      .outstanding_o   (write_outstanding),
-      .slot_busy_o     (slot_busy),
-      .status_pending_o(status_pending),
-      .quiet_o         (write_quiet)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .group_start_i        (group_start),
+      .group_bank_i         (group_bank),
+      .group_slot_i         (group_slot),
+      .group_i              (group),
+      .group_line_i         (group_line),
+      .status_start_i       (status_start),
+      .status_line_i        (status_line),
+      .status_record_i      (status_record),
+      .ws_wr_i              (ws_wr_i),
+      .side_wr_i            (side_wr_i),
+      .ws_rd_req_o          (ws_rd_req_o),
+      .ws_rd_rsp_i          (ws_rd_rsp_i),
+      .side_rd_req_o        (side_rd_req_o),
+      .side_rd_rsp_i        (side_rd_rsp_i),
+      .aw_valid_o           (aw_valid),
+      .aw_o                 (aw),
+      .aw_ready_i           (m_axi_rsp_i.aw_ready),
+      .w_valid_o            (w_valid),
+      .w_o                  (w),
+      .w_ready_i            (m_axi_rsp_i.w_ready),
+      .b_valid_i            (m_axi_rsp_i.b_valid),
+      .b_ready_o            (b_ready),
+      .idle_o               (write_idle),
+      .group_busy_o         (group_busy),
+      .tag_full_o           (tag_full),
+      .outstanding_o        (write_outstanding),
+      .burst_start_o        (burst_start),
+      .burst_bank_o         (burst_bank),
+      .response_o           (response),
+      .response_status_o    (response_status),
+      .response_bank_o      (response_bank),
+      .response_group_o     (response_group),
+      .response_group_last_o(response_group_last)
   );
 
   // --------------------------------------------------------------------------

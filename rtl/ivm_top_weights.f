@@ -4,6 +4,7 @@ ivm_ram_pkg.sv
 ivm_axi_master.sv
 ivm_axi_master_fetch.sv
 ivm_axi_master_pack.sv
+ivm_axi_master_record.sv
 ivm_axi_master_write.sv
 ivm_axil_cdc.sv
 ivm_chan_ingest.sv
