@@ -25,8 +25,8 @@ from common.descriptor import Descriptor  # noqa: E402
 from common.env import BUS_FAST_PS, CLK_PERIOD_PS  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model import reference as ref  # noqa: E402
-from model.control import ERR_AXI, ERR_QUEUE_FULL  # noqa: E402
-from weights_bench import (OKAY, SLVERR, ScoreboardError, WeightsBench,  # noqa: E402
+from model.control import ERR_AXI, ERR_DESC_REJECT, ERR_QUEUE_FULL  # noqa: E402
+from weights_bench import (OKAY, SLVERR, Job, ScoreboardError, WeightsBench,  # noqa: E402
                            wait_cycles_until)
 
 GROUP_TARGET = 2400
@@ -37,6 +37,9 @@ AXI_STOP = 1 << 0
 # Group numbers logged with an AXI error outside a group record
 GROUP_FETCH_FAILED  = 126
 GROUP_STATUS_FAILED = 127
+
+# Status of a slot record with rejected descriptors and no write error
+STATUS_INCOMPLETE = 3
 
 RING_BASE   = 0x2_0000_0F00
 STATUS_BASE = 0x3_0000_0000
@@ -100,6 +103,56 @@ async def many_slots(dut):
     await bench.wait_status(len(slots))
     await bench.feeder
     await bench.env.core_cycles(500)
+    await bench.check()
+
+
+# ----------------------------------------------------------------------------
+# Rejected descriptors
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def rejected_in_ring(dut):
+    """A descriptor rejected inside a slot and one of a slot without a bank, between
+    accepted ones: only the accepted ranges are written, and the slot record counts
+    the first as rejected and the second as lost."""
+    bench = WeightsBench(dut, seed=18, preset=preset(), latency=(20, 80), stall=0.3)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    env = bench.env
+    layers = bench.num_layer
+
+    # Slot 70: groups 0..1, a range that is not above it, then groups 3..4
+    first = bench.job(70, 0, 1, layers, end_of_slot=False)
+    overlap = Job(Descriptor(slot=70, first_group=1, last_group=2, own_mask=1,
+                             dest_addr=bench.allocate(2)), [])
+    second = bench.job(70, 3, 4, layers)
+
+    # Slot 71 with an empty own mask takes no bank, then slot 72 goes on
+    empty = Job(Descriptor(slot=71, first_group=0, last_group=0, own_mask=0, end_of_slot=True,
+                           dest_addr=bench.allocate(1)), [])
+    later = bench.job(72, 0, 1, layers)
+    for job in (first, overlap, second, empty, later):
+        bench.queue([job], chan=False)
+    record = bench.expect_ok([first, second])
+    record.status, record.code, record.rejected, record.lost = \
+        STATUS_INCOMPLETE, ERR_DESC_REJECT, 1, 1
+    bench.expect_ok([later])
+    bench.errors += [(ERR_DESC_REJECT, 70, 1), (ERR_DESC_REJECT, 71, 0)]
+
+    # Estimates follow the fetch, so both rejections precede the slot 70 record
+    await bench.fill_ring()
+    await wait_cycles_until(env, lambda: int(dut.m_axi_arvalid.value) == 0
+                            and env.checker.read_bursts == 0 and len(env.checker.ar_log) > 0,
+                            20000, "ring not read")
+    for _ in range(100):
+        if await env.read("RING_CONS") == bench.prod and await env.read("DESC_LEVEL") == 0:
+            break
+        await env.core_cycles(100)
+    else:
+        raise ScoreboardError(f"ring not consumed; {await bench.snapshot()}")
+    for job in (first, second, later):
+        bench.send_groups(job)
+    await bench.wait_status(2)
+    await env.core_cycles(300)
     await bench.check()
 
 
@@ -437,7 +490,8 @@ async def throughput_nulls(dut):
 # pytest
 # ----------------------------------------------------------------------------
 
-LAYOUT_CASES = ["many_slots", "axi_errors", "core_reset", "bus_reset", "stop_port"]
+LAYOUT_CASES = ["many_slots", "rejected_in_ring", "axi_errors", "core_reset", "bus_reset",
+                "stop_port"]
 
 KNOWN_ISSUES = {}
 
