@@ -581,7 +581,10 @@ serves it.
 
 1. A slot later than the stream's current slot begins a new slot on that
    stream. If a complete bank holds that slot, the stream switches to it
-   (``IRQ_STATUS[2]`` or ``[3]``). This is the atomic swap.
+   (``IRQ_STATUS[2]`` or ``[3]``). This is the atomic swap. A slot 64 to 128
+   slots older than the current one lies outside the slot record window and
+   begins a new slot in the same way, so a stream recovers at its first
+   symbol after a pause of any length.
 2. If no complete bank holds it, the slot is late. It is declared late once,
    for both directions, ``LATE_JOB`` is logged and ``CNT_LATE_JOB`` counts
    it. Both streams are then served for the whole of that slot from one
@@ -594,9 +597,8 @@ serves it.
 4. A symbol of the stream's current slot is served from the same bank. A
    symbol beyond the declared symbol count of that slot leaves as zeros and
    ``SYMBOL_COUNT`` is logged.
-5. A symbol of a slot older than the stream's current slot leaves as zeros and
-   ``STALE_SLOT`` is logged. A slot exactly 128 slots from the current one is
-   neither later nor older by serial comparison, and it is treated as older.
+5. A symbol of a slot 1 to 63 slots older than the stream's current slot
+   leaves as zeros and ``STALE_SLOT`` is logged.
 
 Every subcarrier of a symbol is therefore computed with the weights of one
 bank, or is zero.
@@ -627,14 +629,19 @@ has already passed it. This applies to an older slot whatever its own
 declared count was, and it takes precedence over the fallback bank of a
 forgotten late slot.
 
-Slot numbers are compared serially modulo 256, which is only valid for slots
-less than 128 apart. The sequencer therefore keeps a slot record only while
+Slot numbers are compared serially modulo 256. Slot ``s`` is later than slot
+``n`` when ``(s - n) mod 256`` lies between 1 and 127, and older at every
+other nonzero distance, 128 included. The comparison is only meaningful for
+slots less than 128 apart. The sequencer therefore keeps a slot record only while
 its slot lies in a window from 63 slots before to 64 slots after the newest
 slot that either stream has begun. Slot ``s`` lies inside the window of the
 newest slot ``n`` when ``(n - s) mod 256`` is at most 63 or at least 192.
-The newest slot is set by the first symbol after reset and then moves only
-to a later slot, when a symbol begins one. Until the first symbol there is no
-newest slot and no record is dropped. The records concerned are the
+The newest slot is set by the first symbol after reset. It then moves to a
+later slot when a symbol begins one, and back to the slot of a symbol that
+begins a new slot 64 to 128 slots older than its stream's current slot (rule
+1). In that case the record of the other stream is also dropped if it is
+later than the new newest slot. Until the first symbol there is no newest
+slot and no record is dropped. The records concerned are the
 following.
 
 * The current slot and bank pointer of each stream.
@@ -651,11 +658,6 @@ stream is dropped, the next symbol of that stream begins a new slot. When the
 fallback is dropped, a slot declared late afterwards has no fallback bank and
 its symbols leave as zeros. A complete bank whose slot lies outside the window
 is no longer held for a stream that has not reached it (section 5.3).
-
-A record made while the window stands still is kept until a stream next
-begins a slot, even when it lies outside the window. A descriptor accepted 65
-to 127 slots after the newest slot therefore keeps its bank, and it still
-orders the next descriptor, until the streams move.
 
 5.3 Releasing a bank
 --------------------

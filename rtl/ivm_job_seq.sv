@@ -136,8 +136,9 @@ module ivm_job_seq
 
   desc_push_t                                head;
   logic                                      head_fault;
-  logic       [DESC_SEQ_W-1:0]               head_seq;
   logic                                      head_take;
+
+  logic       [DESC_SEQ_W-1:0]               head_seq;
 
   ivm_job_seq_intake #(
       .CFG            (CFG),
@@ -394,41 +395,39 @@ module ivm_job_seq
       .group_done_t(group_done_t),
       .WEIGHTS_ONLY(WEIGHTS_ONLY)
   ) u_bank (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .issue_i            (issue),
-      .issue_bank_i       (task_req_o.task_info.bank),
-      .dispatch_busy_i    (dispatch_busy),
-      .dispatch_bank_i    (dispatch_bank),
-      .group_done_i       (group_done_i),
-      .alloc_i            (head_alloc),
-      .alloc_bank_i       (free_bank),
-      .close_i            (head_close),
-      .close_bank_i       (open_bank_q),
-      .end_i              (head_commit && head.desc.end_of_slot),
-      .end_bank_i         (head_bank),
-      .late_end_i         (head_reject && head.desc.end_of_slot),
-      .desc_slot_i        (head.desc.slot),
-      .desc_counts_i      (head_counts),
-      .abandon_i          (abandon),
-      .abandon_slot_i     (abandon_slot),
-      .stream_i           (stream_q),
-      .late_i             (late_q),
-      .inflight_i         (inflight),
-      .recent_valid_i     (recent_valid),
-      .recent_bank_i      (recent_bank),
-      .newest_valid_i     (newest_valid_q),
-      .newest_slot_i      (newest_slot_q),
-      .newest_valid_next_i(newest_valid_d),
-      .newest_slot_next_i (newest_slot_d),
-      .writes_done_i      (WEIGHTS_ONLY && bank_release_i.valid),
-      .writes_done_bank_i (bank_release_i.bank),
-      .bank_o             (bank_q),
-      .bank_ctrl_o        (bank_ctrl_o),
-      .slot_ready_o       (slot_ready),
-      .release_o          (release_bank),
-      .unreached_o        (bank_unreached),
-      .passed_o           (bank_passed)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .issue_i           (issue),
+      .issue_bank_i      (task_req_o.task_info.bank),
+      .dispatch_busy_i   (dispatch_busy),
+      .dispatch_bank_i   (dispatch_bank),
+      .group_done_i      (group_done_i),
+      .alloc_i           (head_alloc),
+      .alloc_bank_i      (free_bank),
+      .close_i           (head_close),
+      .close_bank_i      (open_bank_q),
+      .end_i             (head_commit && head.desc.end_of_slot),
+      .end_bank_i        (head_bank),
+      .late_end_i        (head_reject && head.desc.end_of_slot),
+      .desc_slot_i       (head.desc.slot),
+      .desc_counts_i     (head_counts),
+      .abandon_i         (abandon),
+      .abandon_slot_i    (abandon_slot),
+      .stream_i          (stream_q),
+      .late_i            (late_q),
+      .inflight_i        (inflight),
+      .recent_valid_i    (recent_valid),
+      .recent_bank_i     (recent_bank),
+      .newest_valid_i    (newest_valid_q),
+      .newest_slot_i     (newest_slot_q),
+      .writes_done_i     (WEIGHTS_ONLY && bank_release_i.valid),
+      .writes_done_bank_i(bank_release_i.bank),
+      .bank_o            (bank_q),
+      .bank_ctrl_o       (bank_ctrl_o),
+      .slot_ready_o      (slot_ready),
+      .release_o         (release_bank),
+      .unreached_o       (bank_unreached),
+      .passed_o          (bank_passed)
   );
 
   // --------------------------------------------------------------------------
@@ -449,10 +448,6 @@ module ivm_job_seq
   // Open slot and last accepted slot
   // --------------------------------------------------------------------------
 
-  logic window_move;
-
-  assign window_move = newest_valid_d && (!newest_valid_q || (newest_slot_d != newest_slot_q));
-
   always_comb begin
     open_valid_d = open_valid_q;
     open_slot_d  = open_slot_q;
@@ -461,9 +456,8 @@ module ivm_job_seq
     last_valid_d = last_valid_q;
     last_slot_d  = last_slot_q;
 
-    // Dropped only when a stream begins a slot, so that a slot accepted 65 to
-    // 127 slots ahead of the newest one still orders the next descriptor
-    if (window_move && slot_outside(newest_slot_d, last_slot_q)) begin
+    // A record written in this cycle outside the window is dropped in the next.
+    if (newest_valid_d && slot_outside(newest_slot_d, last_slot_q)) begin
       last_valid_d = 1'b0;
     end
 
@@ -655,13 +649,13 @@ module ivm_job_seq
   assert property (@(posedge clk) disable iff (!rst_n)
                    passed_go |-> (bank_q[passed_bank].state == BANK_WRITING));
 
-  // The last accepted slot is forgotten as the window leaves it
-  assert property (@(posedge clk) disable iff (!rst_n) window_move && last_valid_q && slot_outside(
-      newest_slot_d, last_slot_q
-  ) |=> !last_valid_q);
-
-  // The window moves only at a symbol decision, never with a descriptor take
-  assert property (@(posedge clk) disable iff (!rst_n) window_move |-> !head_take);
+  // The last accepted slot is forgotten as it leaves the window
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   newest_valid_q && last_valid_q && slot_outside(
+      newest_slot_q, last_slot_q
+  ) |=> !last_valid_q || (last_slot_q != $past(
+      last_slot_q
+  )));
 
   // Exactly the committed descriptors are reported accepted
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -43,8 +43,6 @@ module ivm_job_seq_bank
     input  logic                                                     recent_bank_i,
     input  logic                                                     newest_valid_i,
     input  logic        [  SLOT_W-1:0]                               newest_slot_i,
-    input  logic                                                     newest_valid_next_i,
-    input  logic        [  SLOT_W-1:0]                               newest_slot_next_i,
     input  logic                                                     writes_done_i,
     input  logic                                                     writes_done_bank_i,
     output bank_t       [NUM_BANK-1:0]                               bank_o,
@@ -75,34 +73,13 @@ module ivm_job_seq_bank
   // Streams still to reach each bank
   // --------------------------------------------------------------------------
 
-  // A bank slot left outside the record window counts as reached, so a stream
-  // that has stopped cannot hold a bank for ever. The slot is dropped only when
-  // a stream begins a slot, because a slot accepted 65 to 127 slots ahead of
-  // the newest one must be held until the streams come near it.
+  // A bank slot outside the record window counts as reached, so a stream that
+  // has stopped cannot hold a bank for ever.
   logic [NUM_BANK-1:0] outside;
-  logic [NUM_BANK-1:0] forgotten_q;
-  logic                window_move;
-
-  assign window_move = newest_valid_next_i
-      && (!newest_valid_i || (newest_slot_next_i != newest_slot_i));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forgotten_q <= '0;
-    end else begin
-      for (int b = 0; b < NUM_BANK; b++) begin
-        if (alloc_i && (alloc_bank_i == 1'(b))) begin
-          forgotten_q[b] <= 1'b0;
-        end else if (window_move && slot_outside(newest_slot_next_i, bank_q[b].slot)) begin
-          forgotten_q[b] <= 1'b1;
-        end
-      end
-    end
-  end
 
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
-      outside[b] = forgotten_q[b];
+      outside[b] = newest_valid_i && slot_outside(newest_slot_i, bank_q[b].slot);
       for (int d = 0; d < NUM_DIR; d++) begin
         unreached_o[b][d] = !outside[b] &&
             !reached(stream_i[d].valid, stream_i[d].slot, bank_q[b].slot);

@@ -96,7 +96,9 @@ module ivm_job_seq_stream
   ivm_dir_e                            req_dir;
   logic     [  SLOT_W-1:0]             req_slot;
   logic                                req_new;
+  logic                                req_far;
   logic                                req_stale;
+  logic     [  SLOT_W-1:0]             req_behind;
   logic     [NUM_BANK-1:0]             complete_hit;
   logic     [NUM_BANK-1:0]             writing_hit;
   logic     [NUM_LATE-1:0]             late_hit;
@@ -106,23 +108,31 @@ module ivm_job_seq_stream
   logic                                late_alloc;
   logic                                late_index;
   logic                                skip_hit;
+  logic                                other_valid;
 
   logic                                recent_kept;
   logic     [NUM_LATE-1:0]             late_kept;
   logic     [ NUM_DIR-1:0]             skipped_kept;
 
   always_comb begin
-    req_dir        = req_dir_i;
-    req_slot       = req_slot_i;
-    req_new        = !stream_q[req_dir].valid || slot_later(req_slot, stream_q[req_dir].slot);
-    // A slot exactly 128 from the current one is neither later nor earlier by
-    // serial comparison, and it is taken as stale
-    req_stale      = !req_new && (req_slot != stream_q[req_dir].slot);
+    req_dir = req_dir_i;
+    req_slot = req_slot_i;
+    req_behind = stream_q[req_dir].slot - req_slot;
 
-    // Newest slot begun on either stream
+    // A slot 64 to 128 behind the current one lies outside the record window.
+    // It begins a new slot like a later one, so a stream recovers from a pause
+    // of any length at its first symbol. Only a slot 1 to 63 behind is stale.
+    req_far        = stream_q[req_dir].valid && (req_behind >= SLOT_W'(64))
+        && (req_behind <= SLOT_W'(128));
+    req_new = !stream_q[req_dir].valid || slot_later(req_slot, stream_q[req_dir].slot) || req_far;
+    req_stale = !req_new && (req_slot != stream_q[req_dir].slot);
+
+    // Newest slot begun on either stream, set back by a far slot
     newest_valid_d = newest_valid_q;
-    newest_slot_d  = newest_slot_q;
-    if (fire_i && req_new && (!newest_valid_q || slot_later(req_slot, newest_slot_q))) begin
+    newest_slot_d = newest_slot_q;
+    if (fire_i && req_new && (!newest_valid_q || slot_later(
+            req_slot, newest_slot_q
+        ) || req_far)) begin
       newest_valid_d = 1'b1;
       newest_slot_d  = req_slot;
     end
@@ -148,15 +158,20 @@ module ivm_job_seq_stream
       late_hit[i] = late_kept[i] && (late_q[i].slot == req_slot);
     end
 
-    swap       = fire_i && req_new && (complete_hit != '0);
-    join_late  = fire_i && req_new && (complete_hit == '0) && (late_hit != '0);
-    declare    = fire_i && req_new && (complete_hit == '0) && (late_hit == '0);
+    swap = fire_i && req_new && (complete_hit != '0);
+    join_late = fire_i && req_new && (complete_hit == '0) && (late_hit != '0);
+    declare = fire_i && req_new && (complete_hit == '0) && (late_hit == '0);
 
     // The stream has passed the slot, so its symbols carry nothing
-    skip_hit   = declare && skipped_kept[req_dir] && !slot_later(req_slot, skipped_slot_q[req_dir]);
+    skip_hit = declare && skipped_kept[req_dir] && !slot_later(req_slot, skipped_slot_q[req_dir]);
 
-    // Only a stream that has yet to reach the late slot needs its entry.
-    late_alloc = declare && !reached(stream_q[!req_dir].valid, stream_q[!req_dir].slot, req_slot);
+    // Only a stream that has yet to reach the late slot needs its entry. The
+    // other stream's record is taken as it stands after this cycle's drop,
+    // because a far slot can leave it ahead of the new newest slot.
+    other_valid = stream_q[!req_dir].valid &&
+        !(newest_valid_d && (slot_outside(newest_slot_d, stream_q[!req_dir].slot) ||
+                             slot_later(stream_q[!req_dir].slot, newest_slot_d)));
+    late_alloc = declare && !reached(other_valid, stream_q[!req_dir].slot, req_slot);
 
     // A full late table gives up its older slot.
     if (!late_kept[0]) begin
@@ -191,9 +206,15 @@ module ivm_job_seq_stream
     for (int i = 0; i < NUM_LATE; i++) begin
       late_d[i].valid = late_kept[i];
     end
+    // A far slot sets the newest slot back, and a stream record later than it
+    // is dropped as well, so that no stream is past the newest slot
     if (newest_valid_d) begin
       for (int d = 0; d < NUM_DIR; d++) begin
-        if (slot_outside(newest_slot_d, stream_q[d].slot)) begin
+        if (slot_outside(
+                newest_slot_d, stream_q[d].slot
+            ) || slot_later(
+                stream_q[d].slot, newest_slot_d
+            )) begin
           stream_d[d].valid      = 1'b0;
           stream_d[d].bank_valid = 1'b0;
         end
