@@ -60,7 +60,8 @@ module ivm_axi_master_pack
   // --------------------------------------------------------------------------
 
   // The weight store keeps only the sums of the gains, so each group's own
-  // are kept here. The error field is formed again from the gain.
+  // are kept here. The error field is formed again from the gain, except for
+  // a group whose errors are all zero (ul_noise 0), which is flagged.
   logic [MAX_LAYER*GAIN_W-1:0] gain_rdata;
   logic [MAX_LAYER*GAIN_W-1:0] gain_rdata_q;
 
@@ -81,9 +82,28 @@ module ivm_axi_master_pack
       .wdata(side_wr_i.gain)
   );
 
+  logic [GAIN_DEPTH-1:0] error_zero_q;
+  logic                  error_zero_rdata;
+  logic                  error_zero_rdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_zero_q <= '0;
+    end else if (side_wr_i.valid) begin
+      error_zero_q[gain_addr(side_wr_i.bank, side_wr_i.group)] <= (side_wr_i.error == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gain_read_i) begin
+      error_zero_rdata <= error_zero_q[gain_addr(gain_bank_i, gain_group_i)];
+    end
+  end
+
   // One more stage matches the read latency of the weight store
   always_ff @(posedge clk) begin
-    gain_rdata_q <= gain_rdata;
+    gain_rdata_q       <= gain_rdata;
+    error_zero_rdata_q <= error_zero_rdata;
   end
 
   // --------------------------------------------------------------------------
@@ -118,10 +138,12 @@ module ivm_axi_master_pack
   assign layers_o = record_layers_q;
 
   logic [MAX_LAYER-1:0][GAIN_W-1:0] record_gain_q;
+  logic                             record_error_zero_q;
 
   always_ff @(posedge clk) begin
     if (beat_i.valid && (beat_i.kind == BEAT_GAIN)) begin
-      record_gain_q <= gain_rdata_q;
+      record_gain_q       <= gain_rdata_q;
+      record_error_zero_q <= error_zero_rdata_q;
     end
   end
 
@@ -171,8 +193,8 @@ module ivm_axi_master_pack
       end
       BEAT_ERROR: begin
         for (int layer = 0; layer < MAX_LAYER; layer++) begin
-          if (!record_muted_q && ((LAYER_W + 1)'(layer) < record_layers_q)
-              && !record_collapsed_q[layer]) begin
+          if (!record_muted_q && !record_error_zero_q
+              && ((LAYER_W + 1)'(layer) < record_layers_q) && !record_collapsed_q[layer]) begin
             beat_words[layer] = 32'(GAIN_ONE - record_gain_q[layer]);
           end
         end
@@ -260,7 +282,8 @@ module ivm_axi_master_pack
       w_o
   ));
 
-  // The error field is the complement of the gain, so only the gain is kept
+  // The error field is the complement of the gain or zero throughout, so only
+  // the gain and one flag are kept
   logic [LAYER_W:0] written_layers;
 
   always_comb begin
@@ -272,7 +295,7 @@ module ivm_axi_master_pack
 
   for (genvar layer = 0; layer < MAX_LAYER; layer++) begin : g_error_assert
     assert property (@(posedge clk) disable iff (!rst_n)
-                     side_wr_i.valid |-> side_wr_i.error[layer]
+                     side_wr_i.valid && (side_wr_i.error != '0) |-> side_wr_i.error[layer]
                          == ((!side_wr_i.side.muted && ((LAYER_W + 1)'(layer) < written_layers)
                               && !side_wr_i.side.collapsed[layer])
                              ? GAIN_ONE - side_wr_i.gain[layer] : '0));
