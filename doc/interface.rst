@@ -632,7 +632,7 @@ forgotten late slot.
 Slot numbers are compared serially modulo 256. Slot ``s`` is later than slot
 ``n`` when ``(s - n) mod 256`` lies between 1 and 127, and older at every
 other nonzero distance, 128 included. The comparison is only meaningful for
-slots less than 128 apart. The sequencer therefore keeps a slot record only while
+slots less than 128 apart, so the sequencer keeps a slot record only while
 its slot lies in a window from 63 slots before to 64 slots after the newest
 slot that either stream has begun. Slot ``s`` lies inside the window of the
 newest slot ``n`` when ``(n - s) mod 256`` is at most 63 or at least 192.
@@ -748,8 +748,9 @@ slot seen in a task, an abandon or a ``group_start`` beat, as with the slot
 records of the sequencer (section 5.2). The first task of a descriptor that
 the sequencer accepted without a last accepted slot to compare it with
 (section 4.1) is marked as an order start. Its slot becomes the newest slot,
-however far it lies from the one before, because the two are not ordered. A slot number that comes round again
-after the wrap is therefore taken as a new slot. A group of a forgotten slot
+however far it lies from the one before, because the two are not ordered. A
+slot number that comes round again after the wrap is therefore taken as a new
+slot. A group of a forgotten slot
 is compared with the expected group like any other.
 
 Beats that arrive outside a group, after ``tlast`` and before the next
