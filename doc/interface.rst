@@ -745,13 +745,14 @@ The ingest remembers the last four distinct slots named by an abandon, and a
 group of any of them is drained silently, whether or not a group is expected.
 A remembered slot is forgotten once it is 64 or more slots behind the newest
 slot seen in a task, an abandon or a ``group_start`` beat, as with the slot
-records of the sequencer (section 5.2). The first task of a descriptor that
-the sequencer accepted without a last accepted slot to compare it with
-(section 4.1) is marked as an order start. Its slot becomes the newest slot,
-however far it lies from the one before, because the two are not ordered. A
-slot number that comes round again after the wrap is therefore taken as a new
-slot. A group of a forgotten slot
+records of the sequencer (section 5.2). A slot number that comes round again
+after the wrap is therefore taken as a new slot. A group of a forgotten slot
 is compared with the expected group like any other.
+
+The first task of a descriptor that the sequencer accepted without a last
+accepted slot to compare it with (section 4.1) is marked as an order start.
+Its slot becomes the newest slot, however far it lies from the one before,
+because the two are not ordered.
 
 Beats that arrive outside a group, after ``tlast`` and before the next
 ``group_start``, are dropped without an error. A ``group_start`` inside a
