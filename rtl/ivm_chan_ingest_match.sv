@@ -380,7 +380,8 @@ module ivm_chan_ingest_match
   assign head_pop_o = take_task || head_dead;
 
   // An order start dropped with an abandoned head moves to the next group
-  // pushed, so the groups leaving still mark where the order restarts
+  // pushed from the head, so the groups leaving still mark where the order
+  // restarts. A group still being received was taken before that head.
   logic order_carry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -388,7 +389,7 @@ module ivm_chan_ingest_match
       order_carry_q <= 1'b0;
     end else if (head_dead && head_i.order_start) begin
       order_carry_q <= 1'b1;
-    end else if (commit || mute) begin
+    end else if ((commit || mute) && at_start) begin
       order_carry_q <= 1'b0;
     end
   end
@@ -436,7 +437,7 @@ module ivm_chan_ingest_match
 
   always_comb begin
     push_task_o             = mute ? mute_task : (at_start ? head_i : current_q);
-    push_task_o.order_start = push_task_o.order_start || order_carry_q;
+    push_task_o.order_start = push_task_o.order_start || (order_carry_q && at_start);
   end
 
   always_comb begin
