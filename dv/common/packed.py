@@ -99,6 +99,7 @@ MAX_NULL      = 8
 REG_TERM_W    = 32
 SYMBOL_CNT_W  = 8
 DESC_LEVEL_W  = 5
+DESC_SEQ_W    = 5
 EXP_W         = 8
 NULL_W        = 3
 LAYER_W       = 4
@@ -168,6 +169,19 @@ DESC_PUSH_RSP = Layout("ivm_desc_push_rsp_t", [
     ("level", DESC_LEVEL_W),
 ])
 
+# ivm_take_e
+TAKE_ACCEPTED    = 0
+TAKE_FIELD       = 1
+TAKE_SLOT_ORDER  = 2
+TAKE_GROUP_ORDER = 3
+TAKE_STARTED     = 4
+
+DESC_TAKE = Layout("ivm_desc_take_t", [
+    ("valid",   1),
+    ("outcome", 3),
+    ("seq",     DESC_SEQ_W),
+])
+
 CTRL = Layout("ivm_ctrl_t", [
     ("enable",           1),
     ("num_group_active", GROUP_W),
@@ -187,6 +201,7 @@ TASK = Layout("ivm_task_t", [
     ("dl_reg",    REG_TERM_W),
     ("ul_noise",  REG_TERM_W),
     ("layer_map", Array(LANE_W, MAX_LAYER)),
+    ("order_start", 1),
 ])
 
 TASK_REQ = Layout("ivm_task_req_t", [
