@@ -14,17 +14,23 @@ from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.memory import Memory
 
 
+SLVERR = 2
+DECERR = 3
+
+
 class AccessError(Exception):
     pass
 
 
 class FaultWindow:
-    """Answers SLVERR for accesses inside [first, last] until ``count`` have failed."""
+    """Answers ``resp`` (SLVERR or DECERR) for accesses inside [first, last] until
+    ``count`` have failed."""
 
-    def __init__(self, first, last, count=1):
+    def __init__(self, first, last, count=1, resp=SLVERR):
         self.first = first
         self.last = last
         self.count = count
+        self.resp = resp
         self.hits = []
 
     def take(self, address, cycle):
@@ -39,12 +45,14 @@ class DelayLine:
     """Stands in for a response channel and hands each response on after a
     random latency, keeping their order."""
 
-    def __init__(self, channel, clock, rng, latency, now):
+    def __init__(self, channel, clock, rng, latency, now, field=None):
         self.channel = channel
         self.clock = clock
         self.rng = rng
         self.latency = latency
         self.now = now
+        self.field = field
+        self.override = None
         self.queue = deque()
         self.last_due = 0
         self.wake = Event()
@@ -54,6 +62,10 @@ class DelayLine:
         return self.channel._transaction_obj()
 
     async def send(self, item):
+        # The slave answers every failed access SLVERR, so a DECERR window swaps it here
+        if self.override is not None and int(getattr(item, self.field)) == SLVERR:
+            setattr(item, self.field, self.override)
+            self.override = None
         due = max(self.last_due, self.now() + self.rng.randint(*self.latency))
         self.last_due = due
         self.queue.append((due, item))
@@ -89,6 +101,7 @@ class _WritePort(AxiRamWrite):
         for window in owner.write_faults:
             if window.take(address, owner.cycle):
                 owner.errors.append(("write", owner.cycle, address))
+                self.b_channel.override = window.resp
                 raise AccessError(f"write fault at {address:#x}")
         owner.writes.append((owner.cycle, address, bytes(data)))
         await super()._write(address, data)
@@ -104,6 +117,7 @@ class _ReadPort(AxiRamRead):
         for window in owner.read_faults:
             if window.take(address, owner.cycle):
                 owner.errors.append(("read", owner.cycle, address))
+                self.r_channel.override = window.resp
                 raise AccessError(f"read fault at {address:#x}")
         owner.reads.append((owner.cycle, address, length))
         return await super()._read(address, length)
@@ -131,8 +145,10 @@ class SlaveMemory(Memory):
         self.read_if = _ReadPort(self, bus.read, clock, reset, reset_active_level=False,
                                  mem=self.mem)
         now = lambda: self.cycle  # noqa: E731
-        self.write_if.b_channel = DelayLine(self.write_if.b_channel, clock, self.rng, latency, now)
-        self.read_if.r_channel = DelayLine(self.read_if.r_channel, clock, self.rng, latency, now)
+        self.write_if.b_channel = DelayLine(self.write_if.b_channel, clock, self.rng, latency, now,
+                                            field="bresp")
+        self.read_if.r_channel = DelayLine(self.read_if.r_channel, clock, self.rng, latency, now,
+                                           field="rresp")
         self.set_stall(stall)
         cocotb.start_soon(self._count(clock))
 
@@ -156,13 +172,13 @@ class SlaveMemory(Memory):
         self.write_if.b_channel.latency = (low, high)
         self.read_if.r_channel.latency = (low, high)
 
-    def fail_write(self, first, last, count=1):
-        window = FaultWindow(first, last, count)
+    def fail_write(self, first, last, count=1, resp=SLVERR):
+        window = FaultWindow(first, last, count, resp)
         self.write_faults.append(window)
         return window
 
-    def fail_read(self, first, last, count=1):
-        window = FaultWindow(first, last, count)
+    def fail_read(self, first, last, count=1, resp=SLVERR):
+        window = FaultWindow(first, last, count, resp)
         self.read_faults.append(window)
         return window
 

@@ -233,10 +233,11 @@ class ControlModel:
     ("reject", descriptor), ("drop", descriptor). ``take_events`` empties it.
     """
 
-    def __init__(self, num_group=68, num_layer=16, regs=None):
+    def __init__(self, num_group=68, num_layer=16, regs=None, weights_only=False):
         self.num_group = num_group
         self.num_layer = num_layer
         self.regs = regs if regs is not None else RegisterModel()
+        self.weights_only = weights_only
         self.choose_bank = min
         self.reset()
 
@@ -387,6 +388,8 @@ class ControlModel:
                     self.events.append(("assign", bank, slot))
 
                 self.queue.popleft()
+                if self.weights_only:
+                    self.events.append(("accept", desc))
                 self.open_slot = slot
                 self.previous_slot = slot
                 record.last_group = desc.last_group
@@ -415,6 +418,10 @@ class ControlModel:
                 self.regs.interrupt(IRQ_SLOT_READY)
                 self.events.append(("complete", index, bank.slot))
                 changed = True
+
+        # No stream releases a bank in the weights-only build
+        if self.weights_only:
+            return changed
         for index, bank in enumerate(self.banks):
             if bank.state == COMPLETE and self._releasable(index):
                 self.events.append(("release", index, bank.slot))
@@ -439,6 +446,23 @@ class ControlModel:
                 stream.zero_slot = record.number
 
     # ---- release -----------------------------------------------------------
+
+    def status_written(self, slot):
+        """Weights-only build: the write response of the slot's status record has
+        returned. The bank is freed, and the slot of the last accepted descriptor
+        is forgotten unless a later slot has been accepted since (section 8.6)."""
+        slot %= SLOT_MOD
+        index = self.bank_holding(slot, COMPLETE)
+        if index is None:
+            raise AssertionError(f"status record of slot {slot} without a complete bank")
+        self.events.append(("release", index, slot))
+        self.banks[index] = Bank(FREE, slot)
+
+        # A later descriptor naming the slot opens it afresh
+        del self.slots[slot]
+        if self.previous_slot == slot:
+            self.previous_slot = None
+        self.settle()
 
     def finished(self, direction, slot):
         """True when the stream is finished with the slot (section 5.3)."""

@@ -159,6 +159,7 @@ class ImageModel:
     num_ant: int
     records: dict = field(default_factory=dict)
     status: list = field(default_factory=list)
+    retired: list = field(default_factory=list)
 
     @property
     def record_size(self):
@@ -177,13 +178,22 @@ class ImageModel:
     def forget_group(self, slot, group):
         self.records.pop((slot, group), None)
 
+    def retire(self, slot):
+        """Keep the records of a slot number under check before the number is used
+        again for a later slot."""
+        for key in [key for key in self.records if key[0] == slot]:
+            self.retired.append((key, self.records.pop(key)))
+
+    def all_records(self):
+        return self.retired + sorted(self.records.items())
+
     def expect_status(self, record):
         self.status.append(record)
 
     def compare(self, memory, limit=12):
         """Word-by-word differences between memory and every expected group record."""
         errors = []
-        for (slot, group), (address, want) in sorted(self.records.items()):
+        for (slot, group), (address, want) in self.all_records():
             got = memory.read(address, len(want))
             if got == want:
                 continue
@@ -204,7 +214,7 @@ class ImageModel:
     def lines(self):
         """Every 64-byte line that the expected group records cover."""
         result = set()
-        for address, data in self.records.values():
+        for _, (address, data) in self.all_records():
             result.update(range(address, address + len(data), BEAT))
         return result
 

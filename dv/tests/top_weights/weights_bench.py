@@ -12,20 +12,24 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
-ENGINE_TESTS = pathlib.Path(__file__).resolve().parents[1] / "engine"
-if str(ENGINE_TESTS) not in sys.path:
-    sys.path.insert(0, str(ENGINE_TESTS))
+TESTS = pathlib.Path(__file__).resolve().parents[1]
+for path in (TESTS / "engine", TESTS / "top_null"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
 
 import engine_bench as plans_lib  # noqa: E402
+import null_bench  # noqa: E402
 from common import regmap  # noqa: E402
 from common.axi_mem import SlaveMemory  # noqa: E402
 from common.descriptor import DESC_WORDS, Descriptor  # noqa: E402
 from common.env import BUS_SLOW_PS, PRESETS, ChanSender, IvmEnv, StreamSource  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model.control import ERR_GROUP_MALFORMED  # noqa: E402
+from model.ring import RingModel  # noqa: E402
 
 PIVOT_FLOOR    = 0x100
 DL_POWER_LIMIT = 0x4000
+NULL_CONTROL   = null_bench.Control(pivot_floor=PIVOT_FLOOR, dl_power_limit=DL_POWER_LIMIT)
 
 # Slot ready is raised by the status record in this build
 IRQ_ERROR      = 1 << 0
@@ -166,7 +170,7 @@ class WeightsEnv(IvmEnv):
     ivm_top_weights."""
 
     def __init__(self, dut, seed=1, preset="layout", bus_period_ps=BUS_SLOW_PS,
-                 source_gap=0.1, latency=(20, 60), stall=0.25):
+                 source_gap=0.1, latency=(20, 60), stall=0.25, memory_reset=True):
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
@@ -184,8 +188,9 @@ class WeightsEnv(IvmEnv):
         self.axil = None
         self.checker = MasterChecker(self)
         self.components.append(self.checker)
-        self.memory = SlaveMemory(dut, "m_axi", dut.clk, dut.rst_n, seed=seed,
-                                  latency=latency, stall=stall)
+        # Without memory_reset the slave stands for an interconnect that rst_n does not reset
+        self.memory = SlaveMemory(dut, "m_axi", dut.clk, dut.rst_n if memory_reset else None,
+                                  seed=seed, latency=latency, stall=stall)
 
     @staticmethod
     def offset(name_or_offset):
@@ -212,11 +217,12 @@ class Job:
 
 class WeightsBench:
     def __init__(self, dut, seed, preset="layout", latency=(20, 60), stall=0.25,
-                 source_gap=0.1, bus_period_ps=BUS_SLOW_PS):
+                 source_gap=0.1, bus_period_ps=BUS_SLOW_PS, memory_reset=True, model=False):
         self.dut = dut
         self.log = dut._log
         self.env = WeightsEnv(dut, seed=seed, preset=preset, bus_period_ps=bus_period_ps,
-                              source_gap=source_gap, latency=latency, stall=stall)
+                              source_gap=source_gap, latency=latency, stall=stall,
+                              memory_reset=memory_reset)
         self.memory = self.env.memory
         self.rng = np.random.default_rng(seed)
         self.num_ant = self.env.num_ant
@@ -236,6 +242,9 @@ class WeightsBench:
         self.status_size = 0
         self.status_start = 0
         self.feeder = None
+
+        # With the ring model, acceptance and status records come from the model
+        self.ring = RingModel(self.env.cfg["NUM_GROUP"], self.num_layer) if model else None
 
     # ---- setup -------------------------------------------------------------
 
@@ -313,8 +322,54 @@ class WeightsBench:
 
             # A group without its last row is malformed, so the ingest mutes it
             corrupt = {"missing_row": ("u", plan.users[-1])} if plan.muted else None
-            self.env.chan.send_group(job.slot, plan.group, 0, job.descriptor.own_mask,
-                                     rows=rows, row_exp=exps, corrupt=corrupt)
+            self.env.chan.send_group(job.slot, plan.group, job.descriptor.null_mask,
+                                     job.descriptor.own_mask, rows=rows, row_exp=exps,
+                                     corrupt=corrupt)
+
+    def null_job(self, slot, first, plans, end_of_slot=True, misalign=0):
+        """One descriptor over nulling groups (NullPlan of the nulling bench), with
+        every record of it computed by the nulling model."""
+        head = plans[0]
+        for index, plan in enumerate(plans):
+            plan.group = first + index
+            plan.dl_reg, plan.ul_noise = head.dl_reg, head.ul_noise
+            plan.layer_map = list(head.layer_map)
+            plan.compute(NULL_CONTROL)
+        descriptor = Descriptor(slot=slot, first_group=first, last_group=first + len(plans) - 1,
+                                own_mask=head.own_mask, null_mask=head.null_mask,
+                                end_of_slot=end_of_slot, dl_reg=head.dl_reg,
+                                ul_noise=head.ul_noise, layer_map=list(head.layer_map),
+                                dest_addr=self.allocate(len(plans), misalign))
+        for plan in plans:
+            self.image.expect_group(descriptor, plan.group, plan.weights)
+            if plan.muted:
+                self.errors.append((ERR_GROUP_MALFORMED, slot, plan.group))
+        return Job(descriptor, plans)
+
+    def raw_job(self, descriptor):
+        """A descriptor without groups, for one that is to be rejected."""
+        descriptor.dest_addr = self.allocate(1)
+        return Job(descriptor, [])
+
+    # ---- ring model --------------------------------------------------------
+
+    def computed(self, slot):
+        """The groups of a slot have been sent, so the model computes them."""
+        self.ring.groups_done(slot % 256)
+
+    def expect_model(self):
+        """Status records and logged errors as the ring model has them."""
+        self.status = list(self.ring.records)
+        self.lost_status = {n for n, record in enumerate(self.status) if not record.written}
+        self.errors = [(event.code, event.slot, event.group) for event in self.ring.regs.log]
+
+    async def check_model_counters(self):
+        errors = []
+        want = self.ring.regs.counters["CNT_DESC_REJECT"]
+        seen = await self.env.read("CNT_DESC_REJECT")
+        if seen != want:
+            errors.append(f"CNT_DESC_REJECT {seen}, model {want}")
+        return errors
 
     def expect_ok(self, jobs):
         """A slot record for the jobs of one slot. Its ring indices are filled in
@@ -342,6 +397,8 @@ class WeightsBench:
             job = self.pending.popleft()
             self.memory.write(self.ring_address(self.prod), image.ring_entry(job.descriptor))
             job.ring_index = self.prod
+            if self.ring is not None and not getattr(job, "fetch_fails", False):
+                self.ring.fetch(self.prod, job.descriptor)
             self.prod = (self.prod + 1) % self.ring_size
             count += 1
         if count:

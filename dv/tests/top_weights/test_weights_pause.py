@@ -1,0 +1,149 @@
+# ============================================================================
+# test_weights_pause.py
+# Slot number jumps on ivm_top_weights
+# ============================================================================
+
+import os
+import pathlib
+import sys
+
+import pytest
+
+HERE = pathlib.Path(__file__).resolve().parent
+DV = HERE.parents[1]
+for path in (DV, HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import cocotb  # noqa: E402
+
+from common import runner  # noqa: E402
+from weights_bench import ScoreboardError, WeightsBench  # noqa: E402
+
+RING_BASE   = 0x2_0000_0F00
+STATUS_BASE = 0x3_0000_0000
+
+# The first slot sits just below the wrap, so every jump also crosses slot 255
+FIRST_SLOT  = 250
+
+
+def preset():
+    return os.environ.get("VWEIGHTS_PRESET", "layout")
+
+
+async def wait_fetched(bench, timeout=20000):
+    """Wait until every ring entry has been read into the queue."""
+    env = bench.env
+    for _ in range(timeout // 50):
+        if await env.read("RING_CONS") == bench.prod:
+            return
+        await env.core_cycles(50)
+    raise ScoreboardError(f"ring entries not taken; {await bench.snapshot()}")
+
+
+def slot_jobs(bench, slot):
+    """Two descriptors of one slot, the second with fewer layers."""
+    bench.image.retire(slot)
+    layers = bench.num_layer
+    return [bench.job(slot, 0, 1, layers, end_of_slot=False),
+            bench.job(slot, 2, 3, max(1, layers // 2))]
+
+
+async def run_slots(bench, slots):
+    """Put the descriptors of ``slots`` in the ring together, and send their
+    channel estimates only once every descriptor has been fetched. A slot's
+    first descriptor reaches the head of the queue before the last group of
+    the slot ahead of it is dispatched, so it is checked against that slot."""
+    jobs = {slot: slot_jobs(bench, slot) for slot in slots}
+    for slot in slots:
+        bench.queue(jobs[slot], chan=False)
+    await bench.fill_ring()
+    await wait_fetched(bench)
+    for slot in slots:
+        for job in jobs[slot]:
+            bench.send_groups(job)
+        bench.computed(slot)
+    bench.expect_model()
+    await bench.wait_status(len(bench.status))
+    await bench.env.core_cycles(300)
+    await bench.check()
+    rejected = [(desc.slot, reason) for desc, reason in bench.ring.rejected]
+    assert not rejected, f"model rejects {rejected}"
+    assert not await bench.check_model_counters()
+
+
+async def pause_run(dut, pause):
+    bench = WeightsBench(dut, seed=40 + pause, preset=preset(), latency=(20, 80), stall=0.25,
+                         model=True)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    near = FIRST_SLOT
+    far = (near + pause) % 256
+
+    # One slot at a time, the far slot after the record of the near one
+    for slot in (near, far):
+        await run_slots(bench, [slot])
+        dut._log.info("slot %d written, %d status records", slot, len(bench.status))
+
+    # The same jump again, named before the slot ahead of it has its record
+    after = (far + 1) % 256
+    await run_slots(bench, [after, (after + pause) % 256])
+
+
+@cocotb.test()
+async def pause_63(dut):
+    await pause_run(dut, 63)
+
+
+@cocotb.test()
+async def pause_64(dut):
+    await pause_run(dut, 64)
+
+
+@cocotb.test()
+async def pause_65(dut):
+    await pause_run(dut, 65)
+
+
+@cocotb.test()
+async def pause_128(dut):
+    await pause_run(dut, 128)
+
+
+@cocotb.test()
+async def pause_300(dut):
+    await pause_run(dut, 300)
+
+
+@cocotb.test()
+async def reopen_forgotten(dut):
+    """A slot named again after a later slot has been forgotten opens afresh,
+    although it is older than the slot before it."""
+    bench = WeightsBench(dut, seed=46, preset=preset(), latency=(20, 80), stall=0.25,
+                         model=True)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    for slot in (FIRST_SLOT, (FIRST_SLOT + 10) % 256, FIRST_SLOT):
+        await run_slots(bench, [slot])
+        dut._log.info("slot %d written, %d status records", slot, len(bench.status))
+
+
+# ----------------------------------------------------------------------------
+# pytest
+# ----------------------------------------------------------------------------
+
+CASES = ["pause_63", "pause_64", "pause_65", "pause_128", "pause_300", "reopen_forgotten"]
+
+KNOWN_ISSUES = {
+    "pause_128": "the task-order assertion of ivm_chan_ingest fires when the task slot jumps "
+                 "by 128",
+    "reopen_forgotten": "the task-order assertion of ivm_chan_ingest fires when a forgotten "
+                        "slot is named again",
+}
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+    if case in KNOWN_ISSUES else case for case in CASES])
+def test_weights_pause(case):
+    os.environ["VWEIGHTS_PRESET"] = "layout"
+    runner.run("ivm_top_weights", "test_weights_pause", ["ivm_top_weights.f"], preset="layout",
+               build_name="vweights_layout", testcase=case, seed=2)
