@@ -479,8 +479,11 @@ class ControlModel:
 
     def _releasable(self, index):
         slot = self.banks[index].slot
-        if not self.banks[index].forgotten \
-                and not all(self.finished(direction, slot) for direction in DIRECTIONS):
+
+        # A slot more than 64 ahead of the newest slot begun is outside the window too
+        outside = self.banks[index].forgotten \
+            or (self.newest is not None and not in_window(slot, self.newest))
+        if not outside and not all(self.finished(direction, slot) for direction in DIRECTIONS):
             return False
         for record in self.slots.values():
             if record.late and record.fallback == (index, slot):
