@@ -1,0 +1,139 @@
+# ============================================================================
+# test_weights_records.py
+# Nulled group records of ivm_top_weights, word by word
+# ============================================================================
+
+import os
+import pathlib
+import sys
+
+import pytest
+
+HERE = pathlib.Path(__file__).resolve().parent
+DV = HERE.parents[1]
+for path in (DV, HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
+
+from common import runner  # noqa: E402
+from model import reference as ref  # noqa: E402
+from weights_bench import WeightsBench, null_bench as nb  # noqa: E402
+
+RING_BASE   = 0x2_0000_0F00
+STATUS_BASE = 0x3_0000_0000
+
+
+def preset():
+    return os.environ.get("VWEIGHTS_PRESET", "layout")
+
+
+def own_mask(rng, num_layer, layers):
+    return nb.random_mask(rng, layers, num_layer)
+
+
+def plans_of(bench, rng, mask, null_mask, count, **options):
+    layer_map = [int(lane) for lane in rng.permutation(16)]
+    return [nb.plan_group(rng, 0, mask, null_mask, bench.num_ant, layer_map=layer_map,
+                          **options) for _ in range(count)]
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def nulled_records(dut):
+    """Two slots of groups with 0 to 8 neighbor rows, a muted group, a layer
+    collinear with a neighbor, dependent neighbor rows and an own row that is
+    zero on arrival. Every word of every record is compared with the model."""
+    bench = WeightsBench(dut, seed=71, preset=preset(), latency=(20, 120), stall=0.25)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    env = bench.env
+    rng = np.random.default_rng(71)
+    layers = bench.num_layer
+    full = (1 << layers) - 1
+
+    # Slot 90: one descriptor per size of the nulling set
+    muted = plans_of(bench, rng, full, 0xFF, 2)
+    muted[1].muted = True
+    first = [
+        bench.null_job(90, 0, plans_of(bench, rng, full, 0x00, 2), end_of_slot=False),
+        bench.null_job(90, 2, plans_of(bench, rng, full, nb.random_mask(rng, 1, 8), 2),
+                       end_of_slot=False),
+        bench.null_job(90, 4, plans_of(bench, rng, own_mask(rng, layers, max(1, layers // 2)),
+                                       nb.random_mask(rng, 4, 8), 1),
+                       end_of_slot=False, misalign=0x24),
+        bench.null_job(90, 5, muted),
+    ]
+
+    # Slot 91, group 0: a neighbor row parallel to one own row
+    count = min(3, layers)
+    own, neighbor = ref.stacked_channel(rng, count, 4, bench.num_ant)
+    target = int(rng.integers(count))
+    neighbor[2] = ref.collinear_row(rng, own[target])
+    collinear = nb.plan_group(rng, 0, own_mask(rng, layers, count), nb.random_mask(rng, 4, 8),
+                              bench.num_ant, own=own, neighbor=neighbor)
+
+    # Group 1: a repeated neighbor row and the sum of two others
+    dependent = nb.plan_group(rng, 1, own_mask(rng, layers, 2), nb.random_mask(rng, 5, 8),
+                              bench.num_ant, rms=2048.0)
+    rows = dependent.neighbor_mantissa
+    rows[-1] = (rows[0][0].copy(), rows[0][1].copy())
+    rows[-2] = (rows[0][0] + rows[1][0], rows[0][1] + rows[1][1])
+
+    # Group 2: one own row all zero, so that layer is collapsed on arrival
+    silent = nb.plan_group(rng, 2, own_mask(rng, layers, min(2, layers)),
+                           nb.random_mask(rng, 2, 8), bench.num_ant)
+    silent.mantissa[0] = (np.zeros(bench.num_ant, dtype=np.int64),) * 2
+    second = [bench.null_job(91, 0, [collinear], end_of_slot=False),
+              bench.null_job(91, 1, [dependent], end_of_slot=False),
+              bench.null_job(91, 2, [silent])]
+
+    # The stimulus has to make the cases that it names
+    assert collinear.weights.collapsed == 1 << target, \
+        f"model collapsed mask {collinear.weights.collapsed:#x}, layer {target} expected"
+    assert dependent.weights.rank == 3, f"model kept {dependent.weights.rank} of 5 rows"
+    assert silent.weights.collapsed & 1, "model kept a layer with a zero row"
+    assert all(plan.weights.rank == 8 for plan in muted[:1])
+
+    for jobs in (first, second):
+        bench.queue(jobs)
+        bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await bench.wait_status(2)
+    await env.core_cycles(300)
+    await bench.check()
+
+    # Engine counters of the written groups
+    plans = [plan for job in first + second for plan in job.plans if plan.computed]
+    want = {
+        "CNT_RANK_DROP": sum(len(plan.neighbors) - plan.weights.rank for plan in plans),
+        "CNT_LAYER_COLLAPSE": sum(bin(plan.weights.collapsed).count("1") for plan in plans),
+        "CNT_PIVOT_FLOOR": sum(plan.weights.pivot_hits for plan in plans),
+    }
+    seen = {name: await env.read(name) for name in want}
+    assert seen == want, f"counters {seen}, model {want}"
+    dut._log.info("%d groups compared word by word, counters %s", len(plans) + 1, seen)
+
+
+# ----------------------------------------------------------------------------
+# pytest
+# ----------------------------------------------------------------------------
+
+KNOWN_ISSUES = {}
+
+
+def run_case(name, case):
+    os.environ["VWEIGHTS_PRESET"] = name
+    runner.run("ivm_top_weights", "test_weights_records", ["ivm_top_weights.f"], preset=name,
+               build_name=f"vweights_{name}", testcase=case, seed=2)
+
+
+@pytest.mark.parametrize("name", [
+    pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[name]))
+    if name in KNOWN_ISSUES else name for name in ("layout", "full")])
+def test_weights_records(name):
+    run_case(name, "nulled_records")
