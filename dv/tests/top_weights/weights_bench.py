@@ -76,6 +76,7 @@ class MasterChecker:
         self.w_bursts = []
         self.w_beats = 0
         self.handshakes = 0
+        self.b_log = []
 
     def drive(self):
         pass
@@ -122,6 +123,7 @@ class MasterChecker:
                 self.write_bursts = 0
                 self.read_bursts = 0
                 self.aw_log.clear()
+                self.b_log.clear()
                 self.w_bursts.clear()
                 self.w_beats = 0
             self.in_reset = reset
@@ -152,6 +154,7 @@ class MasterChecker:
             self.handshakes += 1
         if self._value("bvalid") and self._value("bready"):
             self.write_bursts -= 1
+            self.b_log.append((self.env.cycle, self._value("bresp")))
         if self._value("rvalid") and self._value("rready") and self._value("rlast"):
             self.read_bursts -= 1
         self.peak_writes = max(self.peak_writes, self.write_bursts)
