@@ -189,6 +189,13 @@ async def reject_held_slot(dut):
                                end_of_slot=True))
     await bench.fill_ring()
     await wait_fetched(bench)
+
+    # Only the third entry is rejected, before any estimate arrives
+    await bench.env.core_cycles(500)
+    first_error = await bench.env.read("ERR_FIRST")
+    assert first_error == ERR_DESC_REJECT | near << 8 | 4 << 16 | 1 << 31, \
+        f"ERR_FIRST {first_error:#x}, expected the rejection of slot {near} group 4"
+    assert await bench.env.read("CNT_DESC_REJECT") == 1
     send_slot(bench, first)
     send_slot(bench, second)
     await check_all(bench)
@@ -528,6 +535,17 @@ KNOWN_ISSUES = {
     pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
     if case in KNOWN_ISSUES else case for case in CASES])
 def test_weights_errors(case):
-    os.environ["VWEIGHTS_PRESET"] = "layout"
-    runner.run("ivm_top_weights", "test_weights_errors", ["ivm_top_weights.f"],
-               preset="layout", build_name="vweights_layout", testcase=case, seed=2)
+    run_case("layout", case)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("case", ["ring_rejects", "decerr", "read_burst_errors",
+                                  "stop_then_reset"])
+def test_weights_errors_full(case):
+    run_case("full", case)
+
+
+def run_case(name, case):
+    os.environ["VWEIGHTS_PRESET"] = name
+    runner.run("ivm_top_weights", "test_weights_errors", ["ivm_top_weights.f"], preset=name,
+               build_name=f"vweights_{name}", testcase=case, seed=2)

@@ -126,6 +126,25 @@ async def reopen_forgotten(dut):
         dut._log.info("slot %d written, %d status records", slot, len(bench.status))
 
 
+@cocotb.test()
+async def random_jumps(dut):
+    """Random forward jumps of 1 to 127 slots, some plus 256, one slot at a time
+    or two back to back. Jumps that read as backward are left to the cases above."""
+    seed = int(os.environ.get("VWEIGHTS_SEED", "1"))
+    bench = WeightsBench(dut, seed=seed, preset=preset(), latency=(10, 150), stall=0.3,
+                         model=True)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=3)
+    rng = bench.env.rng
+    slot = rng.randint(0, 255)
+    for _ in range(6):
+        slots = []
+        for _ in range(rng.choice([1, 2])):
+            slot = (slot + rng.randint(1, 127) + rng.choice([0, 256])) % 256
+            slots.append(slot)
+        await run_slots(bench, slots)
+        dut._log.info("slots %s written, %d status records", slots, len(bench.status))
+
+
 # ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
@@ -147,3 +166,12 @@ def test_weights_pause(case):
     os.environ["VWEIGHTS_PRESET"] = "layout"
     runner.run("ivm_top_weights", "test_weights_pause", ["ivm_top_weights.f"], preset="layout",
                build_name="vweights_layout", testcase=case, seed=2)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("seed", [3, 4, 5, 6])
+def test_weights_pause_random(seed):
+    os.environ["VWEIGHTS_PRESET"] = "layout"
+    os.environ["VWEIGHTS_SEED"] = str(seed)
+    runner.run("ivm_top_weights", "test_weights_pause", ["ivm_top_weights.f"], preset="layout",
+               build_name="vweights_layout", testcase="random_jumps", seed=2)

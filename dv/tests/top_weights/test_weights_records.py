@@ -119,6 +119,57 @@ async def nulled_records(dut):
     dut._log.info("%d groups compared word by word, counters %s", len(plans) + 1, seen)
 
 
+def random_plans(bench, rng, count):
+    """Groups of one descriptor with random sizes, and now and then a dependent
+    or collinear neighbor row or a muted group."""
+    layers = int(rng.integers(1, bench.num_layer + 1))
+    nulls = int(rng.integers(0, 9))
+    mask = own_mask(rng, bench.num_layer, layers)
+    null_mask = nb.random_mask(rng, nulls, 8) if nulls else 0
+    plans = plans_of(bench, rng, mask, null_mask, count)
+    for plan in plans:
+        draw = rng.random()
+        if nulls >= 2 and draw < 0.2:
+            rows = plan.neighbor_mantissa
+            rows[-1] = (rows[0][0].copy(), rows[0][1].copy())
+        elif nulls and draw < 0.35:
+            own = plan.channel / 2.0 ** plan.row_exp[0]
+            neighbor = plan.neighbor / 2.0 ** plan.neighbor_exp[0]
+            neighbor[-1] = ref.collinear_row(rng, own[int(rng.integers(layers))])
+            plan.neighbor_mantissa = nb.quantize(neighbor, 1.0)
+        plan.muted = rng.random() < 0.1
+    return plans
+
+
+@cocotb.test()
+async def random_records(dut):
+    """Random slots of nulled and plain groups, every word compared."""
+    seed = int(os.environ.get("VWEIGHTS_SEED", "1"))
+    bench = WeightsBench(dut, seed=seed, preset=preset(), latency=(10, 200), stall=0.3)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=3)
+    rng = np.random.default_rng(seed)
+    num_group = bench.env.cfg["NUM_GROUP"]
+    slot = int(rng.integers(256))
+    for _ in range(4):
+        jobs = []
+        group = int(rng.integers(num_group - 12))
+        descriptors = int(rng.integers(1, 4))
+        for index in range(descriptors):
+            count = int(rng.integers(1, 4))
+            jobs.append(bench.null_job(slot, group, random_plans(bench, rng, count),
+                                       end_of_slot=index == descriptors - 1,
+                                       misalign=int(rng.integers(64))))
+            group += count
+        bench.queue(jobs)
+        bench.expect_ok(jobs)
+        slot = (slot + int(rng.integers(1, 4))) % 256
+    bench.start_feeder()
+    await bench.wait_status(4)
+    await bench.feeder
+    await bench.env.core_cycles(300)
+    await bench.check()
+
+
 # ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
@@ -137,3 +188,11 @@ def run_case(name, case):
     if name in KNOWN_ISSUES else name for name in ("layout", "full")])
 def test_weights_records(name):
     run_case(name, "nulled_records")
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("name", ["layout", "full"])
+@pytest.mark.parametrize("seed", [3, 4, 5])
+def test_weights_records_random(name, seed):
+    os.environ["VWEIGHTS_SEED"] = str(seed)
+    run_case(name, "random_records")
