@@ -26,8 +26,8 @@ from common.env import BUS_FAST_PS, CLK_PERIOD_PS  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model import reference as ref  # noqa: E402
 from model.control import ERR_AXI, ERR_QUEUE_FULL  # noqa: E402
-from weights_bench import (OKAY, SLVERR, ScoreboardError, WeightsBench,  # noqa: E402
-                           wait_cycles_until)
+from weights_bench import (NULL_CONTROL, OKAY, SLVERR, ScoreboardError,  # noqa: E402
+                           WeightsBench, null_bench, wait_cycles_until)
 
 GROUP_TARGET = 2400
 
@@ -376,8 +376,8 @@ async def throughput(dut):
 
 @cocotb.test()
 async def throughput_nulls(dut):
-    """68 groups of 16 layers with 8 neighbor rows each: the rate, and every side
-    beat shows the 8 neighbor rows kept."""
+    """68 groups of 16 layers with 8 neighbor rows each: the rate, every side beat
+    shows the 8 neighbor rows kept, and every word matches the nulling model."""
     bench = WeightsBench(dut, seed=16, preset=preset(), latency=(50, 200), stall=0.25,
                          source_gap=0.0)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
@@ -404,6 +404,16 @@ async def throughput_nulls(dut):
             exps[("n", k)] = -12
         env.chan.send_group(50, plan.group, 0xFF, job.descriptor.own_mask, rows=rows,
                             row_exp=exps)
+
+        # Expected record from the nulling model on the rows as sent
+        neighbor = [(np.array([int(v.real) for v in rows[("n", k)]]),
+                     np.array([int(v.imag) for v in rows[("n", k)]])) for k in range(8)]
+        nulled = null_bench.NullPlan(
+            group=plan.group, own_mask=plan.own_mask, null_mask=0xFF,
+            layer_map=plan.layer_map, mantissa=plan.mantissa, row_exp=plan.row_exp,
+            neighbor_mantissa=neighbor, neighbor_exp=[-12] * 8, dl_reg=plan.dl_reg,
+            ul_noise=plan.ul_noise)
+        bench.image.expect_group(job.descriptor, plan.group, nulled.compute(NULL_CONTROL))
     await bench.fill_ring()
 
     for _ in range(400):
@@ -424,12 +434,10 @@ async def throughput_nulls(dut):
     await bench.wait_status(1, timeout=200000, period=1000)
     await env.core_cycles(300)
 
-    # Weights are not compared, because the memory image model forms no nulls
     ranks = [bench.memory.read(base + group * record_size + 16, 4)[2] & 0xF
              for group in range(groups)]
     assert ranks == [8] * groups, f"neighbor rows kept per group: {ranks}"
-    errors = bench.check_status_records() + env.checker.errors
-    assert not errors, "; ".join(errors[:5])
+    await bench.check()
     assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
 
 
