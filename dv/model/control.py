@@ -68,7 +68,14 @@ def slot_later(a, b):
 
 
 def slot_older(a, b):
-    return slot_later(b, a)
+    """Every other nonzero distance, 128 included, counts as older."""
+    return a % SLOT_MOD != b % SLOT_MOD and not slot_later(a, b)
+
+
+def far_behind(slot, current):
+    """True when ``slot`` is older than ``current`` by 64 to 128, outside the slot
+    record window, so that a symbol of it begins a new slot."""
+    return WINDOW_BEHIND < (current - slot) % SLOT_MOD <= SLOT_MOD // 2
 
 
 def in_window(slot, newest):
@@ -562,9 +569,10 @@ class ControlModel:
         bank = self.banks[index]
         return index if bank.state == COMPLETE and bank.slot == slot else None
 
-    def _advance_window(self, slot):
-        """Drop the records that a newly begun slot leaves outside the window."""
-        if self.newest is not None and not slot_later(slot, self.newest):
+    def _advance_window(self, slot, far=False):
+        """Drop the records that a newly begun slot leaves outside the window. A slot
+        far behind the stream's current slot becomes the newest as well."""
+        if self.newest is not None and not slot_later(slot, self.newest) and not far:
             return
         self.newest = slot
         for stream in self.streams.values():
@@ -605,9 +613,10 @@ class ControlModel:
         slot %= SLOT_MOD
         stream = self.streams[direction]
         decision = Decision(direction, slot)
-        self._advance_window(slot)
+        far = stream.slot is not None and far_behind(slot, stream.slot)
+        self._advance_window(slot, far)
 
-        if stream.slot is None or slot_later(slot, stream.slot):
+        if stream.slot is None or slot_later(slot, stream.slot) or far:
             stream.slot = slot
             stream.started = 0
             stream.passed = False

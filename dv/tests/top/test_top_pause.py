@@ -14,7 +14,6 @@ if str(DV) not in sys.path:
 
 import cocotb  # noqa: E402
 
-from model import control  # noqa: E402
 from model.control import DL, UL  # noqa: E402
 from top_bench import TopBench  # noqa: E402
 
@@ -33,7 +32,7 @@ async def ready_slot(bench, plan):
     await bench.wait_complete(plan.slot)
 
 
-async def pause_run(dut, pause, registers=True):
+async def pause_run(dut, pause):
     bench = TopBench(dut, seed=60 + pause, group_active=2)
     await bench.start()
     near = FIRST_SLOT
@@ -54,12 +53,11 @@ async def pause_run(dut, pause, registers=True):
     decisions = [await bench.symbol(direction, far) for direction in (DL, UL)]
 
     # The slot after that goes on as usual
-    after = (far + 1) % 256 if accepted else (near + 1) % 256
+    after = (far + 1) % 256
     await ready_slot(bench, bench.plan(after, 1, 1))
     for direction in (DL, UL):
         served_by(await bench.symbol(direction, after), after)
-    if registers:
-        await bench.check_error_registers()
+    await bench.check_error_registers()
     return bench, accepted, decisions
 
 
@@ -92,21 +90,20 @@ async def pause_65(dut):
 
 @cocotb.test()
 async def pause_128(dut):
-    """A slot 128 ahead is neither later nor older by the serial comparison. Its
-    descriptor is rejected and its symbols leave as zeros. Which of STALE_SLOT
-    and SYMBOL_COUNT each symbol logs is not specified, so either is taken."""
-    bench, accepted, decisions = await pause_run(dut, 128, registers=False)
-    far = (FIRST_SLOT + 128) % 256
+    """A slot 128 ahead reads as older. Its descriptor is rejected, and its first
+    symbol, being 64 or more slots behind the stream's slot, begins a new slot
+    that is late with zero output. The next slot is served."""
+    _, accepted, decisions = await pause_run(dut, 128)
     assert not accepted
-    assert all(decision.zero for decision in decisions), decisions
-    symbol_errors = 1 << control.ERR_STALE_SLOT | 1 << control.ERR_SYMBOL_COUNT
-    status = await bench.env.read("ERR_STATUS")
-    assert status & ~symbol_errors == 1 << control.ERR_DESC_REJECT and status & symbol_errors, \
-        f"ERR_STATUS {status:#x}"
-    first = await bench.env.read("ERR_FIRST")
-    assert first == control.ERR_DESC_REJECT | far << 8 | 1 << 31, f"ERR_FIRST {first:#x}"
-    assert await bench.env.read("ERR_COUNT") == 3
-    assert await bench.env.read("CNT_DESC_REJECT") == 1
+    assert decisions[0].late and all(decision.zero for decision in decisions), decisions
+
+
+@cocotb.test()
+async def pause_150(dut):
+    """A slot 150 ahead reads as 106 behind, so it is handled as the slot 128 ahead."""
+    _, accepted, decisions = await pause_run(dut, 150)
+    assert not accepted
+    assert decisions[0].late and all(decision.zero for decision in decisions), decisions
 
 
 @cocotb.test()
@@ -121,15 +118,31 @@ async def pause_300(dut):
 # pytest
 # ----------------------------------------------------------------------------
 
-CASES = ["pause_63", "pause_64", "pause_65", "pause_128", "pause_300"]
+CASES = ["pause_63", "pause_64", "pause_65", "pause_128", "pause_150", "pause_300"]
 
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "pause_128": "the sequencer does not yet begin a new slot for a symbol 64 to 128 slots "
+                 "behind the stream's current slot",
+    "pause_150": "the sequencer does not yet begin a new slot for a symbol 64 to 128 slots "
+                 "behind the stream's current slot",
+}
 
 
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
-    if case in KNOWN_ISSUES else case for case in CASES])
+def cases():
+    return [pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+            if case in KNOWN_ISSUES else case for case in CASES]
+
+
+@pytest.mark.parametrize("case", cases())
 def test_top_pause(case):
     from common import runner
     runner.run("ivm_top", "test_top_pause", ["ivm_top.f"], preset="layout",
                build_name="vtop_layout", testcase=case)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("case", cases())
+def test_top_pause_full(case):
+    from common import runner
+    runner.run("ivm_top", "test_top_pause", ["ivm_top.f"], preset="full",
+               build_name="vtop_full", testcase=case)

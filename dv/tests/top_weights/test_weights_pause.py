@@ -53,23 +53,33 @@ async def run_slots(bench, slots):
     """Put the descriptors of ``slots`` in the ring together, and send their
     channel estimates only once every descriptor has been fetched. A slot's
     first descriptor reaches the head of the queue before the last group of
-    the slot ahead of it is dispatched, so it is checked against that slot."""
+    the slot ahead of it is dispatched, so it is checked against that slot.
+    Returns the slots that the model rejects, whose records are not expected."""
     jobs = {slot: slot_jobs(bench, slot) for slot in slots}
     for slot in slots:
         bench.queue(jobs[slot], chan=False)
     await bench.fill_ring()
     await wait_fetched(bench)
+    accepted = {id(descriptor) for descriptor in bench.ring.accepted}
+    refused = []
     for slot in slots:
+        taken = [job for job in jobs[slot] if id(job.descriptor) in accepted]
         for job in jobs[slot]:
+            if job not in taken:
+                for group in job.descriptor.groups():
+                    bench.image.forget_group(slot, group)
+        if not taken:
+            refused.append(slot)
+            continue
+        for job in taken:
             bench.send_groups(job)
         bench.computed(slot)
     bench.expect_model()
     await bench.wait_status(len(bench.status))
     await bench.env.core_cycles(300)
     await bench.check()
-    rejected = [(desc.slot, reason) for desc, reason in bench.ring.rejected]
-    assert not rejected, f"model rejects {rejected}"
     assert not await bench.check_model_counters()
+    return refused
 
 
 async def pause_run(dut, pause):
@@ -81,12 +91,17 @@ async def pause_run(dut, pause):
 
     # One slot at a time, the far slot after the record of the near one
     for slot in (near, far):
-        await run_slots(bench, [slot])
+        assert not await run_slots(bench, [slot]), f"slot {slot} rejected"
         dut._log.info("slot %d written, %d status records", slot, len(bench.status))
 
-    # The same jump again, named before the slot ahead of it has its record
+    # The same jump again, named before the slot ahead of it has its record. A
+    # distance of 128 or more reads as older, so that slot is rejected.
     after = (far + 1) % 256
-    await run_slots(bench, [after, (after + pause) % 256])
+    refused = await run_slots(bench, [after, (after + pause) % 256])
+    want = [(after + pause) % 256] if pause % 256 >= 128 else []
+    assert refused == want, f"slots {refused} rejected, expected {want}"
+    reasons = {reason for _, reason in bench.ring.rejected}
+    assert reasons <= {"slot older than the previous descriptor"}, reasons
 
 
 @cocotb.test()
@@ -122,7 +137,7 @@ async def reopen_forgotten(dut):
                          model=True)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
     for slot in (FIRST_SLOT, (FIRST_SLOT + 10) % 256, FIRST_SLOT):
-        await run_slots(bench, [slot])
+        assert not await run_slots(bench, [slot]), f"slot {slot} rejected"
         dut._log.info("slot %d written, %d status records", slot, len(bench.status))
 
 
@@ -141,7 +156,7 @@ async def random_jumps(dut):
         for _ in range(rng.choice([1, 2])):
             slot = (slot + rng.randint(1, 127) + rng.choice([0, 256])) % 256
             slots.append(slot)
-        await run_slots(bench, slots)
+        assert not await run_slots(bench, slots)
         dut._log.info("slots %s written, %d status records", slots, len(bench.status))
 
 
