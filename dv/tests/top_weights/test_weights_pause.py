@@ -166,12 +166,7 @@ async def random_jumps(dut):
 
 CASES = ["pause_63", "pause_64", "pause_65", "pause_128", "pause_300", "reopen_forgotten"]
 
-KNOWN_ISSUES = {
-    "pause_128": "the task-order assertion of ivm_chan_ingest fires when the task slot jumps "
-                 "by 128",
-    "reopen_forgotten": "the task-order assertion of ivm_chan_ingest fires when a forgotten "
-                        "slot is named again",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("case", [
