@@ -30,10 +30,9 @@ from weights_bench import ScoreboardError, WeightsBench, wait_cycles_until  # no
 RING_BASE   = 0x2_0000_0F00
 STATUS_BASE = 0x3_0000_0000
 
-AXI_CTRL = 0x0A8
-AXI_STOP = 1 << 0
+AXI_CTRL  = 0x0A8
+AXI_STOP  = 1 << 0
 AXI_QUIET = 1 << 7
-AXI_STATUS_PENDING = 1 << 6
 
 
 def preset():
