@@ -119,6 +119,31 @@ async def nulled_records(dut):
     dut._log.info("%d groups compared word by word, counters %s", len(plans) + 1, seen)
 
 
+@cocotb.test()
+async def zero_noise(dut):
+    """A descriptor with ul_noise 0, with and without neighbor rows: its error
+    words are zero, as the model has them, and a plain descriptor follows."""
+    bench = WeightsBench(dut, seed=72, preset=preset(), latency=(20, 120), stall=0.25)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    rng = np.random.default_rng(72)
+    layers = bench.num_layer
+    full = (1 << layers) - 1
+    quiet = [plans_of(bench, rng, full, 0x00, 2), plans_of(bench, rng, full, 0x0F, 2)]
+    for plans in quiet:
+        plans[0].ul_noise = 0
+    jobs = [bench.null_job(92, 0, quiet[0], end_of_slot=False),
+            bench.null_job(92, 2, quiet[1], end_of_slot=False),
+            bench.null_job(92, 4, plans_of(bench, rng, full, 0x0F, 1))]
+    for plans in quiet:
+        assert all(not any(plan.weights.error) for plan in plans), "model error not zero"
+    bench.queue(jobs)
+    bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await bench.wait_status(1)
+    await bench.env.core_cycles(300)
+    await bench.check()
+
+
 def random_plans(bench, rng, count):
     """Groups of one descriptor with random sizes, and now and then a dependent
     or collinear neighbor row or a muted group."""
@@ -174,7 +199,10 @@ async def random_records(dut):
 # pytest
 # ----------------------------------------------------------------------------
 
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "zero_noise": "the write-out forms the error words as 2^23 minus the gain and asserts "
+                  "it, so a group with ul_noise 0, whose error is zero, stops the simulation",
+}
 
 
 def run_case(name, case):
@@ -188,6 +216,13 @@ def run_case(name, case):
     if name in KNOWN_ISSUES else name for name in ("layout", "full")])
 def test_weights_records(name):
     run_case(name, "nulled_records")
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+    if case in KNOWN_ISSUES else case for case in ["zero_noise"]])
+def test_weights_records_layout(case):
+    run_case("layout", case)
 
 
 @pytest.mark.long
