@@ -598,6 +598,15 @@ class ControlModel:
         if self.newest is not None and not slot_later(slot, self.newest) and not far:
             return
         self.newest = slot
+
+        # Going back, a stream record later than the new newest slot goes too
+        if far:
+            for stream in self.streams.values():
+                if stream.slot is not None and slot_later(stream.slot, slot):
+                    stream.slot = None
+                    stream.bank = None
+                    stream.started = 0
+                    stream.passed = False
         for stream in self.streams.values():
             if stream.slot is not None and not in_window(stream.slot, slot):
                 stream.slot = None
