@@ -120,14 +120,7 @@ async def pause_300(dut):
 
 CASES = ["pause_63", "pause_64", "pause_65", "pause_128", "pause_150", "pause_300"]
 
-KNOWN_ISSUES = {
-    "pause_65": "the sequencer keeps the bank of a slot 65 to 127 ahead of the newest slot "
-                "begun, so the far slot is served, where section 5.3 releases it",
-    "pause_128": "the sequencer does not yet begin a new slot for a symbol 64 to 128 slots "
-                 "behind the stream's current slot",
-    "pause_150": "the sequencer does not yet begin a new slot for a symbol 64 to 128 slots "
-                 "behind the stream's current slot",
-}
+KNOWN_ISSUES = {}
 
 
 def cases():

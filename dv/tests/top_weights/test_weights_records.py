@@ -199,10 +199,7 @@ async def random_records(dut):
 # pytest
 # ----------------------------------------------------------------------------
 
-KNOWN_ISSUES = {
-    "zero_noise": "the write-out forms the error words as 2^23 minus the gain and asserts "
-                  "it, so a group with ul_noise 0, whose error is zero, stops the simulation",
-}
+KNOWN_ISSUES = {}
 
 
 def run_case(name, case):
