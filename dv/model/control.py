@@ -88,7 +88,14 @@ def slot_later(a, b):
 
 
 def slot_older(a, b):
-    return slot_later(b, a)
+    """Every other nonzero distance, 128 included, counts as older."""
+    return a % SLOT_MOD != b % SLOT_MOD and not slot_later(a, b)
+
+
+def far_behind(slot, current):
+    """True when ``slot`` is older than ``current`` by 64 to 128, outside the slot
+    record window, so that a symbol of it begins a new slot."""
+    return WINDOW_BEHIND < (current - slot) % SLOT_MOD <= SLOT_MOD // 2
 
 
 def in_window(slot, newest):
@@ -254,10 +261,11 @@ class ControlModel:
     for every descriptor popped, in queue order. ``take_events`` empties it.
     """
 
-    def __init__(self, num_group=68, num_layer=16, regs=None):
+    def __init__(self, num_group=68, num_layer=16, regs=None, weights_only=False):
         self.num_group = num_group
         self.num_layer = num_layer
         self.regs = regs if regs is not None else RegisterModel()
+        self.weights_only = weights_only
         self.choose_bank = min
         self.reset()
 
@@ -410,6 +418,8 @@ class ControlModel:
 
                 self.queue.popleft()
                 self.events.append(("take", desc, TAKE_ACCEPTED))
+                if self.weights_only:
+                    self.events.append(("accept", desc))
                 self.open_slot = slot
                 self.previous_slot = slot
                 record.last_group = desc.last_group
@@ -438,6 +448,10 @@ class ControlModel:
                 self.regs.interrupt(IRQ_SLOT_READY)
                 self.events.append(("complete", index, bank.slot))
                 changed = True
+
+        # No stream releases a bank in the weights-only build
+        if self.weights_only:
+            return changed
         for index, bank in enumerate(self.banks):
             if bank.state == COMPLETE and self._releasable(index):
                 self.events.append(("release", index, bank.slot))
@@ -463,6 +477,23 @@ class ControlModel:
 
     # ---- release -----------------------------------------------------------
 
+    def status_written(self, slot):
+        """Weights-only build: the write response of the slot's status record has
+        returned. The bank is freed, and the slot of the last accepted descriptor
+        is forgotten unless a later slot has been accepted since (section 8.6)."""
+        slot %= SLOT_MOD
+        index = self.bank_holding(slot, COMPLETE)
+        if index is None:
+            raise AssertionError(f"status record of slot {slot} without a complete bank")
+        self.events.append(("release", index, slot))
+        self.banks[index] = Bank(FREE, slot)
+
+        # A later descriptor naming the slot opens it afresh
+        del self.slots[slot]
+        if self.previous_slot == slot:
+            self.previous_slot = None
+        self.settle()
+
     def finished(self, direction, slot):
         """True when the stream is finished with the slot (section 5.3)."""
         stream = self.streams[direction]
@@ -478,8 +509,11 @@ class ControlModel:
 
     def _releasable(self, index):
         slot = self.banks[index].slot
-        if not self.banks[index].forgotten \
-                and not all(self.finished(direction, slot) for direction in DIRECTIONS):
+
+        # A slot more than 64 ahead of the newest slot begun is outside the window too
+        outside = self.banks[index].forgotten \
+            or (self.newest is not None and not in_window(slot, self.newest))
+        if not outside and not all(self.finished(direction, slot) for direction in DIRECTIONS):
             return False
         for record in self.slots.values():
             if record.late and record.fallback == (index, slot):
@@ -558,11 +592,21 @@ class ControlModel:
         bank = self.banks[index]
         return index if bank.state == COMPLETE and bank.slot == slot else None
 
-    def _advance_window(self, slot):
-        """Drop the records that a newly begun slot leaves outside the window."""
-        if self.newest is not None and not slot_later(slot, self.newest):
+    def _advance_window(self, slot, far=False):
+        """Drop the records that a newly begun slot leaves outside the window. A slot
+        far behind the stream's current slot becomes the newest as well."""
+        if self.newest is not None and not slot_later(slot, self.newest) and not far:
             return
         self.newest = slot
+
+        # Going back, a stream record later than the new newest slot goes too
+        if far:
+            for stream in self.streams.values():
+                if stream.slot is not None and slot_later(stream.slot, slot):
+                    stream.slot = None
+                    stream.bank = None
+                    stream.started = 0
+                    stream.passed = False
         for stream in self.streams.values():
             if stream.slot is not None and not in_window(stream.slot, slot):
                 stream.slot = None
@@ -601,9 +645,10 @@ class ControlModel:
         slot %= SLOT_MOD
         stream = self.streams[direction]
         decision = Decision(direction, slot)
-        self._advance_window(slot)
+        far = stream.slot is not None and far_behind(slot, stream.slot)
+        self._advance_window(slot, far)
 
-        if stream.slot is None or slot_later(slot, stream.slot):
+        if stream.slot is None or slot_later(slot, stream.slot) or far:
             stream.slot = slot
             stream.started = 0
             stream.passed = False
