@@ -351,6 +351,12 @@ registers are reset by the core reset.
      - RC
      - 0
      - saturation events of every port and lane (section 7.9)
+   * - 0x06C
+     - ``CNT_SOLVE_SAT``
+     - RC
+     - 0
+     - vector engine operations of the solve that saturated a lane
+       (Ivinghoe-MIMO Numerics Specification, section 7.4)
    * - 0x070 to 0x07C, 0x0C0 to 0x0F8
      - ``PM_*``
      -

@@ -35,6 +35,7 @@
 #define IVM_REG_CNT_LAYER_COLLAPSE  0x060u
 #define IVM_REG_CNT_PIVOT_FLOOR     0x064u
 #define IVM_REG_CNT_SATURATION      0x068u
+#define IVM_REG_CNT_SOLVE_SAT       0x06Cu
 #define IVM_REG_PM_CTRL             0x070u
 #define IVM_REG_PM_WINDOW           0x074u
 #define IVM_REG_PM_CLEAR            0x078u

@@ -645,6 +645,7 @@ package ivm_pkg;
     logic signed [VEC_DOT_W-1:0]             dot_im;
     logic [VEC_POWER_W-1:0]                  power_max;
     logic [VEC_LANE_Q-1:0][2*VEC_ELEM_W-1:0] data;
+    logic                                    sat;
   } ivm_vop_rsp_t;
 
   // --------------------------------------------------------------------------
@@ -751,6 +752,7 @@ package ivm_pkg;
     logic [NULL_W:0]    rank_drops;
     logic [LAYER_W:0]   collapsed_layers;
     logic [LAYER_W+1:0] pivot_hits;
+    logic               solve_sat;
   } ivm_engine_status_t;
 
   typedef struct packed {

@@ -99,7 +99,7 @@ module ivm_regs
   localparam word_t WATCHDOG_RESET = 32'h0000_4000;
   localparam word_t PM_CTRL_RESET = 32'h0000_0002;
 
-  // Counters in address order: ERR_COUNT, seven event counters, SAT_ANT, SAT_LANE
+  // Counters in address order: ERR_COUNT, eight event counters, SAT_ANT, SAT_LANE
   localparam int CNT_ERR = 0;
   localparam int CNT_LATE = 1;
   localparam int CNT_REJECT = 2;
@@ -108,7 +108,8 @@ module ivm_regs
   localparam int CNT_COLLAPSE = 5;
   localparam int CNT_PIVOT = 6;
   localparam int CNT_SAT = 7;
-  localparam int CNT_SAT_ANT = 8;
+  localparam int CNT_SOLVE_SAT = 8;
+  localparam int CNT_SAT_ANT = 9;
   localparam int CNT_SAT_LANE = CNT_SAT_ANT + MAX_ANT_PORT;
   localparam int NUM_CNT = CNT_SAT_LANE + NUM_LANE;
   localparam int INC_W = 6;
@@ -585,6 +586,7 @@ module ivm_regs
     increment[CNT_COLLAPSE]  = inc_t'(engine_q.collapsed_layers);
     increment[CNT_PIVOT]     = inc_t'(engine_q.pivot_hits);
     increment[CNT_SAT]       = sat_total;
+    increment[CNT_SOLVE_SAT] = inc_t'(engine_q.solve_sat);
     for (int port = 0; port < MAX_ANT_PORT; port++) begin
       increment[CNT_SAT_ANT+port] = inc_t'(apply_q.sat_ant[port]);
     end

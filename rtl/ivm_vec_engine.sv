@@ -209,6 +209,7 @@ module ivm_vec_engine
   logic [LANES-1:0][     PROD_W-1:0] lane_prod_im;
   logic [LANES-1:0][VEC_POWER_W-1:0] lane_power;
   logic [LANES-1:0][  ELEM_IQ_W-1:0] lane_value;
+  logic [LANES-1:0]                  lane_sat;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     ivm_vec_lane u_lane (
@@ -234,7 +235,8 @@ module ivm_vec_engine
         .prod_im_o        (lane_prod_im[lane]),
         .power_o          (lane_power[lane]),
         .value_o          (lane_value[lane]),
-        .write_o          (lane_write[lane])
+        .write_o          (lane_write[lane]),
+        .sat_o            (lane_sat[lane])
     );
   end
 
@@ -295,6 +297,21 @@ module ivm_vec_engine
   end
 
   // --------------------------------------------------------------------------
+  // Saturation
+  // --------------------------------------------------------------------------
+
+  // The lane flags trail the write by a cycle, so the flag of the op joins it
+  // at STAGE_WRITE + 2, which is never later than STAGE_RESULT
+  logic sat_q[STAGE_WRITE+2:STAGE_RESULT];
+
+  always_ff @(posedge clk) begin
+    sat_q[STAGE_WRITE+2] <= stage_q[STAGE_WRITE+1].valid && (|lane_sat);
+    for (int s = STAGE_WRITE + 3; s <= STAGE_RESULT; s++) begin
+      sat_q[s] <= sat_q[s-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Response
   // --------------------------------------------------------------------------
 
@@ -308,11 +325,16 @@ module ivm_vec_engine
     vop_rsp_o.dot_im    = VEC_DOT_W'(sum_im);
     vop_rsp_o.power_max = power_max;
     vop_rsp_o.data      = read_q[STAGE_RESULT];
+    vop_rsp_o.sat       = sat_q[STAGE_RESULT];
   end
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+
+  if (STAGE_RESULT < STAGE_WRITE + 2) begin : g_stage_check
+    $error("the saturation flag needs two stages after the write");
+  end
 
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset on purpose

@@ -34,7 +34,8 @@ module ivm_vec_lane
     output logic signed [     PROD_W-1:0] prod_im_o,
     output logic        [VEC_POWER_W-1:0] power_o,
     output logic        [  ELEM_IQ_W-1:0] value_o,
-    output logic        [  ELEM_IQ_W-1:0] write_o
+    output logic        [  ELEM_IQ_W-1:0] write_o,
+    output logic                          sat_o
 );
 
   localparam int ROUND_W = PROD_W + 1;
@@ -54,6 +55,10 @@ module ivm_vec_lane
 
   assign a = iq_t'(a_i);
   assign b = iq_t'(b_i);
+
+  function automatic logic clipped(logic signed [DIFF_W-1:0] value);
+    return (value > DIFF_W'((1 << (VEC_ELEM_W - 1)) - 1)) || (value < -DIFF_W'(1 << (VEC_ELEM_W - 1)));
+  endfunction
 
   function automatic elem_t saturate(logic signed [DIFF_W-1:0] value);
     localparam logic signed [DIFF_W-1:0] HIGH = DIFF_W'((1 << (VEC_ELEM_W - 1)) - 1);
@@ -185,26 +190,37 @@ module ivm_vec_lane
 
   logic signed [ROUND_W-1:0] rounded_re;
   logic signed [ROUND_W-1:0] rounded_im;
+  logic signed [ DIFF_W-1:0] wide_re;
+  logic signed [ DIFF_W-1:0] wide_im;
   elem_t                     result_re;
   elem_t                     result_im;
+  logic                      sat_q;
 
   assign rounded_re = big_shift_q ? ROUND_W'(0) : prod_re_q >>> shift_q;
   assign rounded_im = big_shift_q ? ROUND_W'(0) : prod_im_q >>> shift_q;
 
   always_comb begin
+    wide_re = DIFF_W'(value4.re);
+    wide_im = DIFF_W'(value4.im);
     if (out_update_i) begin
-      result_re = saturate(DIFF_W'(value4.re) - DIFF_W'(rounded_re));
-      result_im = saturate(DIFF_W'(value4.im) - DIFF_W'(rounded_im));
+      wide_re = DIFF_W'(value4.re) - DIFF_W'(rounded_re);
+      wide_im = DIFF_W'(value4.im) - DIFF_W'(rounded_im);
     end else if (out_scale_i) begin
-      result_re = saturate(DIFF_W'(rounded_re));
-      result_im = saturate(DIFF_W'(rounded_im));
-    end else begin
-      result_re = value4.re;
-      result_im = value4.im;
+      wide_re = DIFF_W'(rounded_re);
+      wide_im = DIFF_W'(rounded_im);
     end
+    result_re = saturate(wide_re);
+    result_im = saturate(wide_im);
   end
 
   // Written into the row file at the end of this stage, without a register
   assign write_o = {result_im, result_re};
+
+  // Saturation flag, a cycle behind the write
+  always_ff @(posedge clk) begin
+    sat_q <= (out_update_i || out_scale_i) && (clipped(wide_re) || clipped(wide_im));
+  end
+
+  assign sat_o = sat_q;
 
 endmodule

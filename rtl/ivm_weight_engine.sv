@@ -593,6 +593,7 @@ module ivm_weight_engine
       status_o.rank_drops       <= orth_done ? orth_drops : '0;
       status_o.collapsed_layers <= collapsed_count;
       status_o.pivot_hits       <= (LAYER_W + 2)'(pivot_hits);
+      status_o.solve_sat        <= solve_vop_rsp.valid && solve_vop_rsp.sat;
     end
   end
 

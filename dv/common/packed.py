@@ -393,6 +393,7 @@ VOP_RSP = Layout("ivm_vop_rsp_t", [
     ("dot_im",    VEC_DOT_W),
     ("power_max", VEC_POWER_W),
     ("data",      VEC_DATA_W),
+    ("sat",       1),
 ])
 
 VOP_NAMES = ["VOP_DOT", "VOP_UPDATE", "VOP_SCALE", "VOP_POWER", "VOP_WRITE", "VOP_READ",
@@ -414,6 +415,7 @@ ENGINE_STATUS = Layout("ivm_engine_status_t", [
     ("rank_drops",       NULL_W + 1),
     ("collapsed_layers", LAYER_W + 1),
     ("pivot_hits",       LAYER_W + 2),
+    ("solve_sat",        1),
 ])
 
 DIR_DL = 0

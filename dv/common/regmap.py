@@ -69,6 +69,7 @@ _TABLE = [
     Register("CNT_LAYER_COLLAPSE",  0x060, RC,  0, _fields(VALUE=(0, 32))),
     Register("CNT_PIVOT_FLOOR",     0x064, RC,  0, _fields(VALUE=(0, 32))),
     Register("CNT_SATURATION",      0x068, RC,  0, _fields(VALUE=(0, 32))),
+    Register("CNT_SOLVE_SAT",       0x06C, RC,  0, _fields(VALUE=(0, 32))),
     Register("PM_CTRL",             0x070, RW,  0x2, _fields(FORCE_ON=(0, 1), FREEZE=(1, 1))),
     Register("PM_WINDOW",           0x074, RO,  0, _fields(VALUE=(0, 32))),
     Register("PM_CLEAR",            0x078, WO,  0, {}),

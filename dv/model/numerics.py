@@ -191,6 +191,7 @@ class VectorEngine:
         self.im = np.zeros((num_row, num_ant), dtype=np.int64)
         self.acc = np.zeros(num_ant, dtype=np.int64)
         self.trace = None
+        self.saturated = 0
 
     def log(self, *entry):
         if self.trace is not None:
@@ -210,19 +211,24 @@ class VectorEngine:
         dot_im = int(np.sum(a_im * b_re - a_re * b_im))
         return dot_re, dot_im
 
+    def write_saturated(self, row_b, wide_re, wide_im):
+        """Row write through the 18-bit lane saturation; True when a lane clipped."""
+        new_re, new_im = sat(wide_re, VEC_ELEM_W), sat(wide_im, VEC_ELEM_W)
+        clipped = bool(np.any(new_re != wide_re) or np.any(new_im != wide_im))
+        self.saturated += int(clipped)
+        self.re[row_b], self.im[row_b] = new_re, new_im
+        return clipped
+
     def update(self, row_a, row_b, coef_re, coef_im, shift):
         self.log("VOP_UPDATE", row_a, row_b, coef_re, coef_im, shift)
         prod_re, prod_im = cmul(coef_re, coef_im, self.re[row_a], self.im[row_a])
-        new_re = sat(self.re[row_b] - rnd(prod_re, shift), VEC_ELEM_W)
-        new_im = sat(self.im[row_b] - rnd(prod_im, shift), VEC_ELEM_W)
-        self.re[row_b], self.im[row_b] = new_re, new_im
+        return self.write_saturated(row_b, self.re[row_b] - rnd(prod_re, shift),
+                                    self.im[row_b] - rnd(prod_im, shift))
 
     def scale(self, row_a, row_b, coef_re, coef_im, shift):
         self.log("VOP_SCALE", row_a, row_b, coef_re, coef_im, shift)
         prod_re, prod_im = cmul(coef_re, coef_im, self.re[row_a], self.im[row_a])
-        new_re = sat(rnd(prod_re, shift), VEC_ELEM_W)
-        new_im = sat(rnd(prod_im, shift), VEC_ELEM_W)
-        self.re[row_b], self.im[row_b] = new_re, new_im
+        return self.write_saturated(row_b, rnd(prod_re, shift), rnd(prod_im, shift))
 
     def power(self, row_a, first):
         lane_power = self.re[row_a] ** 2 + self.im[row_a] ** 2
@@ -252,13 +258,13 @@ class VectorEngine:
             dot_re, dot_im = self.dot(row_a, row_b)
             return {"dot_re": dot_re, "dot_im": dot_im}
         if op == "VOP_UPDATE":
-            self.update(row_a, row_b, coef_re, coef_im, shift)
-        elif op == "VOP_SCALE":
-            self.scale(row_a, row_b, coef_re, coef_im, shift)
-        elif op == "VOP_POWER":
+            return {"sat": int(self.update(row_a, row_b, coef_re, coef_im, shift))}
+        if op == "VOP_SCALE":
+            return {"sat": int(self.scale(row_a, row_b, coef_re, coef_im, shift))}
+        if op == "VOP_POWER":
             power_max = self.power(row_a, first)
             return {"power_max": power_max} if last else {}
-        elif op == "VOP_WRITE":
+        if op == "VOP_WRITE":
             self.write(row_b, quarter, data)
         elif op == "VOP_READ":
             return {"data": self.read(row_a, quarter)}
@@ -488,6 +494,7 @@ class GroupResult:
     error: list
     collapsed: list
     pivot_hits: int
+    solve_sat: int = 0
     alpha: int = 0
     sigma2: int = 0
     gram: list = None
@@ -549,7 +556,7 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
         dl_re=dl_re, dl_im=dl_im, ul_re=ul_re, ul_im=ul_im,
         dl_exp=dl_exp, ul_exp=ul_exp, gain=gain, error=error,
         collapsed=collapsed, pivot_hits=dl_factor.hits + ul_factor.hits,
-        alpha=alpha, sigma2=sigma2, gram=gram,
+        solve_sat=engine.saturated, alpha=alpha, sigma2=sigma2, gram=gram,
         dl_factor=dl_factor, ul_factor=ul_factor,
         detail={"dl_shifts": dl_shifts, "ul_shifts": ul_shifts,
                 "layer_power": layer_power, "dl_pmax": dl_pmax, "cb": cb,
@@ -605,6 +612,7 @@ class GroupWeights:
     gain: list = field(default_factory=lambda: [0] * 16)
     error: list = field(default_factory=lambda: [0] * 16)
     pivot_hits: int = 0
+    solve_sat: int = 0
     group_exp: int = 0
     result: GroupResult = None
 
@@ -653,7 +661,8 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
         ul_words=weight_words(result.ul_re, result.ul_im),
         dl_exp=result.dl_exp, ul_exp=list(result.ul_exp) + [0] * (16 - len(users)),
         collapsed=result.collapsed_mask(), gain=gain, error=error,
-        pivot_hits=result.pivot_hits, group_exp=group_exp, result=result)
+        pivot_hits=result.pivot_hits, solve_sat=result.solve_sat, group_exp=group_exp,
+        result=result)
     weights.rank = 0 if nulled is None else nulled.rank
     return weights
 

@@ -63,6 +63,7 @@ class EngineBench:
         self.side_writes = []
         self.side_cycles = []
         self.pivot_hits = 0
+        self.solve_sat = 0
         self.collapsed = 0
         self.errors = []
         self.cycle = 0
@@ -151,6 +152,7 @@ class EngineBench:
             self.side_cycles.append(self.cycle)
         status = ENGINE_STATUS.unpack(dut.status_o.value)
         self.pivot_hits += status["pivot_hits"]
+        self.solve_sat += status["solve_sat"]
         if self.request and int(dut.group_rsp_o.value) & 1:
             self.request = None
             self.taken += 1
@@ -182,6 +184,7 @@ class EngineBench:
         self.side_writes = []
         self.side_cycles = []
         self.pivot_hits = 0
+        self.solve_sat = 0
         self.errors = []
 
     async def run(self, cases, limit=40000, gap_chance=0.0):
@@ -213,7 +216,7 @@ class EngineBench:
         await ClockCycles(self.dut.clk, 20)
 
     def check(self, cases, ctrl):
-        want_words, want_sides, want_hits = [], [], 0
+        want_words, want_sides, want_hits, want_sat = [], [], 0, 0
         for case in cases:
             weights = case.expected(ctrl["pivot_floor"], ctrl["dl_power_limit"],
                                     rank_threshold=ctrl["rank_threshold"],
@@ -222,11 +225,14 @@ class EngineBench:
             want_words += words
             want_sides.append(side)
             want_hits += weights.pivot_hits
+            want_sat += weights.solve_sat
         errors = list(self.errors)
         errors += compare_writes(self.ws_writes, want_words, self.side_writes, want_sides,
                                  [case.label for case in cases])
         if self.pivot_hits != want_hits:
             errors.append(f"status pivot_hits summed to {self.pivot_hits}, expected {want_hits}")
+        if self.solve_sat != want_sat:
+            errors.append(f"status solve_sat summed to {self.solve_sat}, expected {want_sat}")
         for line in errors[:12]:
             self.dut._log.error(line)
         assert not errors, f"{len(errors)} mismatches against the model, first: {errors[0]}"

@@ -102,6 +102,8 @@ def response_errors(expected, response):
         errors.append(f"power_max {response['power_max']}, expected {expected['power_max']}")
     if "data" in expected and response["data"] != expected["data"]:
         errors.append("read data differs")
+    if response["sat"] != expected.get("sat", 0):
+        errors.append(f"sat {response['sat']}, expected {expected.get('sat', 0)}")
     return errors
 
 

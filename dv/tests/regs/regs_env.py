@@ -47,6 +47,7 @@ SPEC_REGS = {
     "CNT_LAYER_COLLAPSE": (0x060, "RC", 0, 0),
     "CNT_PIVOT_FLOOR": (0x064, "RC", 0, 0),
     "CNT_SATURATION": (0x068, "RC", 0, 0),
+    "CNT_SOLVE_SAT": (0x06C, "RC", 0, 0),
     "DESC_PUSH": (0x240, "WO", 0, 0),
     "DESC_LEVEL": (0x244, "RO", 0, 0),
 }
@@ -59,7 +60,7 @@ for _w in range(16):
     SPEC_REGS[f"DESC_DATA({_w})"] = (0x200 + 4 * _w, "RW", 0, 0xFFFF_FFFF)
 
 # Offsets that the map leaves out, answered SLVERR
-UNMAPPED = [0x02C, 0x038, 0x03C, 0x04C, 0x06C, 0x0FC, 0x120, 0x13C,
+UNMAPPED = [0x02C, 0x038, 0x03C, 0x04C, 0x0FC, 0x120, 0x13C,
             0x1C0, 0x1FC, 0x248, 0x300, 0xFFC]
 
 # Field macros of the register header and their values from the same
@@ -167,7 +168,8 @@ SEQ_FIELDS = ERR_FIELDS + [
     ("bank_slot0", 8), ("dl_bank_valid", 1), ("dl_bank", 1), ("ul_bank_valid", 1),
     ("ul_bank", 1), ("dl_slot", 8), ("ul_slot", 8)]
 INGEST_FIELDS = ERR_FIELDS + [("malformed", 1)]
-ENGINE_FIELDS = [("busy", 1), ("rank_drops", 4), ("collapsed_layers", 5), ("pivot_hits", 6)]
+ENGINE_FIELDS = [("busy", 1), ("rank_drops", 4), ("collapsed_layers", 5), ("pivot_hits", 6),
+                 ("solve_sat", 1)]
 APPLY_FIELDS = ERR_FIELDS + [("sat_ant", 8), ("sat_layer", 16), ("sinr_valid", 1),
                              ("sinr", 128)]
 PUSH_RSP_FIELDS = [("ready", 1), ("level", 5)]

@@ -31,7 +31,8 @@ TIMEOUT_US = 400
 
 def counter_names():
     names = ["ERR_COUNT", "CNT_LATE_JOB", "CNT_DESC_REJECT", "CNT_GROUP_MALFORMED",
-             "CNT_RANK_DROP", "CNT_LAYER_COLLAPSE", "CNT_PIVOT_FLOOR", "CNT_SATURATION"]
+             "CNT_RANK_DROP", "CNT_LAYER_COLLAPSE", "CNT_PIVOT_FLOOR", "CNT_SATURATION",
+             "CNT_SOLVE_SAT"]
     names += [f"SAT_ANT({p})" for p in range(8)]
     names += [f"SAT_LANE({i})" for i in range(16)]
     return names
@@ -288,7 +289,7 @@ async def counters(dut):
         seq = dict(late_job=rng.getrandbits(1), desc_reject=rng.getrandbits(1))
         ingest = dict(malformed=rng.getrandbits(1))
         engine = dict(rank_drops=rng.randrange(9), collapsed_layers=rng.randrange(17),
-                      pivot_hits=rng.randrange(33))
+                      pivot_hits=rng.randrange(33), solve_sat=rng.getrandbits(1))
         apply = dict(sat_ant=rng.getrandbits(8), sat_layer=rng.getrandbits(16))
         await env.pulse(seq=seq, ingest=ingest, engine=engine, apply=apply)
         expected["CNT_LATE_JOB"] += seq["late_job"]
@@ -297,6 +298,7 @@ async def counters(dut):
         expected["CNT_RANK_DROP"] += engine["rank_drops"]
         expected["CNT_LAYER_COLLAPSE"] += engine["collapsed_layers"]
         expected["CNT_PIVOT_FLOOR"] += engine["pivot_hits"]
+        expected["CNT_SOLVE_SAT"] += engine["solve_sat"]
         expected["CNT_SATURATION"] += (bin(apply["sat_ant"]).count("1")
                                        + bin(apply["sat_layer"]).count("1"))
         for port in range(8):
