@@ -170,6 +170,9 @@ The rules below complete the table.
 * ``first`` and ``last`` matter only to ``VOP_POWER``. ``coef_re``,
   ``coef_im`` and ``shift`` matter only to ``VOP_UPDATE`` and
   ``VOP_SCALE``.
+* The response of ``VOP_UPDATE`` and ``VOP_SCALE`` carries ``sat``, set when
+  ``sat`` of the table changed the real or imaginary part of any lane. It is
+  zero for every other operation.
 * Every accepted request (``valid`` and ``ready`` high in one cycle) gives
   exactly one response with its ``tag`` and ``op``, and responses return in
   request order. A response of an operation that writes a row is given no
@@ -292,13 +295,27 @@ both sets for each finished group.
 7. Triangular Solves
 ====================
 
-Both sets run the same two substitutions on their own working rows ``R_k``
+Both sets run the same four steps on their own working rows ``R_k``
 (``ROW_DL + k`` or ``ROW_UL + k``), with ``L``, ``y``, ``k``, ``sh`` and
-``kmin`` of that set. First ``R_k`` is set to ``2 h_k`` by ``VOP_SCALE``
-with ``a`` the own row of layer ``k``, ``c = (2, 0)`` and ``s = 0``. The
-factor of 2 gives the forward partial sums one more bit of the lane, because
-their rounding at the scale of ``h`` limits the weights of weak layers. The
-shifts are the following.
+``kmin`` of that set: a prescale, the forward substitution, a headroom shift
+and the backward substitution. Every step is a ``VOP_SCALE`` or
+``VOP_UPDATE`` on whole rows, so each lane (antenna) is solved on its own.
+
+7.1 Prescale
+------------
+
+``D`` is the largest diagonal entry of ``A`` of the set (section 6.1), before
+the block normalization. The prescale exponent is
+``pre = floor((33 - bitlen(D)) / 2)``. It equals ``-sh/2`` when ``bitlen(D)``
+is odd and ``-sh/2 - 1`` when it is even, and it keeps ``2^pre sqrt(D)`` below
+``2^16.5``. ``R_k`` is set to ``h_k 2^pre`` by ``VOP_SCALE`` with ``a`` the
+own row of layer ``k``. The coefficient is ``c = (2^pre, 0)`` with ``s = 0``
+for ``pre >= 0``, and ``c = (1, 0)`` with ``s = -pre`` otherwise.
+
+7.2 Substitutions
+-----------------
+
+The shifts of a set are listed below.
 
 .. list-table:: Solve shifts
    :header-rows: 1
@@ -306,15 +323,20 @@ shifts are the following.
    * - Shift
      - Value
    * - forward scale of row ``j``
-     - ``fs_j = max(k_j + sh/2 + 3, 0)``
+     - ``fs_j = k_j + sh/2 + pre``
    * - forward update
-     - ``fu = 13 - sh/2``
+     - ``fu = 16 - pre - sh/2``
+   * - headroom
+     - ``hs = 4``
    * - backward exponent
      - ``Fb = max(14 + kmin, 16) - sh/2``
    * - backward scale of row ``j``
-     - ``bs_j = 30 - sh/2 + k_j - Fb``
+     - ``bs_j = 28 - sh/2 + k_j - Fb``
    * - backward update
-     - ``bu = Fb - 14 + sh/2``
+     - ``bu = Fb - 12 + sh/2``
+
+``fs_j`` is never negative, because ``sh/2 + pre`` is 0 or -1 and ``k_j`` is
+at least 1.
 
 Forward substitution solves ``Ln Y = h`` with ``Ln Ln^H = An``. For ``j``
 from 0 to ``K - 1``:
@@ -323,8 +345,9 @@ from 0 to ``K - 1``:
 2. For every ``i > j``, ``VOP_UPDATE`` with ``a = R_j``, ``b = R_i``,
    ``c = L[i][j]`` and ``s = fu``.
 
-``R_k`` then holds ``Y_k 2^(14 - sh/2)``, and every lane is below ``2^14`` in
-exact arithmetic.
+``R_k`` then holds ``Y_k 2^(16 - sh/2)``. Every ``R_k`` is then scaled in
+place by ``VOP_SCALE`` with ``c = (1, 0)`` and ``s = hs``, so that it holds
+``Y_k 2^(12 - sh/2)``.
 
 Backward substitution solves ``Ln^H X = Y``. For ``j`` from ``K - 1`` down to
 0:
@@ -333,17 +356,7 @@ Backward substitution solves ``Ln^H X = Y``. For ``j`` from ``K - 1`` down to
 2. For every ``i < j``, ``VOP_UPDATE`` with ``a = R_j``, ``b = R_i``,
    ``c = conj(L[j][i])`` and ``s = bu``.
 
-``R_k`` then holds ``T_k = X_k 2^Fb``, with ``X = An^-1 h``. The bound
-``|X[k][a]| <= 2^(sh/2) / sqrt(lambda_min(An))`` and the smallest pivot put
-typical lanes near ``2^12``.
-
-The forward rows are scaled to stay a factor of 8 inside the lane range
-because of the backward pass. Until row ``i`` is scaled, it holds a partial
-sum in the units of ``Y``, which ends at ``L[i][i] X_i``. On an
-ill-conditioned matrix this sum can exceed the bound on ``Y`` by more than a
-factor of two, because the smallest eigenvalue of ``An`` can lie well below
-the smallest pivot. With ``Y`` below ``2^14`` the partial sums have a factor
-of 8 of headroom before ``VOP_UPDATE`` saturates them.
+``R_k`` then holds ``T_k = X_k 2^Fb``, with ``X = An^-1 h``.
 
 The updates of one step may be issued in any order, because they write
 different rows. ``ivm_solve`` interleaves the operations of the two sets and
@@ -353,6 +366,70 @@ own operations in this order and the sums of a power sweep are exact. The
 power accumulators of section 3 are shared, so the downlink sweep of section 8
 runs from its ``first`` to its ``last`` request with no other ``VOP_POWER``
 request between them, and each uplink request of section 9 stands alone.
+
+7.3 Lane bounds
+---------------
+
+The factor represents ``An' = Ln Ln^H``, which is ``An`` plus a non-negative
+diagonal from the floor hits. Because ``An' - h h^H 2^-sh`` is positive
+semidefinite, the column ``Yh_a = Y_a 2^(-sh/2)`` of one lane ``a`` satisfies
+``|Yh_a|^2 = h_a^H An'^-1 h_a 2^-sh <= 1``. The bounds below follow for every
+lane, in exact arithmetic on the computed factor.
+
+.. list-table:: Lane bounds of the solve
+   :header-rows: 1
+
+   * - Value
+     - Bound
+     - Limit kept
+   * - prescaled rows ``h_k 2^pre``
+     - ``|h_k[a]| <= sqrt(G[k][k]) <= sqrt(D)``
+     - below ``2^16.5``, for every channel
+   * - forward partial sums of row ``i``
+     - the partial sum is ``2^pre sum_{m=j..i} Ln[i][m] Y_m[a]``, at most
+       ``2^pre sqrt(An'[i][i] 2^sh) |Yh_a|``
+     - below ``2^16.7`` for every channel, with a floor of at most
+       ``2^30``
+   * - forward rows
+     - ``|Yh_k[a]| <= 1``
+     - ``2^16`` before and ``2^12`` after the headroom shift, for every
+       channel
+   * - backward partial sums of row ``i``
+     - with ``v`` column ``i`` of ``Ln`` cut to rows ``i`` to ``j - 1``,
+       the sum is ``v^H X_a`` and
+       ``|v^H X_a|^2 <= v^H An'^-1 v <= 1 + cond(An')``, in units of ``Y``
+     - ``2^12 sqrt(1 + cond(An'))``, below ``2^17`` for
+       ``cond(An') < 1023``
+   * - backward rows
+     - ``|T_k[a]| <= 2^15 sqrt(d_min [An'^-1]_kk) |Yh_a|``
+     - below ``2^17`` while ``d_min [An'^-1]_kk < 16``
+
+The partial sums after ``j`` forward columns follow from
+``h_i = sum_{m<=i} Ln[i][m] Y_m`` and the Cauchy-Schwarz inequality. For the
+backward sums, ``Ln^-1 v`` is ``e_i`` followed by ``-Ln22^-1 Ln21 e_i``, where
+``Ln22`` is the factor of the Schur complement, whose smallest eigenvalue is
+at least that of ``An'``. Without floor hits ``cond(An')`` is at most that of
+``G``, because the regularization only lowers it. Every channel of the class
+of section 12 (``cond(h) < 30``, so ``cond(G) < 900``) therefore keeps every
+lane of the prescale, both substitutions and their partial sums inside 18
+bits. The backward rows exceed the bound only
+where the smallest pivot ``d_min`` lies far above the smallest eigenvalue and
+one antenna carries most of the weak direction (``|Yh_a|`` near 1).
+
+The margins cover the rounding of the steps, a few units of the last place
+per operation. Outside the class the bounds are not met. An unregularized set
+that is singular to within the rounding of its factor can also break
+``|Yh_a| <= 1``, because ``An'`` then no longer dominates ``h h^H``.
+
+7.4 Saturation count
+--------------------
+
+Every ``VOP_SCALE`` and ``VOP_UPDATE`` response carries ``sat``, set when the
+result clipped a lane part of the written row (section 3). The weight engine
+reports each solve response with ``sat`` set in its status, and
+``CNT_SOLVE_SAT`` counts them (Ivinghoe-MIMO Interface Specification,
+section 3). The count of a group includes the downlink normalization and the
+common factor of section 8, which cannot clip.
 
 8. Downlink Weights
 ===================
@@ -549,10 +626,11 @@ channel. The error of the fixed-point path has the sources listed below.
        grows with the condition number of ``G + r I``
    * - forward partial sums and rows (18-bit lanes)
      - 7
-     - partial sums at the scale of ``2 h``, finished rows below ``2^14``
+     - partial sums at the scale of ``h 2^pre``, below ``2^16.7``, finished
+       rows ``Y 2^16``
    * - backward partial sums and rows (18-bit lanes)
      - 7
-     - partial sums in the units of ``Y`` with a factor of 8 of headroom,
+     - partial sums at ``Y 2^12`` with ``sqrt(1 + cond)`` of headroom,
        finished rows set by the smallest pivot through ``Fb``
    * - downlink weights (12 bits)
      - 8
@@ -569,6 +647,30 @@ from 0 to 30 dB SNR. The uplink is checked at 20 dB SNR with layer power
 spreads up to 20 dB, the spread being applied to natural draws. A layer whose
 pivot lies close to the floor has few significant bits in its weights. A
 bit-accurate model of this document must match the RTL exactly.
+
+The error terms are measured in the transaction model by
+``dv/tests/engine/test_error_terms.py`` on the 24 groups with one weak
+direction at condition number 29 and no nulls of ``make accuracy``. Each
+figure keeps the stages up to the one named in fixed point and the rest in
+float64, and gives the worst uplink SINR difference from float64.
+
+.. list-table:: Uplink error by stage, one weak direction
+   :header-rows: 1
+
+   * - Fixed point up to
+     - SINR difference
+   * - block normalization (section 6.1)
+     - below 0.001 dB
+   * - factor entries, pivots and reciprocal square roots (sections 5, 6.2)
+     - 0.067 dB
+   * - substitutions (section 7)
+     - 0.270 dB
+   * - 12-bit weights with their layer exponents (section 9)
+     - 0.281 dB
+
+No pivot of these groups reaches the floor. The substitutions add the largest
+term, through the rounding of the forward partial sums at the scale of
+``h 2^pre``.
 
 13. Neighbor Basis
 ==================

@@ -142,6 +142,7 @@ module ivm_chol
   gram_meta_t                          meta_q;
   logic       [NUM_SET-1:0][  A_W-1:0] diag_max_q;
   sh_t        [NUM_SET-1:0]            sh_q;
+  sh_t        [NUM_SET-1:0]            pre_q;
   k_t         [NUM_SET-1:0]            kmin_q;
   k_t         [NUM_SET-1:0]            kmin_next;
   logic       [NUM_SET-1:0][LAYER_W:0] hits_q;
@@ -155,16 +156,26 @@ module ivm_chol
   assign last_column = (col_q == last_row_q);
   assign chol_finish = (state_q == FAC_RUN) && column_done && last_column;
 
-  function automatic sh_t block_shift(logic [A_W-1:0] value);
-    int unsigned length;
+  function automatic int bit_length(logic [A_W-1:0] value);
+    int length;
     length = 0;
     for (int position = 0; position < A_W; position++) begin
       if (value[position]) begin
         length = position + 1;
       end
     end
-    length = length + (length & 1);
-    return sh_t'(int'(length) - PIVOT_W);
+    return length;
+  endfunction
+
+  function automatic sh_t block_shift(logic [A_W-1:0] value);
+    int length;
+    length = bit_length(value);
+    return sh_t'(length + (length & 1) - PIVOT_W);
+  endfunction
+
+  // Prescale of the solve rows, which keeps h 2^pre sqrt(D) below 2^16.5
+  function automatic sh_t prescale_shift(logic [A_W-1:0] value);
+    return sh_t'((33 - bit_length(value)) >>> 1);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,6 +188,7 @@ module ivm_chol
       meta_q      <= '0;
       diag_max_q  <= '0;
       sh_q        <= '0;
+      pre_q       <= '0;
       last_row_q  <= '0;
     end else begin
       unique case (state_q)
@@ -194,7 +206,8 @@ module ivm_chol
         end
         FAC_SHIFT: begin
           for (int set = 0; set < NUM_SET; set++) begin
-            sh_q[set] <= block_shift(diag_max_q[set]);
+            sh_q[set]  <= block_shift(diag_max_q[set]);
+            pre_q[set] <= prescale_shift(diag_max_q[set]);
           end
           state_q <= FAC_RUN;
         end
@@ -207,6 +220,7 @@ module ivm_chol
             out_info_q[out_slot_q].collapsed <= meta_q.collapsed;
             for (int set = 0; set < NUM_SET; set++) begin
               out_info_q[out_slot_q].set[set].sh   <= sh_q[set];
+              out_info_q[out_slot_q].set[set].pre  <= pre_q[set];
               out_info_q[out_slot_q].set[set].kmin <= kmin_next[set];
               out_info_q[out_slot_q].set[set].hits <= hits_q[set];
             end

@@ -43,6 +43,7 @@ package ivm_num_pkg;
   // Per set results besides L
   typedef struct packed {
     logic signed [SHIFT_SH_W-1:0] sh;
+    logic signed [SHIFT_SH_W-1:0] pre;
     logic [RSQRT_K_W-1:0]         kmin;
     logic [LAYER_W:0]             hits;
   } set_info_t;
@@ -89,6 +90,8 @@ package ivm_num_pkg;
 
   // Shifts of one set, fixed for the group
   typedef struct packed {
+    logic [VEC_ELEM_W-1:0]        prescale_coef;
+    logic [VEC_SHIFT_W-1:0]       prescale_shift;
     logic signed [SHIFT_SH_W-1:0] fwd_scale_offset;
     logic [VEC_SHIFT_W-1:0]       fwd_update;
     logic [VEC_SHIFT_W-1:0]       bwd_scale_base;
@@ -96,15 +99,16 @@ package ivm_num_pkg;
   } set_shift_t;
 
   // One vector engine operation of the solve program, before its coefficient
-  typedef enum logic [2:0] {
-    COEF_NONE       = 3'd0,
-    COEF_FWD_SCALE  = 3'd1,
-    COEF_FWD_UPDATE = 3'd2,
-    COEF_BWD_SCALE  = 3'd3,
-    COEF_BWD_UPDATE = 3'd4,
-    COEF_NORM       = 3'd5,
-    COEF_BETA       = 3'd6,
-    COEF_PRESCALE   = 3'd7
+  typedef enum logic [3:0] {
+    COEF_NONE       = 4'd0,
+    COEF_FWD_SCALE  = 4'd1,
+    COEF_FWD_UPDATE = 4'd2,
+    COEF_BWD_SCALE  = 4'd3,
+    COEF_BWD_UPDATE = 4'd4,
+    COEF_NORM       = 4'd5,
+    COEF_BETA       = 4'd6,
+    COEF_PRESCALE   = 4'd7,
+    COEF_RESCALE    = 4'd8
   } coef_kind_e;
 
   typedef struct packed {

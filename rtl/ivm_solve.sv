@@ -62,24 +62,26 @@ module ivm_solve
     return base + half;
   endfunction
 
-  // Forward rows sit this many bits below the lane range, so that the
-  // backward partial sums of an ill-conditioned set do not saturate
-  localparam int FWD_HEADROOM = 2;
+  // Forward rows hold Y 2^FWD_ROW_BITS. Before the backward pass every row
+  // is shifted down by BWD_HEADROOM, because the backward partial sums of an
+  // ill-conditioned set grow past the bound on Y.
+  localparam int FWD_ROW_BITS = 16;
+  localparam int BWD_HEADROOM = 4;
+  localparam int BWD_ROW_BITS = FWD_ROW_BITS - BWD_HEADROOM;
 
-  // The working rows start at twice the own rows, which lie below 2^15
-  localparam int PRESCALE_W = 1;
-  localparam int PRESCALE = 1 << PRESCALE_W;
-
-  function automatic set_shift_t set_shifts(logic signed [SHIFT_SH_W-1:0] sh, k_t kmin);
+  function automatic set_shift_t set_shifts(logic signed [SHIFT_SH_W-1:0] sh,
+                                            logic signed [SHIFT_SH_W-1:0] pre, k_t kmin);
     set_shift_t                    shifts;
     logic signed [ SHIFT_SH_W-1:0] half;
     logic        [VEC_SHIFT_W-1:0] base;
     half = sh >>> 1;
     base = (kmin > k_t'(2)) ? VEC_SHIFT_W'(14) + VEC_SHIFT_W'(kmin) : VEC_SHIFT_W'(16);
-    shifts.fwd_scale_offset = half + SHIFT_SH_W'(FWD_HEADROOM + PRESCALE_W);
-    shifts.fwd_update = VEC_SHIFT_W'(7'sd16 - SHIFT_SH_W'(FWD_HEADROOM + PRESCALE_W) - half);
-    shifts.bwd_scale_base = VEC_SHIFT_W'(32 - FWD_HEADROOM) - base;
-    shifts.bwd_update = base - VEC_SHIFT_W'(16 - FWD_HEADROOM);
+    shifts.prescale_coef = (pre > 0) ? VEC_ELEM_W'(1) << pre : VEC_ELEM_W'(1);
+    shifts.prescale_shift = (pre < 0) ? VEC_SHIFT_W'(-pre) : '0;
+    shifts.fwd_scale_offset = half + pre + SHIFT_SH_W'(16 - FWD_ROW_BITS);
+    shifts.fwd_update = VEC_SHIFT_W'(SHIFT_SH_W'(FWD_ROW_BITS) - pre - half);
+    shifts.bwd_scale_base = VEC_SHIFT_W'(16 + BWD_ROW_BITS) - base;
+    shifts.bwd_update = base - VEC_SHIFT_W'(BWD_ROW_BITS);
     return shifts;
   endfunction
 
@@ -227,7 +229,8 @@ module ivm_solve
         JOB_FACTOR: begin
           if (fac_valid) begin
             for (int set = 0; set < NUM_SET; set++) begin
-              shift_q[set] <= set_shifts(fac_info.set[set].sh, fac_info.set[set].kmin);
+              shift_q[set] <=
+                  set_shifts(fac_info.set[set].sh, fac_info.set[set].pre, fac_info.set[set].kmin);
             end
             hits_q      <= HITS_W'(fac_info.set[SET_DL].hits) + HITS_W'(fac_info.set[SET_UL].hits);
             job_state_q <= JOB_RUN;
@@ -614,7 +617,12 @@ module ivm_solve
         request.shift   = VEC_SHIFT_W'(16);
       end
       COEF_PRESCALE: begin
-        request.coef_re = VEC_ELEM_W'(PRESCALE);
+        request.coef_re = shift_q[r_step_q.set].prescale_coef;
+        request.shift   = shift_q[r_step_q.set].prescale_shift;
+      end
+      COEF_RESCALE: begin
+        request.coef_re = VEC_ELEM_W'(1);
+        request.shift   = VEC_SHIFT_W'(BWD_HEADROOM);
       end
       default: ;
     endcase

@@ -38,11 +38,12 @@ module ivm_solve_stream
   // downlink its power, the uplink its gain and its own lane peak
   localparam int LAST_FILL = UPLINK ? 2 : 1;
 
-  typedef enum logic [1:0] {
-    STEP_PRESCALE = 2'd0,
-    STEP_FWD      = 2'd1,
-    STEP_BWD      = 2'd2,
-    STEP_END      = 2'd3
+  typedef enum logic [2:0] {
+    STEP_PRESCALE = 3'd0,
+    STEP_FWD      = 3'd1,
+    STEP_RESCALE  = 3'd2,
+    STEP_BWD      = 3'd3,
+    STEP_END      = 3'd4
   } stream_phase_e;
 
   function automatic tri_addr_t lower_index(layer_t row, layer_t col);
@@ -100,6 +101,12 @@ module ivm_solve_stream
           step_o.coef = COEF_FWD_UPDATE;
           fac_addr_o  = lower_index(row_q, col_q);
         end
+      end
+      STEP_RESCALE: begin
+        step_o.op    = VOP_SCALE;
+        step_o.coef  = COEF_RESCALE;
+        step_o.row_a = work_row(row_q);
+        step_o.row_b = work_row(row_q);
       end
       STEP_BWD: begin
         step_o.row_a = work_row(col_q);
@@ -162,11 +169,18 @@ module ivm_solve_stream
           if (!last_row) begin
             row_q <= row_q + 1'b1;
           end else if (col_q == last_layer_i) begin
-            phase_q <= STEP_BWD;
-            row_q   <= last_layer_i;
+            phase_q <= STEP_RESCALE;
+            row_q   <= '0;
           end else begin
             col_q <= col_q + 1'b1;
             row_q <= col_q + 1'b1;
+          end
+        end
+        STEP_RESCALE: begin
+          if (last_row) begin
+            phase_q <= STEP_BWD;
+          end else begin
+            row_q <= row_q + 1'b1;
           end
         end
         STEP_BWD: begin

@@ -316,10 +316,16 @@ class Factor:
     hits: int
     kmin: int
     pivots: list = field(default_factory=list)
+    pre: int = 0
 
 
 def block_shift(max_diagonal):
     return 2 * ceil_half(bitlen(max_diagonal) - 34)
+
+
+def prescale_shift(max_diagonal):
+    """p with 2^p sqrt(D) below 2^16.5, so forward partial sums keep a lane bit spare."""
+    return (33 - bitlen(max_diagonal)) // 2
 
 
 def cholesky(gram, term, pivot_floor, collapsed=None):
@@ -329,7 +335,8 @@ def cholesky(gram, term, pivot_floor, collapsed=None):
         collapsed = [gram[k][k][0] == 0 for k in range(num_layer)]
 
     # Block normalization
-    sh = block_shift(max(gram[k][k][0] + term for k in range(num_layer)))
+    max_diagonal = max(gram[k][k][0] + term for k in range(num_layer))
+    sh = block_shift(max_diagonal)
     upper = [[None] * num_layer for _ in range(num_layer)]
     for k in range(num_layer):
         for j in range(k, num_layer):
@@ -363,27 +370,42 @@ def cholesky(gram, term, pivot_floor, collapsed=None):
 
     live = [k_list[k] for k in range(num_layer) if not collapsed[k]]
     kmin = min(live) if live else 17
-    return Factor(lower, y_list, k_list, sh, hits, kmin, pivots)
+    return Factor(lower, y_list, k_list, sh, hits, kmin, pivots, prescale_shift(max_diagonal))
 
 
 # ----------------------------------------------------------------------------
 # Triangular solves
 # ----------------------------------------------------------------------------
 
+# Forward rows hold Y 2^FWD_ROW_BITS, and the backward pass starts from
+# Y 2^(FWD_ROW_BITS - BWD_HEADROOM)
+FWD_ROW_BITS = 16
+BWD_HEADROOM = 4
+BWD_ROW_BITS = FWD_ROW_BITS - BWD_HEADROOM
+
+
+def prescale_coef(pre):
+    """Coefficient and shift of the VOP_SCALE that forms h 2^pre."""
+    return (1 << pre, 0) if pre >= 0 else (1, -pre)
+
+
 def solve_shifts(factor):
     half = factor.sh // 2
+    pre = factor.pre
     fb = max(14 + factor.kmin, 16) - half
     return {
-        "fs": [max(k_j + half + 3, 0) for k_j in factor.k],
-        "fu": 13 - half,
+        "pre": pre,
+        "fs": [k_j + half + pre + 16 - FWD_ROW_BITS for k_j in factor.k],
+        "fu": FWD_ROW_BITS - pre - half,
+        "rs": BWD_HEADROOM,
         "fb": fb,
-        "bs": [30 - half + k_j - fb for k_j in factor.k],
-        "bu": fb - 14 + half,
+        "bs": [16 + BWD_ROW_BITS - half + k_j - fb for k_j in factor.k],
+        "bu": fb - BWD_ROW_BITS + half,
     }
 
 
 def substitute(engine, rows, factor):
-    """Forward then backward substitution on the working rows, in place."""
+    """Forward substitution, headroom rescale and backward substitution, in place."""
     shifts = solve_shifts(factor)
     num_layer = len(rows)
     lower = factor.lower
@@ -393,6 +415,10 @@ def substitute(engine, rows, factor):
         engine.scale(rows[j], rows[j], factor.y[j], 0, shifts["fs"][j])
         for i in range(j + 1, num_layer):
             engine.update(rows[j], rows[i], lower[i][j][0], lower[i][j][1], shifts["fu"])
+
+    # Backward headroom
+    for j in range(num_layer):
+        engine.scale(rows[j], rows[j], 1, 0, shifts["rs"])
 
     # Backward
     for j in reversed(range(num_layer)):
@@ -538,10 +564,12 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
     dl_factor = cholesky(gram, alpha, pivot_floor, collapsed)
     ul_factor = cholesky(gram, sigma2, pivot_floor, collapsed)
 
-    # Solves on working rows at twice the own rows
+    # Solves on working rows at h 2^pre of their set
+    dl_coef, dl_shift = prescale_coef(dl_factor.pre)
+    ul_coef, ul_shift = prescale_coef(ul_factor.pre)
     for k in range(num_layer):
-        engine.scale(own_rows[k], dl_rows[k], 2, 0, 0)
-        engine.scale(own_rows[k], ul_rows[k], 2, 0, 0)
+        engine.scale(own_rows[k], dl_rows[k], dl_coef, 0, dl_shift)
+        engine.scale(own_rows[k], ul_rows[k], ul_coef, 0, ul_shift)
     dl_shifts = substitute(engine, dl_rows, dl_factor)
     ul_shifts = substitute(engine, ul_rows, ul_factor)
 

@@ -153,13 +153,15 @@ async def measure(dut, name):
     want_downlink, want_uplink = channel.reference(ctrl["dl_power_limit"])
     result = {"dl_error_db": error_db(downlink, want_downlink),
               "ul_error_db": error_db(uplink, want_uplink),
-              "cond": float(ref.condition_number(channel.own)), "mismatch": ""}
+              "cond": float(ref.condition_number(channel.own)), "solve_sat": run.solve_sat,
+              "mismatch": ""}
     try:
         run.check([channel.case], ctrl)
     except AssertionError as error:
         result["mismatch"] = str(error)
-    dut._log.info("%s: weight error %.1f dB downlink, %.1f dB uplink (cond %.1f), %s", name,
-                  result["dl_error_db"], result["ul_error_db"], result["cond"],
+    dut._log.info("%s: weight error %.1f dB downlink, %.1f dB uplink (cond %.1f), %d saturated "
+                  "solve operations, %s", name, result["dl_error_db"], result["ul_error_db"],
+                  result["cond"], result["solve_sat"],
                   result["mismatch"] or "bit-exact against the model")
 
     # Results go out before any assertion, so that pytest judges each channel alone
@@ -191,19 +193,6 @@ async def saturation_backward(dut):
 # pytest
 # ----------------------------------------------------------------------------
 
-# Channels that are bit-exact against the model and miss the float64 target.
-# The lane values are those of the model before the 18-bit saturation.
-SECTION = "Ivinghoe-MIMO Numerics Specification, section 7"
-KNOWN_MISSES = {
-    "prescale": f"weight error -36.7 dB downlink, -20.9 dB uplink, because the prescale "
-                f"R_0 = 2 h_0 of the projected row saturates lane 0 at 144,178 ({SECTION})",
-    "forward":  f"weight error -35.5 dB downlink, -21.2 dB uplink, because the forward "
-                f"substitution update of R_1 saturates at 144,182 ({SECTION})",
-    "backward": f"weight error -23.0 dB downlink, -12.8 dB uplink, because the backward "
-                f"substitution update of R_0 saturates at -195,553 ({SECTION})",
-}
-
-
 @pytest.fixture(scope="module")
 def measured():
     out = runner.BUILD / "sim" / "saturation_cases.json"
@@ -218,16 +207,12 @@ def measured():
     return json.loads(out.read_text())
 
 
-def channel_params():
-    return [pytest.param(name, marks=[pytest.mark.xfail(strict=True, reason=KNOWN_MISSES[name])]
-                         if name in KNOWN_MISSES else []) for name in CHANNELS]
-
-
-@pytest.mark.parametrize("name", channel_params())
+@pytest.mark.parametrize("name", list(CHANNELS))
 def test_saturation(measured, name):
     assert name in measured, f"no result for channel {name}"
     result = measured[name]
     assert not result["mismatch"], result["mismatch"]
+    assert result["solve_sat"] == 0, f"{name}: {result['solve_sat']} saturated solve operations"
     worst = max(result["dl_error_db"], result["ul_error_db"])
     assert worst <= WEIGHT_ERROR_DB, (
         f"{name}: weight error {result['dl_error_db']:.1f} dB downlink, "
