@@ -78,6 +78,8 @@ test-full-slot:
 
 accuracy:
 	IVM_SWEEP=full $(PYTHON) -m pytest -q -ra dv/tests/engine/test_accuracy.py
+	@echo "accuracy: reported points outside the stated class"
+	@cat $(BUILD)/sim/accuracy_full_reported.txt
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design

@@ -47,9 +47,10 @@ SHAPES = {"natural": (None, False), "10": (10.0, False), "20": (20.0, False),
           "29": (29.0, False), "29weak": (29.0, True)}
 SWEEPS = {
     "ci": {"conds": ["natural", "29", "29weak"], "dl_snrs": [0.0, 20.0, 30.0],
-           "spreads": [10.0, 20.0], "nulls": [0], "seeds": [0, 1]},
+           "spreads": [10.0, 20.0], "nulls": [0], "seeds": [0, 1], "reported": []},
     "full": {"conds": list(SHAPES), "dl_snrs": [0.0, 10.0, 20.0, 30.0],
-             "spreads": [10.0, 20.0], "nulls": [0, 8], "seeds": list(range(6))},
+             "spreads": [10.0, 20.0], "nulls": [0, 8], "seeds": list(range(6)),
+             "reported": [("20", 20.0), ("29", 20.0)]},
 }
 LEVEL = os.environ.get("IVM_SWEEP", "ci")
 
@@ -59,17 +60,25 @@ LEVEL = os.environ.get("IVM_SWEEP", "ci")
 # ----------------------------------------------------------------------------
 
 def sweep_points(level):
-    """Equal-power groups over condition and downlink SNR, then spreads on natural draws."""
+    """Equal-power groups over condition and downlink SNR, then spreads on natural draws.
+
+    The reported points put a layer power spread on a shaped channel. They lie
+    outside the class that the targets cover, so their figures are reported
+    and not asserted.
+    """
     sweep = SWEEPS[level]
     points = []
     for nulls in sweep["nulls"]:
         for seed, cond, snr in itertools.product(sweep["seeds"], sweep["conds"],
                                                  sweep["dl_snrs"]):
             points.append({"cond": cond, "dl_snr": snr, "spread": 0.0, "nulls": nulls,
-                           "seed": seed})
+                           "seed": seed, "reported": False})
         for seed, spread in itertools.product(sweep["seeds"], sweep["spreads"]):
             points.append({"cond": "natural", "dl_snr": sweep["dl_snrs"][-1],
-                           "spread": spread, "nulls": nulls, "seed": seed})
+                           "spread": spread, "nulls": nulls, "seed": seed, "reported": False})
+        for seed, (cond, spread) in itertools.product(sweep["seeds"], sweep["reported"]):
+            points.append({"cond": cond, "dl_snr": sweep["dl_snrs"][-1], "spread": spread,
+                           "nulls": nulls, "seed": seed, "reported": True})
     return points
 
 
@@ -89,6 +98,8 @@ def buckets(level, name, spread_zero=False, nulled=False):
     names = []
     for point in sweep_points(level):
         if spread_zero and point["spread"] != 0.0 or nulled and not point["nulls"]:
+            continue
+        if point["reported"]:
             continue
         if name(point) not in names:
             names.append(name(point))
@@ -265,16 +276,7 @@ async def accuracy_sweep(dut):
 # ----------------------------------------------------------------------------
 
 # Buckets that miss their target, with the worst case that this module measured
-KNOWN_MISSES = {
-    "ci": {
-        ("ul", "cond29weak-spread0-null0"): "uplink SINR 0.306 dB off float64 with one "
-                                            "weak direction",
-    },
-    "full": {
-        ("ul", "cond29weak-spread0-null0"): "uplink SINR 0.316 dB off float64 with one "
-                                            "weak direction",
-    },
-}
+KNOWN_MISSES = {"ci": {}, "full": {}}
 
 
 @pytest.fixture(scope="module")
@@ -322,7 +324,8 @@ def test_uplink_sinr(sweep, bucket):
 
 
 def check_null_depth(sweep, bucket):
-    rows = [r for r in sweep["results"] if r["nulls"] and null_name(r) == bucket]
+    rows = [r for r in sweep["results"]
+            if r["nulls"] and not r["reported"] and null_name(r) == bucket]
     assert rows, f"no sweep point in {bucket}"
     worst = max(max(r["dl_depth_db"], r["ul_depth_db"]) for r in rows)
     assert worst <= -NULL_DEPTH_DB, \
@@ -333,3 +336,38 @@ def check_null_depth(sweep, bucket):
 if buckets(LEVEL, null_name, nulled=True):
     test_null_depth = pytest.mark.parametrize(
         "bucket", params("null", buckets(LEVEL, null_name, nulled=True)))(check_null_depth)
+
+
+# ----------------------------------------------------------------------------
+# Reported points outside the stated class
+# ----------------------------------------------------------------------------
+
+def reported_figures(sweep):
+    """Worst uplink SINR difference and downlink EVM of each reported bucket."""
+    figures = {}
+    for row in sweep["results"]:
+        if not row["reported"]:
+            continue
+        name = ul_name(row)
+        sinr, evm = figures.get(name, (0.0, -np.inf))
+        figures[name] = (max(sinr, row["sinr_delta_db"]), max(evm, row["evm_db"]))
+    return figures
+
+
+def check_reported(sweep):
+    """Shaped channels with a layer power spread: the figures go to a file, and
+    only their presence is asserted."""
+    figures = reported_figures(sweep)
+    want = {f"cond{cond}-spread{spread:g}-null{nulls}" for cond, spread in SWEEPS[LEVEL]["reported"]
+            for nulls in SWEEPS[LEVEL]["nulls"]}
+    assert set(figures) == want, f"reported buckets {sorted(figures)}, expected {sorted(want)}"
+    assert all(np.isfinite(sinr) and np.isfinite(evm) for sinr, evm in figures.values()), figures
+    lines = [f"{name}: uplink SINR off float64 by {sinr:.3f} dB, downlink EVM {evm:.1f} dB"
+             for name, (sinr, evm) in sorted(figures.items())]
+    out = runner.BUILD / "sim" / f"accuracy_{LEVEL}_reported.txt"
+    out.write_text("\n".join(lines) + "\n")
+
+
+# Only the whole sweep holds reported points
+if SWEEPS[LEVEL]["reported"]:
+    test_reported_outside_class = check_reported
