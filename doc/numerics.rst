@@ -644,7 +644,9 @@ number lies below 30. Verification covers channels shaped to condition
 numbers near 3 (natural draws), 10, 20 and just under 30, with 0 and 8
 nulls. The downlink term ``alpha`` covers the regularized zero-forcing values
 from 0 to 30 dB SNR. The uplink is checked at 20 dB SNR with layer power
-spreads up to 20 dB, the spread being applied to natural draws. A layer whose
+spreads up to 20 dB, the spread being applied to natural draws. Shaped
+channels at condition numbers 20 and 29 with a 20 dB spread lie outside the
+class, and ``make accuracy`` reports them without asserting. A layer whose
 pivot lies close to the floor has few significant bits in its weights. A
 bit-accurate model of this document must match the RTL exactly.
 
