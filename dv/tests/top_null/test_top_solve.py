@@ -1,0 +1,137 @@
+# ============================================================================
+# test_top_solve.py
+# Solve saturation channels and counter on ivm_top
+# ============================================================================
+
+import os
+import pathlib
+import sys
+
+import numpy as np
+import pytest
+
+HERE = pathlib.Path(__file__).resolve().parent
+DV = HERE.parents[1]
+for path in (DV, HERE, DV / "tests" / "engine", DV / "tests" / "chol"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import cocotb  # noqa: E402
+
+import null_bench as nb  # noqa: E402
+import test_saturation_cases as sat  # noqa: E402
+from engine_bench import descriptor_term  # noqa: E402
+
+SIM_SEED = 2
+WEIGHT_ERROR_DB = -40.0
+
+
+def preset():
+    return os.environ.get("VNULL_PRESET", "full")
+
+
+# ----------------------------------------------------------------------------
+# Groups
+# ----------------------------------------------------------------------------
+
+def near_collinear_channel():
+    """Two rows that differ by 100 in one lane, with no regularization. The
+    Cholesky pivot of the second row falls under the floor, and the backward
+    partial sums exceed the headroom of the solve."""
+    own = [sat.flat_row(20000), sat.real_row([20100] + [20000] * (sat.NUM_ANT - 1))]
+    return own, [], 0.0, 0.0
+
+
+def channel_plan(group, channel):
+    own, neighbors, dl_term, ul_term = channel
+    layers = len(own)
+    return nb.NullPlan(group=group, own_mask=(1 << layers) - 1,
+                       null_mask=(1 << len(neighbors)) - 1, layer_map=list(range(16)),
+                       mantissa=own, row_exp=[sat.ROW_EXP] * layers,
+                       neighbor_mantissa=neighbors, neighbor_exp=[sat.ROW_EXP] * len(neighbors),
+                       dl_reg=descriptor_term(dl_term), ul_noise=descriptor_term(ul_term))
+
+
+async def run_slot(dut, slot, plans, seed):
+    """Load one slot, check every write and both streams against the model, and
+    compare the pivot and solve saturation counters with the model."""
+    rng = np.random.default_rng(seed)
+    env = await nb.start_env(dut, seed=seed, num_groups=len(plans))
+    tap = nb.WriteTap(dut)
+    for plan in plans:
+        plan.compute(env.control)
+    run = nb.SlotRun(env, tap, slot, plans, len(plans))
+    await run.load()
+    errors, words, sides = nb.check_writes(tap, slot, plans)
+    errors += await run.stream(rng)
+    counters = {}
+    for name, want in (("CNT_PIVOT_FLOOR", sum(p.weights.pivot_hits for p in plans)),
+                       ("CNT_SOLVE_SAT", sum(p.weights.solve_sat for p in plans))):
+        counters[name] = await env.read(name)
+        if counters[name] != want:
+            errors.append(f"{name} reads {counters[name]}, model {want}")
+    return env, errors, words, sides, counters
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+@cocotb.test(skip=preset() != "full")
+async def saturation_channels(dut):
+    """The review channels that once saturated a solve lane: bit-exact weights,
+    the float64 weight error target, and a solve saturation counter at zero."""
+    names = list(sat.CHANNELS)
+    plans = [channel_plan(group, sat.CHANNELS[name]()) for group, name in enumerate(names)]
+    for plan, name in zip(plans, names):
+        plan.label = name
+    env, errors, words, sides, counters = await run_slot(dut, 3, plans, seed=71)
+    for group, (plan, name) in enumerate(zip(plans, names)):
+        dl_got, ul_got, _ = nb.captured_weights(words, sides, plan, env.num_ant)
+        dl_want, ul_want = sat.Channel(group, name).reference(env.control.dl_power_limit)
+        dl_error, ul_error = sat.error_db(dl_got, dl_want), sat.error_db(ul_got, ul_want)
+        dut._log.info("%s: weight error %.1f dB downlink, %.1f dB uplink, %d saturated solve "
+                      "operations in the model", name, dl_error, ul_error,
+                      plan.weights.solve_sat)
+        if max(dl_error, ul_error) > WEIGHT_ERROR_DB:
+            errors.append(f"{name}: weight error {dl_error:.1f} dB downlink, {ul_error:.1f} dB "
+                          f"uplink, target {WEIGHT_ERROR_DB} dB")
+    if counters["CNT_SOLVE_SAT"]:
+        errors.append(f"CNT_SOLVE_SAT reads {counters['CNT_SOLVE_SAT']} after the review "
+                      f"channels")
+    nb.report(dut._log, errors)
+
+
+@cocotb.test(skip=preset() != "full")
+async def saturation_counter(dut):
+    """A near-singular group without regularization saturates the backward
+    pass. CNT_SOLVE_SAT counts the saturated operations of the model and
+    clears on a write."""
+    plans = [channel_plan(0, near_collinear_channel())]
+    plans[0].label = "near collinear"
+    env, errors, _, _, counters = await run_slot(dut, 4, plans, seed=72)
+    dut._log.info("near collinear rows: %d pivot floor hits and %d saturated solve operations "
+                  "in the model, CNT_SOLVE_SAT reads %d", plans[0].weights.pivot_hits,
+                  plans[0].weights.solve_sat, counters["CNT_SOLVE_SAT"])
+    if not plans[0].weights.solve_sat:
+        errors.append("the model saturates no solve lane, so the counter is not exercised")
+    await env.write("CNT_SOLVE_SAT", 0)
+    cleared = await env.read("CNT_SOLVE_SAT")
+    if cleared:
+        errors.append(f"CNT_SOLVE_SAT reads {cleared} after a write")
+    nb.report(dut._log, errors)
+
+
+# ----------------------------------------------------------------------------
+# pytest
+# ----------------------------------------------------------------------------
+
+CASES = ["saturation_channels", "saturation_counter"]
+
+
+@pytest.mark.parametrize("case", CASES)
+def test_top_solve(case):
+    from common import runner
+    os.environ["VNULL_PRESET"] = "full"
+    runner.run("ivm_top", "test_top_solve", ["ivm_top.f"], preset="full", build_name="vtop_full",
+               testcase=case, seed=SIM_SEED)
