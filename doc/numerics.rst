@@ -285,8 +285,8 @@ columns ``j = 0 .. K - 1`` are computed in order.
 ``y_j 2^(-16-k_j)``. The diagonal itself is not kept. Symmetric saturation
 keeps ``conj(L)`` inside 18 bits.
 
-The outputs of a set are ``L``, ``y_j``, ``k_j``, ``sh`` and the number of
-floor hits. Layer ``k`` is collapsed when ``G[k][k] = 0``. Its row of ``h``
+The outputs of a set are ``L``, ``y_j``, ``k_j``, ``sh``, the prescale
+``pre`` of section 7.1 and the number of floor hits. Layer ``k`` is collapsed when ``G[k][k] = 0``. Its row of ``h``
 is zero, so its rows of ``L`` and of both solutions are exactly zero.
 ``kmin`` is the smallest ``k_j`` over the layers that are not collapsed, and
 17 when every layer is collapsed. ``pivot_hits_o`` gives the floor hits of
