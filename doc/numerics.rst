@@ -411,15 +411,16 @@ backward sums, ``Ln^-1 v`` is ``e_i`` followed by ``-Ln22^-1 Ln21 e_i``, where
 at least that of ``An'``. Without floor hits ``cond(An')`` is at most that of
 ``G``, because the regularization only lowers it. Every channel of the class
 of section 12 (``cond(h) < 30``, so ``cond(G) < 900``) therefore keeps every
-lane of the prescale, both substitutions and their partial sums inside 18
-bits. The backward rows exceed the bound only
-where the smallest pivot ``d_min`` lies far above the smallest eigenvalue and
-one antenna carries most of the weak direction (``|Yh_a|`` near 1).
+lane of the prescale, of the forward substitution and of the backward partial
+sums inside 18 bits. The backward rows can exceed their bound only where the
+smallest pivot ``d_min`` lies far above the smallest eigenvalue and one
+antenna carries most of the weak direction (``|Yh_a|`` near 1).
 
 The margins cover the rounding of the steps, a few units of the last place
-per operation. Outside the class the bounds are not met. An unregularized set
-that is singular to within the rounding of its factor can also break
-``|Yh_a| <= 1``, because ``An'`` then no longer dominates ``h h^H``.
+per operation. Outside the class the backward bounds do not hold. An
+unregularized set that is singular to within the rounding of its factor can
+also break ``|Yh_a| <= 1``, because ``An'`` then no longer dominates
+``h h^H``.
 
 7.4 Saturation count
 --------------------
