@@ -760,10 +760,15 @@ leave as zeros.
 5.5 Exponent normalization
 --------------------------
 
-Every row of a group is aligned to the largest ``row_exp`` of the group, and
-the whole group is then shifted so that its largest component magnitude lies
-in [2^14, 2^15). The resulting group exponent is kept with the weights. The
-exact arithmetic is given in section 5.6.
+The rows of a group are normalized in two blocks. The own rows form one block,
+whose exponent is the group exponent that is kept with the weights, and the
+neighbor rows form the other. Within a block every row is aligned to the
+largest ``row_exp`` of the block, and the block is then shifted so that its
+largest component magnitude lies in [2^14, 2^15) for the own rows and in
+[2^13, 2^14) for the neighbor rows. The neighbor exponent is used only inside
+the ingest, because the neighbor basis does not depend on the scale of the
+neighbor rows. Neighbor rows far below or far above the own rows therefore
+keep their full precision. The exact arithmetic is given in section 5.6.
 
 5.6 Normalization arithmetic
 ----------------------------
@@ -771,30 +776,35 @@ exact arithmetic is given in section 5.6.
 A component of a row beat is a 16-bit signed mantissa ``m``, and with the
 ``row_exp`` of its row (``e``) it stands for ``m x 2^e``. The ingest stores
 the mantissas as they arrive and normalizes them when the weight engine reads
-the row, so the group exponent is fixed before the group is handed over. The
-rules are the following.
+the row, so both block exponents are fixed before the group is handed over.
+The rules are the following.
 
 1. A component of -32768 is replaced by -32767 on arrival.
 2. Every nonzero component has the key ``floor(log2 |m|) + e``. The group
-   exponent is ``G = K - 14``, where ``K`` is the largest key in the group.
-   When every component of the group is zero, ``G`` is the largest
-   ``row_exp`` of the group.
-3. With ``s = e - G``, a component is read as ``n = m x 2^s`` when ``s`` is
-   zero or positive, and as ``n = floor((m + 2^(-s-1)) / 2^(-s))`` when ``s``
-   is negative (rounding half up).
+   exponent is ``G = K - 14``, where ``K`` is the largest key of the own rows,
+   and the neighbor exponent is ``GN = KN - 13``, where ``KN`` is the largest
+   key of the neighbor rows. When every component of a block is zero, its
+   exponent is the largest ``row_exp`` of the block, and a block without rows
+   has exponent 0.
+3. With ``s = e - G`` for an own row and ``s = e - GN`` for a neighbor row, a
+   component is read as ``n = m x 2^s`` when ``s`` is zero or positive, and
+   as ``n = floor((m + 2^(-s-1)) / 2^(-s))`` when ``s`` is negative (rounding
+   half up).
 
-The true value of a normalized component is ``n x 2^G``, and ``G`` is carried
-in ``group_exp`` of the group. The alignment to the largest ``row_exp`` and
-the shift of the whole group are applied as one shift, so a component is
-rounded at most once. The component that sets ``K`` is shifted exactly and
-lands in [2^14, 2^15), every other magnitude stays below 2^15, and no result
-saturates. ``G`` lies between -46 and 31. A muted group carries ``group_exp``
-zero.
+The true value of a normalized own component is ``n x 2^G``, and ``G`` is
+carried in ``group_exp`` of the group. The alignment to the largest
+``row_exp`` and the shift of the block are applied as one shift, so a
+component is rounded at most once. The component that sets ``K`` is shifted
+exactly and lands in [2^14, 2^15), and every other own magnitude stays below
+2^15. The component that sets ``KN`` lands in [2^13, 2^14), and every other
+neighbor magnitude stays below 2^14. No result saturates. ``G`` lies between
+-46 and 31, and ``GN`` between -45 and 32. A muted group carries
+``group_exp`` zero.
 
 The example below lists selected components of one group with three rows.
 All other components of the group are zero.
 
-.. list-table:: Normalization example, ``G = 0``
+.. list-table:: Normalization example, ``G = 0`` and ``GN = -7``
    :header-rows: 1
 
    * - Row
@@ -804,7 +814,7 @@ All other components of the group are zero.
    * - neighbor 0
      - -3
      - 1000, 1004, -1004, -1005
-     - 125, 126, -125, -126
+     - 16000, 16064, -16064, -16080
    * - own 0
      - 2
      - 300, -301
@@ -814,8 +824,9 @@ All other components of the group are zero.
      - -32768, 5
      - -32767, 5
 
-The largest key is 14, from own row 2 (``|m| = 32767`` at exponent 0), so
-``G = 0``.
+The largest own key is 14, from own row 2 (``|m| = 32767`` at exponent 0), so
+``G = 0``. The neighbor key is 6, from neighbor 0 (``|m| = 1005`` at exponent
+-3), so ``GN = -7`` and the neighbor row is shifted up by 4.
 
 6. Resets
 =========

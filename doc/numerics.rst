@@ -94,10 +94,13 @@ complex value separately. A complex product ``c a`` is formed exactly as
 ===============
 
 The ingest normalizes every group as specified in the Ivinghoe-MIMO
-Interface Specification (sections 5.5 and 5.6), so that the channel in the units of
-``s_chan`` (a sample times ``2^row_exp``) equals ``h x 2^E``. ``h`` is the
-normalized integer, with every magnitude below ``2^15``, and ``E`` is
-``group_exp``. The load phase places
+Interface Specification (sections 5.5 and 5.6), so that the own channel in the
+units of ``s_chan`` (a sample times ``2^row_exp``) equals ``h x 2^E``. ``h`` is
+the normalized integer, with every magnitude below ``2^15``, and ``E`` is
+``group_exp``. The neighbor rows are normalized as a block of their own, with
+every magnitude below ``2^14``. Their exponent is not passed on, because the
+basis of section 13 is scaled to a unit norm whatever the scale of the
+neighbor rows. The load phase places
 each component sign-extended into an 18-bit lane, and own user ``u`` of the
 group goes to row ``ROW_OWN0 + u`` or ``ROW_OWN1 + u``, selected by the copy
 bit of the job. Rows are sparse by user index. The working rows of layer
@@ -583,9 +586,15 @@ its own instance of the reciprocal square root of section 5.
 
 ``L`` is the number of set bits of ``null_mask``, and neighbor ``j`` (0 to
 ``L - 1``) is the ``j``-th set bit ``n_j`` in ascending order. Its channel is
-normalized with the rest of the group (section 2) and loaded sign-extended
-into row ``ROW_BASIS + n_j``, which is called ``r_j`` below. The basis row
-``q_j`` replaces ``r_j`` in the same row.
+normalized with the other neighbor rows of the group (section 2) and loaded
+sign-extended into row ``ROW_BASIS + n_j``, which is called ``r_j`` below.
+The basis row ``q_j`` replaces ``r_j`` in the same row.
+
+Any removal of section 13.2 is part of an orthogonal projection, which can
+leave lane ``l`` of a row ``r`` at up to ``(|r[l]| + ||r||) / 2`` in
+magnitude. Neighbor rows below ``2^14`` have ``||r|| < 2^17.5`` at
+``N = 64``, so the removals of this section stay below ``2^16.7`` and never
+saturate.
 
 The values of this section and section 14 have the formats listed below.
 
@@ -699,9 +708,10 @@ in each part, a vector of norm at most ``sqrt(2N) / 2 = 5.7``, which is
 rounding of one removal and of one scale, each at most ``2^-13.5``, and
 second-order terms from the first pass, which stay below ``2^-12`` in total.
 The bound was checked with the bit-exact steps of this section on Rayleigh
-groups of 1 to 8 neighbors and 1 to 16 layers, on neighbor rows from full
-scale down to an RMS of 8, and on pairs of neighbors that differ by 1 to 10
-percent. The largest entry seen was 8.7e-5.
+groups of 1 to 8 neighbors and 1 to 16 layers, on neighbor rows that arrive
+at an RMS from 4096 down to 8 (and are normalized as in section 2), and on
+pairs of neighbors that differ by 1 to 10 percent. The largest entry seen
+was 8.7e-5.
 
 14. Projection
 ==============

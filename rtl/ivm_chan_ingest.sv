@@ -232,21 +232,24 @@ module ivm_chan_ingest
   logic                                   fin_valid;
   logic        [          1:0]            fin_entry;
   logic signed [    EXP_W-1:0]            fin_exp;
+  logic signed [    EXP_W-1:0]            fin_null_exp;
   logic        [NUM_ENTRY-1:0]            entry_ready;
   logic        [NUM_ENTRY-1:0][EXP_W-1:0] entry_exp;
 
   ivm_chan_ingest_exp u_exp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .beat_valid_i  (write_beat),
-      .beat_first_i  (write_first),
-      .beat_last_i   (commit),
-      .beat_entry_i  (write_ptr_q),
-      .beat_row_exp_i(write_row_exp),
-      .beat_data_i   (beat.data),
-      .fin_valid_o   (fin_valid),
-      .fin_entry_o   (fin_entry),
-      .fin_exp_o     (fin_exp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat_valid_i   (write_beat),
+      .beat_first_i   (write_first),
+      .beat_last_i    (commit),
+      .beat_neighbor_i(32'(write_row) < MAX_NULL),
+      .beat_entry_i   (write_ptr_q),
+      .beat_row_exp_i (write_row_exp),
+      .beat_data_i    (beat.data),
+      .fin_valid_o    (fin_valid),
+      .fin_entry_o    (fin_entry),
+      .fin_exp_o      (fin_exp),
+      .fin_null_exp_o (fin_null_exp)
   );
 
   ivm_chan_ingest_buf #(
@@ -265,6 +268,7 @@ module ivm_chan_ingest
       .fin_valid_i    (fin_valid),
       .fin_entry_i    (fin_entry),
       .fin_exp_i      (fin_exp),
+      .fin_null_exp_i (fin_null_exp),
       .release_valid_i(release_valid),
       .release_entry_i(buf_release_i.buf_index),
       .buf_rd_req_i   (buf_rd_req_i),

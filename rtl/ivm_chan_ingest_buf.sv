@@ -21,6 +21,7 @@ module ivm_chan_ingest_buf
     input  logic                                     fin_valid_i,
     input  logic        [            1:0]            fin_entry_i,
     input  logic signed [      EXP_W-1:0]            fin_exp_i,
+    input  logic signed [      EXP_W-1:0]            fin_null_exp_i,
     input  logic                                     release_valid_i,
     input  logic        [            1:0]            release_entry_i,
     input  buf_rd_req_t                              buf_rd_req_i,
@@ -63,6 +64,7 @@ module ivm_chan_ingest_buf
 
   logic signed [ROW_EXP_W-1:0] row_exp_q  [NUM_ENTRY] [NUM_BUF_ROW];
   logic signed [    EXP_W-1:0] group_exp_q[NUM_ENTRY];
+  logic signed [    EXP_W-1:0] null_exp_q [NUM_ENTRY];
   logic        [NUM_ENTRY-1:0] ready_q;
 
   always_ff @(posedge clk) begin
@@ -71,6 +73,7 @@ module ivm_chan_ingest_buf
     end
     if (fin_valid_i) begin
       group_exp_q[fin_entry_i] <= fin_exp_i;
+      null_exp_q[fin_entry_i]  <= fin_null_exp_i;
     end
   end
 
@@ -133,13 +136,18 @@ module ivm_chan_ingest_buf
   // Read stage A: net shift of the row
   // --------------------------------------------------------------------------
 
+  // Neighbor rows take the exponent of their own block
   row_index_t rd_row;
+  logic       rd_neighbor;
+  diff_t      block_exp;
   diff_t      shift_diff;
   shift_t     shift_clamped;
 
   assign rd_row = rd_valid ? row_index_t'(buf_rd_req_i.row) : '0;
-  assign shift_diff = diff_t'(row_exp_q[buf_rd_req_i.buf_index][rd_row])
-      - diff_t'(group_exp_q[buf_rd_req_i.buf_index]);
+  assign rd_neighbor = (32'(rd_row) < MAX_NULL);
+  assign block_exp   = rd_neighbor ? diff_t'(null_exp_q[buf_rd_req_i.buf_index])
+                                   : diff_t'(group_exp_q[buf_rd_req_i.buf_index]);
+  assign shift_diff = diff_t'(row_exp_q[buf_rd_req_i.buf_index][rd_row]) - block_exp;
 
   always_comb begin
     if (shift_diff < diff_t'(SHIFT_MIN)) begin

@@ -127,9 +127,14 @@ def rsqrt(x):
 
 SAMPLE_MIN = -(1 << 15)
 
+# Bit of the largest magnitude after normalization. Neighbor rows sit one bit
+# lower, which keeps the removals of the basis inside 18 bits.
+OWN_TARGET_MSB       = 14
+NEIGHBOR_TARGET_MSB  = 13
 
-def group_exponent(rows, row_exps):
-    """Group exponent of rows of 16-bit mantissas with their row exponents."""
+
+def group_exponent(rows, row_exps, target=OWN_TARGET_MSB):
+    """Block exponent of rows of 16-bit mantissas with their row exponents."""
     keys = []
     for (re, im), exponent in zip(rows, row_exps):
         parts = np.abs(np.maximum(np.concatenate([re, im]), SAMPLE_MIN + 1))
@@ -137,8 +142,8 @@ def group_exponent(rows, row_exps):
         if peak:
             keys.append(bitlen(peak) - 1 + exponent)
     if not keys:
-        return max(row_exps)
-    return max(keys) - 14
+        return max(row_exps, default=0)
+    return max(keys) - target
 
 
 def normalize_component(mantissa, shift):
@@ -147,16 +152,30 @@ def normalize_component(mantissa, shift):
     return (mantissa + (1 << (-shift - 1))) >> -shift
 
 
-def normalize_group(rows, row_exps):
-    """Rows as the engine reads them from the buffer, and the group exponent."""
-    group_exp = group_exponent(rows, row_exps)
+def normalize_block(rows, row_exps, target):
+    block_exp = group_exponent(rows, row_exps, target)
     result = []
     for (re, im), exponent in zip(rows, row_exps):
         re = np.maximum(np.asarray(re, dtype=np.int64), SAMPLE_MIN + 1)
         im = np.maximum(np.asarray(im, dtype=np.int64), SAMPLE_MIN + 1)
-        shift = exponent - group_exp
+        shift = exponent - block_exp
         result.append((normalize_component(re, shift), normalize_component(im, shift)))
-    return result, group_exp
+    return result, block_exp
+
+
+def normalize_group(rows, row_exps, neighbors=0):
+    """Rows as the engine reads them from the buffer, and the group exponent.
+
+    The first ``neighbors`` rows are neighbor rows. They are normalized as a
+    block of their own, whose exponent the basis does not need, and the group
+    exponent is that of the own rows.
+    """
+    rows, row_exps = list(rows), list(row_exps)
+    neighbor_rows, _ = normalize_block(rows[:neighbors], row_exps[:neighbors],
+                                       NEIGHBOR_TARGET_MSB)
+    own_rows, group_exp = normalize_block(rows[neighbors:], row_exps[neighbors:],
+                                          OWN_TARGET_MSB)
+    return neighbor_rows + own_rows, group_exp
 
 
 # ----------------------------------------------------------------------------

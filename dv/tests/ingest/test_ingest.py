@@ -64,19 +64,25 @@ def unpack_beat(word):
 # Reference normalization
 # ----------------------------------------------------------------------------
 
+def block_exponent(rows, target):
+    keys = [abs(v).bit_length() - 1 + exp
+            for exp, values in rows.values() for v in values if v != 0]
+    if keys:
+        return max(keys) - target
+    return max((exp for exp, _ in rows.values()), default=0)
+
+
 def normalize(rows):
-    """rows: {buffer row: (row_exp, [components])}. Returns (group_exp, rows out)."""
+    """rows: {buffer row: (row_exp, [components])}. Returns (group_exp, rows out).
+    Neighbor rows (buffer rows below 8) form a block with its own exponent and
+    its largest magnitude one bit below that of the own rows."""
     limited = {row: (exp, [max(v, -32767) for v in values])
                for row, (exp, values) in rows.items()}
-    keys = [abs(v).bit_length() - 1 + exp
-            for exp, values in limited.values() for v in values if v != 0]
-    if keys:
-        group_exp = max(keys) - 14
-    else:
-        group_exp = max(exp for exp, _ in limited.values())
+    group_exp = block_exponent({r: v for r, v in limited.items() if r >= 8}, 14)
+    null_exp = block_exponent({r: v for r, v in limited.items() if r < 8}, 13)
     out = {}
     for row, (exp, values) in limited.items():
-        shift = exp - group_exp
+        shift = exp - (null_exp if row < 8 else group_exp)
         if shift >= 0:
             out[row] = [v << shift for v in values]
         else:
@@ -283,17 +289,19 @@ async def normalization_by_hand(dut):
     assert len(bench.groups) == 1
     group = bench.groups[0]
     assert (group["slot"], group["group"], group["muted"]) == (3, 5, 0)
-    # Largest key is row 10: bit 14 of 32767 at exponent 0, so the group exponent is 0
+    # Largest own key is row 10: bit 14 of 32767 at exponent 0, so the group
+    # exponent is 0. The neighbor key is bit 9 at exponent -3, so the neighbor
+    # exponent is 6 - 13 = -7 and row 0 is shifted up by 4.
     assert group["group_exp"] == 0
     values = {(row, beat): components for _, row, beat, components in bench.reads}
     assert values[(10, 0)][0] == -32767
     assert values[(10, 0)][6] == 5
     assert values[(8, 0)][0] == 1200
     assert values[(8, 0)][3] == -1204
-    assert values[(0, 0)][0] == 125
-    assert values[(0, 0)][2] == 126
-    assert values[(0, 0)][3] == -125
-    assert values[(0, 0)][4] == -126
+    assert values[(0, 0)][0] == 16000
+    assert values[(0, 0)][2] == 16064
+    assert values[(0, 0)][3] == -16064
+    assert values[(0, 0)][4] == -16080
     assert sum(abs(v) for v in values[(0, 0)][5:]) == 0
     assert bench.errors == []
 

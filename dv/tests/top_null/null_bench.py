@@ -135,8 +135,8 @@ class NullPlan:
         """Model weights from the rows as the ingest normalizes them."""
         ordered = list(self.neighbor_mantissa) + list(self.mantissa)
         exponents = list(self.neighbor_exp) + list(self.row_exp)
-        normalized, group_exp = num.normalize_group(ordered, exponents)
         count = len(self.neighbor_mantissa)
+        normalized, group_exp = num.normalize_group(ordered, exponents, count)
         self.weights = num.engine_group(
             self.own_mask, self.layer_map, self.dl_reg, self.ul_noise,
             dict(zip(self.users, normalized[count:])), group_exp, control.pivot_floor,

@@ -24,9 +24,9 @@ PRESETS = {"full": (64, 16), "layout": (16, 4)}
 
 
 def normalized(plan):
-    rows, group_exp = num.normalize_group(list(plan.neighbor_mantissa) + list(plan.mantissa),
-                                          list(plan.neighbor_exp) + list(plan.row_exp))
     count = len(plan.neighbor_mantissa)
+    rows, group_exp = num.normalize_group(list(plan.neighbor_mantissa) + list(plan.mantissa),
+                                          list(plan.neighbor_exp) + list(plan.row_exp), count)
     return dict(zip(plan.neighbors, rows[:count])), rows[count:], group_exp
 
 
@@ -67,8 +67,12 @@ def test_basis_bound(preset):
                 ref.rayleigh(rng, 1, num_ant)[0]
             plan.neighbor_mantissa[1] = nb.quantize(twin[np.newaxis, :], 1.0)[0]
             threshold = 0
+
+        # A twin of weak rows can round to an exact copy, which must be dropped
+        same = threshold == 0 and all(np.array_equal(a, b) for a, b in
+                                      zip(plan.neighbor_mantissa[0], plan.neighbor_mantissa[1]))
         _, _, result = null_only(plan, rank_threshold=threshold)
-        assert result.rank == nulls, f"trial {trial}: rank {result.rank} of {nulls}"
+        assert result.rank == nulls - same, f"trial {trial}: rank {result.rank} of {nulls}"
         worst = max(worst, ref.orthonormality_error(nulling.basis_matrix(result)))
     assert worst < nulling.BASIS_BOUND, f"|Q Q^H - I| reaches {worst:.3g}"
 

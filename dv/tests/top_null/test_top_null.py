@@ -256,31 +256,46 @@ async def dependent_neighbors(dut):
             f"expected {drops}"
 
 
+def neighbor_offset(db, own_exp=-12):
+    """Neighbor exponent and float factor that put the neighbor rows ``db``
+    above the own rows."""
+    step = int(np.floor(db / (20 * np.log10(2))))
+    return own_exp + step, 10 ** (db / 20) / 2.0 ** step
+
+
 @cocotb.test()
 async def extreme_exponents(dut):
-    """Group exponents at both ends of their range, and neighbor rows far
-    stronger or weaker than the own rows.
-
-    The null depth is not asserted for neighbor rows 60 dB below the own rows.
-    The group normalization leaves them about 5 significant bits, so their
-    nulls are only as deep as that quantization allows. For the same reason
-    the accuracy against float64 is asserted only where all rows share one
-    exponent.
-    """
+    """Group exponents at both ends of their range, and neighbor rows from 60 dB
+    below to 36 dB above the own rows. Neighbor rows are normalized with an
+    exponent of their own, so every null is asserted. The group with
+    exponent -46 has rows of single-bit mantissas."""
     rng = np.random.default_rng(66)
-    groups = 4
+    layers = 4
+    full = 32767
+    cases = [(31, 31, 1.0, 4096.0, full, "row_exp 31"),
+             (-32, -32, 1.0, 4096.0, full, "row_exp -32"),
+             (-12, -6, 1.0, 4096.0, full, "neighbors +6"),
+             (-6, -16, 1.0, 4096.0, full, "neighbors -10")]
+    for db in (-54, -48, -30, 20):
+        neighbor_exp, factor = neighbor_offset(db)
+        cases.append((-12, neighbor_exp, factor, 4096.0, full, f"neighbors {db:+d} dB"))
+    cases += [(31, 31, 1.0, 16384.0, full, "group_exp 31"),
+              (-32, -32, 1.0, 0.8, 1, "group_exp -46")]
+    groups = len(cases)
     env = await nb.start_env(dut, seed=66, num_groups=groups)
     tap = nb.WriteTap(dut)
-    layers = min(4, env.num_layer)
-    cases = ((31, 31, "row_exp 31"), (-32, -32, "row_exp -32"), (-12, -6, "neighbors +6"),
-             (-6, -16, "neighbors -10"))
+    layers = min(layers, env.num_layer)
     plans = []
-    for group, (own_exp, neighbor_exp, label) in enumerate(cases):
-        plans.append(nb.plan_group(rng, group, own_masks(rng, env, layers),
-                                   nb.random_mask(rng, 4, 8), env.num_ant, own_exp=own_exp,
-                                   neighbor_exp=neighbor_exp, label=label))
-    await run_and_check(dut, env, tap, rng, 8, plans, groups, depth_groups={0, 1, 2},
-                        accuracy_groups={0, 1})
+    for group, (own_exp, neighbor_exp, factor, rms, limit, label) in enumerate(cases):
+        own, neighbor = ref.stacked_channel(rng, layers, 4, env.num_ant)
+        plan = nb.plan_group(rng, group, own_masks(rng, env, layers), nb.random_mask(rng, 4, 8),
+                             env.num_ant, own=own, neighbor=neighbor * factor, rms=rms,
+                             own_exp=own_exp, neighbor_exp=neighbor_exp, label=label)
+        for rows in (plan.mantissa, plan.neighbor_mantissa):
+            rows[:] = [(np.clip(re, -limit, limit), np.clip(im, -limit, limit))
+                       for re, im in rows]
+        plans.append(plan)
+    await run_and_check(dut, env, tap, rng, 8, plans, groups)
     for plan in plans:
         dut._log.info("%s: group_exp %d, rank %d, dl_exp %d, ul_exp %s", plan.label,
                       plan.weights.group_exp, plan.weights.rank, plan.weights.dl_exp,
