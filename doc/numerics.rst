@@ -26,8 +26,9 @@ The group is solved in the following order.
 2. ``ivm_orth`` forms an orthonormal basis ``Q`` of the neighbor rows and
    drops dependent directions (section 13).
 3. ``ivm_proj`` replaces every own row by its projection
-   ``H_p = H - (H Q^H) Q`` in place and flags collapsed layers (section 14).
-   From here on ``h`` denotes the projected rows.
+   ``H_p = H - (H Q^H) Q`` in place, scaled by a power of two, and flags
+   collapsed layers (section 14). From here on ``h`` denotes the projected
+   rows and ``E`` their exponent.
 4. ``ivm_gram`` forms ``G = h h^H`` and the two regularization terms
    (section 4).
 5. ``ivm_chol`` factors ``G + alpha I`` (downlink) and ``G + sigma^2 I``
@@ -721,17 +722,68 @@ copy, in layer order) onto the complement of the basis ``Q`` of section 13,
 in place. The projection is the order-independent form
 ``H_p = H - (H Q^H) Q``, so every coefficient is taken from the original own
 rows. It runs for every group in which ``ivm_orth`` runs, also when ``R = 0``.
+The steps are the following.
 
 1. ``P_k = dot_re`` of ``VOP_DOT`` with ``a = b = h_k``, for every ``k``.
 2. ``c_kj = VOP_DOT`` with ``a = h_k`` and ``b = q_j``, for every ``k`` and
    every kept ``j``, all before any own row changes.
-3. For every ``k``, ``remove(h_k, q_j, c_kj)`` (section 13.2) for the kept
-   ``j`` in ascending order.
-4. ``P'_k = dot_re`` of ``VOP_DOT`` with ``a = b = h_k`` after the removals
-   of step 3.
-5. Layer ``k`` is flagged when ``2^16 P'_k <= COLLAPSE_RATIO P_k``, exact in
-   integers. A flagged row is written as zero by ``VOP_SCALE`` of ``h_k`` in
-   place with ``c = (0, 0)`` and ``s = 0``.
+3. The guard ``g`` is 0 when ``R = 0``. Otherwise it is the smallest
+   ``g >= 0`` with ``max_k P_k < 2^(35 + 2g)``. When ``g > 0``, every own
+   row is scaled by ``VOP_SCALE`` in place with ``c = (1, 0)`` and ``s = g``.
+4. For every ``k``, ``remove(h_k, q_j, c_kj)`` (section 13.2) for the kept
+   ``j`` in ascending order, with the update shift raised to ``32 - e + g``,
+   because ``c_kj`` was taken before the guard.
+5. ``P'_k = dot_re`` of ``VOP_DOT`` with ``a = b = h_k`` after the removals
+   of step 4, and ``A_k`` is ``power_max`` of one ``VOP_POWER`` request on
+   ``h_k`` alone, with ``first`` and ``last`` both set.
+6. Layer ``k`` is flagged when ``2^(16 + 2g) P'_k <= COLLAPSE_RATIO P_k``,
+   exact in integers.
+7. With ``A = max_k A_k``, the row shift is
+   ``t = min(15, max(-2, floor((31 - bitlen(A)) / 2)))``.
+8. A flagged row is written as zero by ``VOP_SCALE`` of ``h_k`` in place with
+   ``c = (0, 0)`` and ``s = 0``. When ``t`` is not 0, every other row is
+   scaled by ``VOP_SCALE`` in place, with ``c = (2^t, 0)`` and ``s = 0`` for
+   ``t > 0`` and with ``c = (1, 0)`` and ``s = -t`` for ``t < 0``.
+
+The rows then hold ``H_p 2^(t - g)`` in the units of the loaded rows, and
+their exponent is ``E + g - t``. Gram, Cholesky and solve use that exponent
+in place of ``group_exp``. Loaded rows have ``P_k < 2^37`` at ``N = 64``, so
+``g`` is at most 1 and the exponent lies between -61 and 34.
+
+The guard keeps every lane of step 4 inside the 18-bit lanes. Every partial
+sum of the removals is an orthogonal projection of ``h_k 2^-g`` up to
+rounding, so no lane exceeds ``(|h_k[l]| + ||h_k||) 2^-g / 2`` (section 13.1).
+With ``||h_k|| 2^-g < 2^17.5`` that is below ``2^16.7``. Own rows that carry
+a full-scale line of sight on every antenna at ``N = 64`` reach
+``||h_k|| = 2^18.5`` and take ``g = 1``, and the spike neighbor of the table
+below would otherwise drive a lane to ``4.5 |h_k[l]|``. Rayleigh rows
+normalized as in section 2 have powers near ``2^33`` and take ``g = 0``.
+
+The table below gives the shifts and the largest lane of step 4 that the
+bit-exact steps of this section give on two groups of four own rows at full
+scale in line of sight.
+
+.. list-table:: Projection shifts on full-scale line-of-sight rows, ``N = 64``
+   :header-rows: 1
+
+   * - Neighbor rows
+     - ``g``
+     - ``t``
+     - Largest lane of step 4
+   * - equal to an own row except at one antenna, where it is turned against
+       it and raised by ``||h_k||``
+     - 1
+     - -1
+     - 73,729
+   * - line of sight within 0.02 to 0.16 rad of an own row
+     - 1
+     - 1
+     - 19,716
+
+The row shift brings the largest lane power back below ``2^31``, the range
+of the loaded rows, so that the doubled rows of section 7 fit the lanes. A
+row that the projection left small is scaled up, so that the solve rounds at
+the scale of the loaded rows.
 
 A flagged layer has ``G[k][k] = 0`` and is therefore collapsed under
 sections 6 to 10. It gets zero weights in both sets, adds nothing to the
@@ -747,9 +799,8 @@ keep. Its reset value ``0x0100`` flags a layer that keeps at most ``2^-8`` of
 its power after the projection. Only an own row that lies close to the span
 of the neighbor rows is flagged.
 
-Rows of ``H_p`` can exceed the 16-bit range of the loaded rows, up to the
-18-bit saturation of the updates. The sections that follow read them as
-18-bit rows, and the uplink gain of section 9 is taken against ``H_p``.
+After the row shift every lane of the own rows has a power below ``2^31``, as
+on loading. The uplink gain of section 9 is taken against these rows.
 
 ``RANK_THRESHOLD`` and ``COLLAPSE_RATIO`` are read when each comparison is
 made. They must be changed only while the engine is idle (``STATUS`` bit 14

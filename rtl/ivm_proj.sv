@@ -23,9 +23,10 @@ module ivm_proj
     output logic                        done_o,
     input  logic        [ MAX_NULL-1:0] basis_i,
     output logic        [MAX_LAYER-1:0] flagged_o,
+    output logic signed [    EXP_W-1:0] exp_shift_o,
     output logic                        busy_o,
     output vop_req_t                    vop_req_o,
-    // Dot results and the response count are used, the rest is not
+    // Dot and power results and the response count are used, the rest is not
     /* verilator lint_off UNUSEDSIGNAL */
     input  vop_rsp_t                    vop_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
@@ -38,6 +39,20 @@ module ivm_proj
   localparam int POWER_W = 42;
   localparam int COEF_W = 18;
   localparam int FLIGHT_W = 5;
+
+  // Guard: the own rows are scaled by 2^-g before the removals so that their
+  // norm stays below 2^17.5. A projected lane is at most (|h_l| + ||h||) / 2,
+  // which then fits the 18-bit lanes.
+  localparam int GUARD_POWER_W = 35;
+  localparam int MAX_GUARD = (POWER_W - GUARD_POWER_W + 1) / 2;
+  localparam int GUARD_W = $clog2(MAX_GUARD + 1);
+
+  // Row shift: the projected rows are scaled by 2^t so that their largest lane
+  // power lies below 2^31, the range of the loaded rows
+  localparam int LANE_POWER_W = 31;
+  localparam int ROW_SHIFT_MIN = -2;
+  localparam int ROW_SHIFT_MAX = 15;
+  localparam int ROW_SHIFT_W = 5;
   localparam int COEF_DEPTH = MAX_LAYER * MAX_NULL;
   localparam int COEF_AW = $clog2(COEF_DEPTH);
 
@@ -45,6 +60,8 @@ module ivm_proj
   typedef logic [LAYER_W-1:0] user_t;
   typedef logic [MAX_NULL-1:0] null_mask_t;
   typedef logic [NULL_W-1:0] null_t;
+  typedef logic [GUARD_W-1:0] guard_t;
+  typedef logic signed [ROW_SHIFT_W-1:0] row_shift_t;
 
   localparam user_mask_t LAYER_MASK = user_mask_t'((1 << CFG.NUM_LAYER) - 1);
 
@@ -68,45 +85,84 @@ module ivm_proj
     logic [VEC_SHIFT_W-1:0]   shift;
   } coef_word_t;
 
-  typedef enum logic [2:0] {
-    ST_IDLE    = 3'd0,
-    ST_DOTS    = 3'd1,
-    ST_UPDATES = 3'd2,
-    ST_FINAL   = 3'd3,
-    ST_COMPARE = 3'd4,
-    ST_ZERO    = 3'd5,
-    ST_DRAIN   = 3'd6
+  typedef enum logic [3:0] {
+    ST_IDLE     = 4'd0,
+    ST_POWER    = 4'd1,
+    ST_DOTS     = 4'd2,
+    ST_GUARD    = 4'd3,
+    ST_PRESCALE = 4'd4,
+    ST_UPDATES  = 4'd5,
+    ST_FINAL    = 4'd6,
+    ST_COMPARE  = 4'd7,
+    ST_SCALE    = 4'd8,
+    ST_DRAIN    = 4'd9
   } state_e;
 
   function automatic logic [COEF_AW-1:0] coef_address(user_t user, null_t basis);
     return {user, basis};
   endfunction
 
+  // Smallest g with power 2^-2g below 2^GUARD_POWER_W
+  function automatic guard_t guard_of(logic [POWER_W-1:0] power);
+    guard_t guard;
+    guard = '0;
+    for (int step = 1; step <= MAX_GUARD; step++) begin
+      if ((power >> (GUARD_POWER_W + 2 * (step - 1))) != '0) begin
+        guard = guard_t'(step);
+      end
+    end
+    return guard;
+  endfunction
+
+  // Largest t with lane_power 2^2t below 2^LANE_POWER_W, clamped
+  function automatic row_shift_t row_shift_of(logic [VEC_POWER_W-1:0] lane_power);
+    logic signed [7:0] room;
+    room = 8'(LANE_POWER_W);
+    for (int bit_index = 0; bit_index < VEC_POWER_W; bit_index++) begin
+      if (lane_power[bit_index]) begin
+        room = 8'(LANE_POWER_W - bit_index - 1);
+      end
+    end
+    room = room >>> 1;
+    if (room < 8'(ROW_SHIFT_MIN)) begin
+      return row_shift_t'(ROW_SHIFT_MIN);
+    end else if (room > 8'(ROW_SHIFT_MAX)) begin
+      return row_shift_t'(ROW_SHIFT_MAX);
+    end
+    return row_shift_t'(room);
+  endfunction
+
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
 
-  state_e                      state_q;
-  logic                        done_q;
-  logic                        copy_q;
-  user_mask_t                  users_q;
-  null_mask_t                  basis_q;
-  user_mask_t                  user_left_q;
-  null_mask_t                  basis_left_q;
-  logic                        power_sent_q;
-  user_mask_t                  flagged_q;
-  logic       [COEF_DEPTH-1:0] coef_ready_q;
-  logic       [   POWER_W-1:0] power_q      [MAX_LAYER];
-  logic       [  FLIGHT_W-1:0] flight_q;
+  state_e                       state_q;
+  logic                         done_q;
+  logic                         copy_q;
+  user_mask_t                   users_q;
+  null_mask_t                   basis_q;
+  user_mask_t                   user_left_q;
+  null_mask_t                   basis_left_q;
+  user_mask_t                   power_left_q;
+  logic                         lane_sent_q;
+  user_mask_t                   flagged_q;
+  logic       [    POWER_W-1:0] power_max_q;
+  logic       [VEC_POWER_W-1:0] lane_power_q;
+  guard_t                       guard_q;
+  row_shift_t                   row_shift_q;
+  logic       [ COEF_DEPTH-1:0] coef_ready_q;
+  logic       [    POWER_W-1:0] power_q      [MAX_LAYER];
+  logic       [   FLIGHT_W-1:0] flight_q;
 
-  logic                        job_accept;
-  user_mask_t                  job_users;
+  logic                         job_accept;
+  user_mask_t                   job_users;
 
   assign job_ready_o = (state_q == ST_IDLE) && !done_q;
   assign job_accept  = job_i.valid && job_ready_o;
   assign job_users   = job_i.group_info.task_info.own_mask & LAYER_MASK;
   assign busy_o      = (state_q != ST_IDLE) || done_q;
   assign flagged_o   = flagged_q;
+  assign exp_shift_o = EXP_W'(guard_q) - EXP_W'(row_shift_q);
 
   function automatic logic [VEC_ROW_W-1:0] own_row(user_t user);
     return (copy_q ? VEC_ROW_W'(ROW_OWN1) : VEC_ROW_W'(ROW_OWN0)) + VEC_ROW_W'(user);
@@ -125,6 +181,7 @@ module ivm_proj
   logic                    rsp_coef;
   logic                    rsp_first;
   logic                    rsp_final;
+  logic                    rsp_lane;
   logic      [POWER_W-1:0] rsp_power;
 
   assign rsp_tag   = proj_tag_t'(vop_rsp_i.tag[TAG_BITS-1:0]);
@@ -132,6 +189,7 @@ module ivm_proj
   assign rsp_coef  = rsp_dot && rsp_tag.coef;
   assign rsp_first = rsp_dot && !rsp_tag.coef && (rsp_tag.basis == POWER_ORIGINAL);
   assign rsp_final = rsp_dot && !rsp_tag.coef && (rsp_tag.basis == POWER_PROJECTED);
+  assign rsp_lane  = vop_rsp_i.valid && (vop_rsp_i.op == VOP_POWER);
   assign rsp_power = POWER_W'(vop_rsp_i.dot_re);
 
   always_ff @(posedge clk) begin
@@ -139,6 +197,11 @@ module ivm_proj
       power_q[rsp_tag.user] <= rsp_power;
     end
   end
+
+  // Projected power at the scale of the original rows
+  logic [POWER_W-1:0] final_power;
+
+  assign final_power = rsp_power << (2 * guard_q);
 
   // Collapse test of the projected power
   logic  cmp_valid;
@@ -152,7 +215,7 @@ module ivm_proj
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid_i (rsp_final),
-      .in_part_i  (rsp_power),
+      .in_part_i  (final_power),
       .in_whole_i (power_q[rsp_tag.user]),
       .in_ratio_i (ctrl_i.collapse_ratio),
       .in_tag_i   (rsp_tag.user),
@@ -246,6 +309,15 @@ module ivm_proj
   assign original_tag  = '{coef: 1'b0, user: user, basis: POWER_ORIGINAL};
   assign projected_tag = '{coef: 1'b0, user: user, basis: POWER_PROJECTED};
 
+  // Guard once every original power is in, row shift once the lane powers are
+  guard_t     guard;
+  row_shift_t row_shift;
+  user_mask_t scale_users;
+
+  assign guard       = guard_of(power_max_q);
+  assign row_shift   = row_shift_of(lane_power_q);
+  assign scale_users = flagged_q | ((row_shift != '0) ? users_q : '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= ST_IDLE;
@@ -255,8 +327,13 @@ module ivm_proj
       basis_q      <= '0;
       user_left_q  <= '0;
       basis_left_q <= '0;
-      power_sent_q <= 1'b0;
+      power_left_q <= '0;
+      lane_sent_q  <= 1'b0;
       flagged_q    <= '0;
+      power_max_q  <= '0;
+      lane_power_q <= '0;
+      guard_q      <= '0;
+      row_shift_q  <= '0;
       coef_ready_q <= '0;
       read_q       <= 1'b0;
       read_user_q  <= '0;
@@ -278,6 +355,17 @@ module ivm_proj
         flagged_q[cmp_user] <= 1'b1;
       end
 
+      if (rsp_first) begin
+        power_left_q[rsp_tag.user] <= 1'b0;
+        if (rsp_power > power_max_q) begin
+          power_max_q <= rsp_power;
+        end
+      end
+
+      if (rsp_lane && (vop_rsp_i.power_max > lane_power_q)) begin
+        lane_power_q <= vop_rsp_i.power_max;
+      end
+
       unique case (state_q)
         ST_IDLE: begin
           if (job_accept) begin
@@ -286,37 +374,78 @@ module ivm_proj
             basis_q      <= basis_i;
             user_left_q  <= job_users;
             basis_left_q <= basis_i;
-            power_sent_q <= 1'b0;
+            power_left_q <= job_users;
+            lane_sent_q  <= 1'b0;
             flagged_q    <= '0;
+            power_max_q  <= '0;
+            lane_power_q <= '0;
+            guard_q      <= '0;
+            row_shift_q  <= '0;
             coef_ready_q <= '0;
-            state_q      <= ST_DOTS;
+            state_q      <= ST_POWER;
           end
         end
 
-        // Power, then one coefficient per basis row, from the original rows
+        // Original powers, then one coefficient per basis row, all from the
+        // original rows
+        ST_POWER: begin
+          if (issue_free) begin
+            vop_req_o       <= '0;
+            vop_req_o.valid <= 1'b1;
+            vop_req_o.op    <= VOP_DOT;
+            vop_req_o.row_a <= own_row(user);
+            vop_req_o.row_b <= own_row(user);
+            vop_req_o.tag   <= VEC_TAG_W'(original_tag);
+            user_left_q     <= user_next;
+            if (user_next == '0) begin
+              user_left_q <= users_q;
+              state_q     <= (basis_q == '0) ? ST_FINAL : ST_DOTS;
+            end
+          end
+        end
+
         ST_DOTS: begin
           if (issue_free) begin
             vop_req_o       <= '0;
             vop_req_o.valid <= 1'b1;
             vop_req_o.op    <= VOP_DOT;
             vop_req_o.row_a <= own_row(user);
-            if (!power_sent_q) begin
-              vop_req_o.row_b <= own_row(user);
-              vop_req_o.tag   <= VEC_TAG_W'(original_tag);
-              power_sent_q    <= 1'b1;
-            end else begin
-              vop_req_o.row_b <= basis_row(basis);
-              vop_req_o.tag   <= VEC_TAG_W'(proj_tag_t'{coef: 1'b1, user: user, basis: basis});
-              basis_left_q    <= basis_next;
-            end
-            if (power_sent_q ? (basis_next == '0) : (basis_left_q == '0)) begin
-              power_sent_q <= 1'b0;
+            vop_req_o.row_b <= basis_row(basis);
+            vop_req_o.tag   <= VEC_TAG_W'(proj_tag_t'{coef: 1'b1, user: user, basis: basis});
+            basis_left_q    <= basis_next;
+            if (basis_next == '0) begin
               basis_left_q <= basis_q;
               user_left_q  <= user_next;
               if (user_next == '0) begin
                 user_left_q <= users_q;
-                state_q     <= (basis_q == '0) ? ST_FINAL : ST_UPDATES;
+                state_q     <= ST_GUARD;
               end
+            end
+          end
+        end
+
+        ST_GUARD: begin
+          if (power_left_q == '0) begin
+            guard_q <= guard;
+            state_q <= (guard == '0) ? ST_UPDATES : ST_PRESCALE;
+          end
+        end
+
+        // The engine holds each scale until the coefficient dots of its row
+        // have read it
+        ST_PRESCALE: begin
+          if (issue_free) begin
+            vop_req_o         <= '0;
+            vop_req_o.valid   <= 1'b1;
+            vop_req_o.op      <= VOP_SCALE;
+            vop_req_o.row_a   <= own_row(user);
+            vop_req_o.row_b   <= own_row(user);
+            vop_req_o.coef_re <= VEC_ELEM_W'(1);
+            vop_req_o.shift   <= VEC_SHIFT_W'(guard_q);
+            user_left_q       <= user_next;
+            if (user_next == '0) begin
+              user_left_q <= users_q;
+              state_q     <= ST_UPDATES;
             end
           end
         end
@@ -344,7 +473,7 @@ module ivm_proj
             vop_req_o.row_b   <= own_row(read_user_q);
             vop_req_o.coef_re <= VEC_ELEM_W'(coef_rdata.re);
             vop_req_o.coef_im <= VEC_ELEM_W'(coef_rdata.im);
-            vop_req_o.shift   <= coef_rdata.shift;
+            vop_req_o.shift   <= coef_rdata.shift + VEC_SHIFT_W'(guard_q);
             if (read_last_q) begin
               read_q      <= 1'b0;
               user_left_q <= users_q;
@@ -353,38 +482,54 @@ module ivm_proj
           end
         end
 
-        // Projected powers
+        // Projected power and largest lane power of each row
         ST_FINAL: begin
           if (issue_free) begin
             vop_req_o       <= '0;
             vop_req_o.valid <= 1'b1;
-            vop_req_o.op    <= VOP_DOT;
             vop_req_o.row_a <= own_row(user);
-            vop_req_o.row_b <= own_row(user);
-            vop_req_o.tag   <= VEC_TAG_W'(projected_tag);
-            user_left_q     <= user_next;
-            if (user_next == '0) begin
-              state_q <= ST_COMPARE;
+            lane_sent_q     <= !lane_sent_q;
+            if (!lane_sent_q) begin
+              vop_req_o.op    <= VOP_DOT;
+              vop_req_o.row_b <= own_row(user);
+              vop_req_o.tag   <= VEC_TAG_W'(projected_tag);
+            end else begin
+              vop_req_o.op    <= VOP_POWER;
+              vop_req_o.first <= 1'b1;
+              vop_req_o.last  <= 1'b1;
+              user_left_q     <= user_next;
+              if (user_next == '0) begin
+                state_q <= ST_COMPARE;
+              end
             end
           end
         end
 
         ST_COMPARE: begin
           if (!vop_req_o.valid && (flight_q == '0) && !cmp_busy) begin
-            user_left_q <= flagged_q;
-            state_q     <= (flagged_q == '0) ? ST_DRAIN : ST_ZERO;
+            row_shift_q <= row_shift;
+            user_left_q <= scale_users;
+            state_q     <= (scale_users == '0) ? ST_DRAIN : ST_SCALE;
           end
         end
 
-        // Flagged rows become exactly zero
-        ST_ZERO: begin
+        // Flagged rows become exactly zero, the others take the row shift
+        ST_SCALE: begin
           if (issue_free) begin
             vop_req_o       <= '0;
             vop_req_o.valid <= 1'b1;
             vop_req_o.op    <= VOP_SCALE;
             vop_req_o.row_a <= own_row(user);
             vop_req_o.row_b <= own_row(user);
-            user_left_q     <= user_next;
+            if (!flagged_q[user]) begin
+              if (row_shift_q > 0) begin
+                vop_req_o.coef_re <= VEC_ELEM_W'(1) << ROW_SHIFT_W'(row_shift_q);
+              end else begin
+                vop_req_o.coef_re <= VEC_ELEM_W'(1);
+                vop_req_o.shift   <= VEC_SHIFT_W'(-row_shift_q);
+              end
+            end
+            user_left_q <= user_next;
             if (user_next == '0) begin
               state_q <= ST_DRAIN;
             end
@@ -449,7 +594,13 @@ module ivm_proj
   // Only own rows of the job are flagged or written
   assert property (@(posedge clk) disable iff (!rst_n) (flagged_q & ~users_q) == '0);
 
-  cover property (@(posedge clk) disable iff (!rst_n) (state_q == ST_ZERO) && issue_free);
+  // No lane of a removal can reach the 18-bit limit under the guard
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == ST_UPDATES) |-> (power_max_q >> (2 * guard_q)) < (POWER_W'(1) << GUARD_POWER_W));
+
+  cover property (@(posedge clk) disable iff (!rst_n) (state_q == ST_SCALE) && issue_free);
+
+  cover property (@(posedge clk) disable iff (!rst_n) (state_q == ST_PRESCALE) && issue_free);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -109,6 +109,7 @@ module ivm_weight_engine
   logic            [   MAX_NULL-1:0]           orth_basis;
   logic            [       NULL_W:0]           orth_rank;
   logic            [       NULL_W:0]           orth_drops;
+  ivm_exp_t                                    proj_exp_shift;
   logic                                        factor_ready;
 
   // --------------------------------------------------------------------------
@@ -242,7 +243,12 @@ module ivm_weight_engine
             front_basis_q <= orth_basis;
             front_rank_q  <= orth_rank;
           end
-          OWNER_PROJ: front_step_q <= STEP_GRAM;
+          // The projection rescales the own rows, and Gram and solve take
+          // the exponent of the rescaled rows
+          OWNER_PROJ: begin
+            front_step_q                     <= STEP_GRAM;
+            front_job_q.group_info.group_exp <= front_job_q.group_info.group_exp + proj_exp_shift;
+          end
           OWNER_GRAM: front_valid_q <= 1'b0;
           default:    ;
         endcase
@@ -440,6 +446,7 @@ module ivm_weight_engine
       .done_o     (proj_done),
       .basis_i    (front_basis_q),
       .flagged_o  (proj_flagged),
+      .exp_shift_o(proj_exp_shift),
       .busy_o     (proj_busy),
       .vop_req_o  (proj_vop_req),
       .vop_rsp_i  (proj_vop_rsp)

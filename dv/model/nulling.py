@@ -7,12 +7,18 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .numerics import ROW_BASIS, ROW_OWN0, VectorEngine, bitlen, rnd, rsqrt
+from .numerics import ROW_BASIS, ROW_OWN0, VectorEngine, bitlen, ceil_half, cmul, rnd, rsqrt
 
-RATIO_FRAC_W  = 16
-COEF_BITS     = 16
-BASIS_SHIFT   = 32
-BASIS_BOUND   = 2.0 ** -12
+RATIO_FRAC_W     = 16
+COEF_BITS        = 16
+BASIS_SHIFT      = 32
+BASIS_BOUND      = 2.0 ** -12
+
+# Projection guard and row shift (Numerics Specification, section 14)
+GUARD_POWER_W    = 35
+LANE_POWER_W     = 31
+ROW_SHIFT_MIN    = -2
+ROW_SHIFT_MAX    = 15
 
 
 @dataclass
@@ -28,6 +34,15 @@ class NullResult:
     own_power: list = field(default_factory=list)
     projected_power: list = field(default_factory=list)
     flagged: list = field(default_factory=list)
+    guard: int = 0
+    lane_power: int = 0
+    row_shift: int = 0
+    lane_peak: int = 0
+
+    @property
+    def exp_shift(self):
+        """Amount added to the group exponent by the projection."""
+        return self.guard - self.row_shift
 
     @property
     def rank(self):
@@ -42,12 +57,30 @@ class NullResult:
 # Steps
 # ----------------------------------------------------------------------------
 
-def remove(engine, row_b, row_q, coef):
-    """Take the component along basis row q out of row b, with c = b q^H exact."""
+def remove(engine, row_b, row_q, coef, guard=0):
+    """Take the component along basis row q out of row b, with c = b q^H exact
+    and row b scaled by 2^-guard since c was taken. Returns the largest part
+    that the update forms before it saturates."""
     c_re, c_im = coef
     magnitude = max(abs(c_re), abs(c_im))
     shift = max(0, bitlen(magnitude) - COEF_BITS)
-    engine.update(row_q, row_b, rnd(c_re, shift), rnd(c_im, shift), BASIS_SHIFT - shift)
+    coef_re, coef_im = rnd(c_re, shift), rnd(c_im, shift)
+    update_shift = BASIS_SHIFT - shift + guard
+    prod_re, prod_im = cmul(coef_re, coef_im, engine.re[row_q], engine.im[row_q])
+    peak = int(max(np.max(np.abs(engine.re[row_b] - rnd(prod_re, update_shift))),
+                   np.max(np.abs(engine.im[row_b] - rnd(prod_im, update_shift)))))
+    engine.update(row_q, row_b, coef_re, coef_im, update_shift)
+    return peak
+
+
+def guard_shift(power):
+    """Smallest g with power 2^-2g below 2^GUARD_POWER_W."""
+    return max(0, ceil_half(bitlen(power) - GUARD_POWER_W))
+
+
+def row_shift(lane_power):
+    """Largest t with lane_power 2^2t below 2^LANE_POWER_W, within its range."""
+    return min(ROW_SHIFT_MAX, max(ROW_SHIFT_MIN, (LANE_POWER_W - bitlen(lane_power)) // 2))
 
 
 def scale_to_unit(engine, row, power):
@@ -83,21 +116,33 @@ def orthonormalize(engine, rows, rank_threshold):
 
 
 def project(engine, own_rows, basis_rows, collapse_ratio):
-    """H_p = H - (H Q^H) Q with every coefficient from the original rows, then
-    the collapse test. Returns P_k, P'_k and the flags."""
+    """H_p = H - (H Q^H) Q with every coefficient from the original rows, under
+    a guard shift, then the collapse test and the row shift."""
     power = [engine.dot(row, row)[0] for row in own_rows]
     coefs = [[engine.dot(row, basis) for basis in basis_rows] for row in own_rows]
+    guard = guard_shift(max(power)) if basis_rows else 0
+    if guard:
+        for row in own_rows:
+            engine.scale(row, row, 1, 0, guard)
+    peak = 0
     for row, row_coefs in zip(own_rows, coefs):
         for basis, coef in zip(basis_rows, row_coefs):
-            remove(engine, row, basis, coef)
+            peak = max(peak, remove(engine, row, basis, coef, guard))
     projected = [engine.dot(row, row)[0] for row in own_rows]
+    lane_power = max(engine.power(row, first=True) for row in own_rows)
+    shift = row_shift(lane_power)
     flagged = []
     for row, before, after in zip(own_rows, power, projected):
-        flag = (after << RATIO_FRAC_W) <= collapse_ratio * before
+        flag = (after << (RATIO_FRAC_W + 2 * guard)) <= collapse_ratio * before
         if flag:
             engine.scale(row, row, 0, 0, 0)
+        elif shift > 0:
+            engine.scale(row, row, 1 << shift, 0, 0)
+        elif shift < 0:
+            engine.scale(row, row, 1, 0, -shift)
         flagged.append(flag)
-    return power, projected, flagged
+    return power, projected, flagged, {"guard": guard, "lane_power": lane_power,
+                                       "row_shift": shift, "lane_peak": peak}
 
 
 def null_group(own_re, own_im, neighbor_rows, rank_threshold, collapse_ratio):
@@ -120,14 +165,15 @@ def null_group(own_re, own_im, neighbor_rows, rank_threshold, collapse_ratio):
 
     kept, original, first_diagonal = orthonormalize(engine, basis_rows, int(rank_threshold))
     kept_rows = [basis_rows[j] for j in kept]
-    power, projected, flagged = project(engine, own_rows, kept_rows, int(collapse_ratio))
+    power, projected, flagged, shifts = project(engine, own_rows, kept_rows,
+                                                int(collapse_ratio))
 
     result = NullResult(
         neighbors=neighbors, kept=kept, original_power=original,
         first_diagonal=first_diagonal,
         basis_re=np.array([engine.re[row] for row in kept_rows]).reshape(len(kept), num_ant),
         basis_im=np.array([engine.im[row] for row in kept_rows]).reshape(len(kept), num_ant),
-        own_power=power, projected_power=projected, flagged=flagged)
+        own_power=power, projected_power=projected, flagged=flagged, **shifts)
     rows_re = np.array([engine.re[row] for row in own_rows])
     rows_im = np.array([engine.im[row] for row in own_rows])
     return rows_re, rows_im, result

@@ -652,16 +652,19 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
     own_re = np.array([rows[user][0] for user in users], dtype=np.int64)
     own_im = np.array([rows[user][1] for user in users], dtype=np.int64)
 
-    # Basis and projection, only with neighbor rows
+    # Basis and projection, only with neighbor rows. The projection shifts the
+    # own rows, and the solve takes the exponent of the shifted rows.
     nulled = None
+    solve_exp = group_exp
     if neighbor_rows is not None and len(neighbor_rows):
         from . import nulling
         if not isinstance(neighbor_rows, dict):
             neighbor_rows = dict(enumerate(neighbor_rows))
         own_re, own_im, nulled = nulling.null_group(own_re, own_im, neighbor_rows,
                                                     rank_threshold, collapse_ratio)
+        solve_exp = group_exp + nulled.exp_shift
 
-    result = solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor,
+    result = solve_group(own_re, own_im, dl_reg, ul_noise, solve_exp, pivot_floor,
                          dl_power_limit)
     result.detail["nulling"] = nulled
     gain = result.gain + [0] * (16 - len(users))

@@ -31,6 +31,7 @@ ENG_PROJ        = 3
 IRQ_SLOT_READY  = 1 << 1
 
 NULL_DEPTH_DB   = -30.0
+LANE_LIMIT      = 1 << 17
 EVM_TARGET_DB   = -40.0
 SINR_TARGET_DB  = 0.3
 GROUP_TARGET    = 2400
@@ -179,6 +180,45 @@ def plan_group(rng, group, own_mask, null_mask, num_ant, own=None, neighbor=None
                     dl_reg=engine_bench.descriptor_term(noise_var * layers),
                     ul_noise=engine_bench.descriptor_term(noise_var), noise_var=noise_var,
                     label=label)
+
+
+def steering_row(num_ant, angle, phase=0.0):
+    """Line-of-sight row of a uniform half-wavelength array, unit magnitude."""
+    lanes = np.arange(num_ant)
+    return np.exp(1j * (np.pi * np.sin(angle) * lanes + phase))
+
+
+def spike_neighbor(row, lane):
+    """Neighbor row equal to ``row`` except at ``lane``, where it is turned
+    against it and raised by the norm of the row.
+
+    Its projection leaves ``row`` with lane ``lane`` at ``(|h_l| + ||h||) / 2``,
+    the largest that any projection can give. The result is scaled to a peak
+    component of 1.
+    """
+    neighbor = np.array(row, dtype=complex)
+    neighbor[lane] -= np.linalg.norm(row) * row[lane] / abs(row[lane])
+    return neighbor / np.max(np.abs(np.concatenate([neighbor.real, neighbor.imag])))
+
+
+def line_of_sight(rng, num_ant, layers, nulls, kind, rms=4096.0):
+    """Own rows at full scale in line of sight, with their lane 0 real, and
+    neighbor rows of one kind: ``spike`` (spike_neighbor of the own rows in
+    turn), ``near`` (line of sight within 0.02 to 0.16 rad of an own row) or
+    ``collinear`` (one neighbor equal to own row 0, the rest ``near``)."""
+    full = 32767.0 / rms
+    angles = rng.uniform(-1.0, 1.0, layers)
+    own = np.array([steering_row(num_ant, angle) for angle in angles])
+    neighbor = []
+    for j in range(nulls):
+        k = j % layers
+        if kind == "spike":
+            neighbor.append(spike_neighbor(own[k], (5 * j) % num_ant))
+        elif kind == "collinear" and j == 0:
+            neighbor.append(own[0])
+        else:
+            neighbor.append(steering_row(num_ant, angles[k] + 0.02 * (j + 1)))
+    return own * full, np.array(neighbor) * full
 
 
 def descriptors(slot, plans, num_dl_symbols, num_ul_symbols):

@@ -95,7 +95,7 @@ def test_projection_against_float(preset):
         want = ref.project(own_float, ref.nulling_basis(neighbor_float))
         check = ref.project_null_space(own_float, neighbor_float)
         assert np.max(np.abs(want - check)) < 1e-6 * np.max(np.abs(own_float))
-        got = projected_re + 1j * projected_im
+        got = (projected_re + 1j * projected_im) * 2.0 ** result.exp_shift
         error = np.linalg.norm(got - want) / np.linalg.norm(own_float)
         assert error < 2.0 ** -10, f"trial {trial}: projection error {error:.3g}"
         assert not any(result.flagged)

@@ -300,6 +300,38 @@ async def extreme_exponents(dut):
         dut._log.info("%s: group_exp %d, rank %d, dl_exp %d, ul_exp %s", plan.label,
                       plan.weights.group_exp, plan.weights.rank, plan.weights.dl_exp,
                       plan.weights.ul_exp)
+    exponents = [plan.weights.group_exp for plan in plans]
+    assert max(exponents) == 31 and min(exponents) == -46, f"group exponents {exponents}"
+
+
+@cocotb.test()
+async def line_of_sight(dut):
+    """Own rows at full scale in line of sight, with neighbor rows equal to
+    them but for one antenna, close to them in angle, or parallel to one.
+    No lane of the projection may saturate, and every null must be 30 dB
+    deep."""
+    rng = np.random.default_rng(68)
+    groups = 5
+    env = await nb.start_env(dut, seed=68, num_groups=groups)
+    tap = nb.WriteTap(dut)
+    layers = min(4, env.num_layer)
+    cases = ((1, 1, "spike"), (layers, 4, "spike"), (layers, 8, "spike"), (layers, 8, "near"),
+             (layers, 4, "collinear"))
+    plans = []
+    for group, (own_layers, nulls, kind) in enumerate(cases):
+        own, neighbor = nb.line_of_sight(rng, env.num_ant, own_layers, nulls, kind)
+        plans.append(nb.plan_group(rng, group, own_masks(rng, env, own_layers),
+                                   nb.random_mask(rng, nulls, 8), env.num_ant, own=own,
+                                   neighbor=neighbor, label=f"K={own_layers} L={nulls} {kind}"))
+    await run_and_check(dut, env, tap, rng, 10, plans, groups, accuracy_groups=set())
+    for plan in plans:
+        nulled = plan.weights.result.detail["nulling"]
+        dut._log.info("%s: largest projected lane %d, guard %d, row shift %d", plan.label,
+                      nulled.lane_peak, nulled.guard, nulled.row_shift)
+        assert nulled.lane_peak < nb.LANE_LIMIT, \
+            f"{plan.label}: a projected lane reaches {nulled.lane_peak}"
+    assert plans[-1].weights.collapsed & 1, \
+        f"model kept own row 0 parallel to a neighbor (collapsed {plans[-1].weights.collapsed:#x})"
 
 
 @cocotb.test(skip=preset() != "full")
@@ -328,7 +360,7 @@ async def engine_rate(dut):
 # ----------------------------------------------------------------------------
 
 CASES = ["null_depth", "empty_null_set", "collinear_neighbor", "rank_deficient_full_load",
-         "dependent_neighbors", "extreme_exponents", "engine_rate"]
+         "dependent_neighbors", "extreme_exponents", "line_of_sight", "engine_rate"]
 
 KNOWN_ISSUES = {}
 
