@@ -288,12 +288,43 @@ module ivm_orth
   assign left_next  = left_q & ~(null_mask_t'(1) << left_row);
   assign queue_pop  = (state_q == ST_UPDATES) && issue_free && queue_out_valid;
 
+  // One dot request serves the power, diagonal and coefficient states
+  logic                 dot_state;
+  logic [VEC_ROW_W-1:0] dot_row_a;
+  logic [VEC_ROW_W-1:0] dot_row_b;
+
+  assign dot_state = state_q inside {ST_POWER, ST_DIAG, ST_DOTS};
+
   always_comb begin
     issue_tag = '{kind: TAG_COEF, row: left_row};
+    dot_row_a = basis_row(left_row);
+    dot_row_b = basis_row(j_q);
     unique case (state_q)
-      ST_POWER: issue_tag = '{kind: (left_row == j_q) ? TAG_BOTH : TAG_POWER, row: left_row};
-      ST_DIAG:  issue_tag = '{kind: TAG_DIAG, row: j_q};
-      default:  ;
+      ST_POWER: begin
+        issue_tag = '{kind: (left_row == j_q) ? TAG_BOTH : TAG_POWER, row: left_row};
+        dot_row_b = basis_row(left_row);
+      end
+      ST_DIAG: begin
+        issue_tag = '{kind: TAG_DIAG, row: j_q};
+        dot_row_a = basis_row(j_q);
+      end
+      default: ;
+    endcase
+  end
+
+  // A step ends on a first-pass drop, a scale with no later row, or its last
+  // update, and both passes then move on the same way
+  logic first_drop;
+  logic step_end;
+
+  assign first_drop = !second_q && drop_q;
+
+  always_comb begin
+    unique case (state_q)
+      ST_WAIT:    step_end = root_valid && first_drop;
+      ST_SCALE:   step_end = issue_free && (later == '0);
+      ST_UPDATES: step_end = queue_pop && (updates_left_q == null_count_t'(1));
+      default:    step_end = 1'b0;
     endcase
   end
 
@@ -337,31 +368,20 @@ module ivm_orth
           end
         end
 
-        // Original powers, the first also as the first diagonal
-        ST_POWER: begin
+        // Original powers, the first also as the first diagonal, and the
+        // coefficients of the later rows
+        ST_POWER, ST_DOTS: begin
           if (issue_free) begin
-            vop_req_o       <= '0;
-            vop_req_o.valid <= 1'b1;
-            vop_req_o.op    <= VOP_DOT;
-            vop_req_o.row_a <= basis_row(left_row);
-            vop_req_o.row_b <= basis_row(left_row);
-            vop_req_o.tag   <= VEC_TAG_W'(issue_tag);
-            left_q          <= left_next;
+            left_q <= left_next;
             if (left_next == '0) begin
-              state_q <= ST_WAIT;
+              state_q <= (state_q == ST_POWER) ? ST_WAIT : ST_UPDATES;
             end
           end
         end
 
         ST_DIAG: begin
           if (issue_free) begin
-            vop_req_o       <= '0;
-            vop_req_o.valid <= 1'b1;
-            vop_req_o.op    <= VOP_DOT;
-            vop_req_o.row_a <= basis_row(j_q);
-            vop_req_o.row_b <= basis_row(j_q);
-            vop_req_o.tag   <= VEC_TAG_W'(issue_tag);
-            state_q         <= ST_WAIT;
+            state_q <= ST_WAIT;
           end
         end
 
@@ -370,11 +390,7 @@ module ivm_orth
           if (root_valid) begin
             y_q <= root_y;
             k_q <= root_k;
-            if (!second_q && drop_q) begin
-              second_q <= advance_second;
-              j_q      <= advance_j;
-              state_q  <= advance_state;
-            end else begin
+            if (!first_drop) begin
               if (!second_q) begin
                 kept_q[j_q] <= 1'b1;
               end
@@ -395,27 +411,8 @@ module ivm_orth
             vop_req_o.shift   <= VEC_SHIFT_W'(k_q);
             left_q            <= later;
             updates_left_q    <= count(later);
-            if (later == '0) begin
-              second_q <= advance_second;
-              j_q      <= advance_j;
-              state_q  <= advance_state;
-            end else begin
+            if (later != '0) begin
               state_q <= ST_DOTS;
-            end
-          end
-        end
-
-        ST_DOTS: begin
-          if (issue_free) begin
-            vop_req_o       <= '0;
-            vop_req_o.valid <= 1'b1;
-            vop_req_o.op    <= VOP_DOT;
-            vop_req_o.row_a <= basis_row(left_row);
-            vop_req_o.row_b <= basis_row(j_q);
-            vop_req_o.tag   <= VEC_TAG_W'(issue_tag);
-            left_q          <= left_next;
-            if (left_next == '0) begin
-              state_q <= ST_UPDATES;
             end
           end
         end
@@ -432,11 +429,6 @@ module ivm_orth
             vop_req_o.coef_im <= VEC_ELEM_W'(queue_out.im);
             vop_req_o.shift   <= queue_out.shift;
             updates_left_q    <= updates_left_q - 1'b1;
-            if (updates_left_q == null_count_t'(1)) begin
-              second_q <= advance_second;
-              j_q      <= advance_j;
-              state_q  <= advance_state;
-            end
           end
         end
 
@@ -452,6 +444,21 @@ module ivm_orth
 
         default: state_q <= ST_IDLE;
       endcase
+
+      if (dot_state && issue_free) begin
+        vop_req_o       <= '0;
+        vop_req_o.valid <= 1'b1;
+        vop_req_o.op    <= VOP_DOT;
+        vop_req_o.row_a <= dot_row_a;
+        vop_req_o.row_b <= dot_row_b;
+        vop_req_o.tag   <= VEC_TAG_W'(issue_tag);
+      end
+
+      if (step_end) begin
+        second_q <= advance_second;
+        j_q      <= advance_j;
+        state_q  <= advance_state;
+      end
     end
   end
 
