@@ -739,7 +739,7 @@ The steps are the following.
 6. Layer ``k`` is flagged when ``2^(16 + 2g) P'_k <= COLLAPSE_RATIO P_k``,
    exact in integers.
 7. With ``A = max_k A_k``, the row shift is
-   ``t = min(15, max(-2, floor((31 - bitlen(A)) / 2)))``.
+   ``t = min(g, max(-2, floor((32 - bitlen(A)) / 2)))``.
 8. A flagged row is written as zero by ``VOP_SCALE`` of ``h_k`` in place with
    ``c = (0, 0)`` and ``s = 0``. When ``t`` is not 0, every other row is
    scaled by ``VOP_SCALE`` in place, with ``c = (2^t, 0)`` and ``s = 0`` for
@@ -748,7 +748,7 @@ The steps are the following.
 The rows then hold ``H_p 2^(t - g)`` in the units of the loaded rows, and
 their exponent is ``E + g - t``. Gram, Cholesky and solve use that exponent
 in place of ``group_exp``. Loaded rows have ``P_k < 2^37`` at ``N = 64``, so
-``g`` is at most 1 and the exponent lies between -61 and 34.
+``g`` is at most 1 and the exponent lies between ``E`` and ``E + 3``.
 
 The guard keeps every lane of step 4 inside the 18-bit lanes. Every partial
 sum of the removals is an orthogonal projection of ``h_k 2^-g`` up to
@@ -780,10 +780,11 @@ scale in line of sight.
      - 1
      - 19,716
 
-The row shift brings the largest lane power back below ``2^31``, the range
-of the loaded rows, so that the doubled rows of section 7 fit the lanes. A
-row that the projection left small is scaled up, so that the solve rounds at
-the scale of the loaded rows.
+The row shift undoes the guard where the lanes allow it, and otherwise
+brings the largest lane power below ``2^32``, so that the doubled rows of
+section 7 fit the 18-bit lanes. The rows are never scaled above the loaded
+rows. A group with ``g = 0`` whose projected lanes stay below ``2^16`` is
+therefore left exactly as the removals wrote it.
 
 A flagged layer has ``G[k][k] = 0`` and is therefore collapsed under
 sections 6 to 10. It gets zero weights in both sets, adds nothing to the
@@ -799,8 +800,8 @@ keep. Its reset value ``0x0100`` flags a layer that keeps at most ``2^-8`` of
 its power after the projection. Only an own row that lies close to the span
 of the neighbor rows is flagged.
 
-After the row shift every lane of the own rows has a power below ``2^31``, as
-on loading. The uplink gain of section 9 is taken against these rows.
+After the row shift every lane of the own rows has a power below ``2^32``.
+The uplink gain of section 9 is taken against these rows.
 
 ``RANK_THRESHOLD`` and ``COLLAPSE_RATIO`` are read when each comparison is
 made. They must be changed only while the engine is idle (``STATUS`` bit 14

@@ -47,12 +47,11 @@ module ivm_proj
   localparam int MAX_GUARD = (POWER_W - GUARD_POWER_W + 1) / 2;
   localparam int GUARD_W = $clog2(MAX_GUARD + 1);
 
-  // Row shift: the projected rows are scaled by 2^t so that their largest lane
-  // power lies below 2^31, the range of the loaded rows
-  localparam int LANE_POWER_W = 31;
+  // Row shift: the projected rows are scaled by 2^t, t <= g, so that their
+  // largest lane power lies below 2^32 and the doubled rows of the solve fit
+  localparam int LANE_POWER_W = 32;
   localparam int ROW_SHIFT_MIN = -2;
-  localparam int ROW_SHIFT_MAX = 15;
-  localparam int ROW_SHIFT_W = 5;
+  localparam int ROW_SHIFT_W = 4;
   localparam int COEF_DEPTH = MAX_LAYER * MAX_NULL;
   localparam int COEF_AW = $clog2(COEF_DEPTH);
 
@@ -114,10 +113,12 @@ module ivm_proj
     return guard;
   endfunction
 
-  // Largest t with lane_power 2^2t below 2^LANE_POWER_W, clamped
-  function automatic row_shift_t row_shift_of(logic [VEC_POWER_W-1:0] lane_power);
+  // Largest t up to the guard with lane_power 2^2t below 2^LANE_POWER_W
+  function automatic row_shift_t row_shift_of(logic [VEC_POWER_W-1:0] lane_power, guard_t guard);
     logic signed [7:0] room;
-    room = 8'(LANE_POWER_W);
+    logic signed [7:0] limit;
+    limit = 8'(guard);
+    room  = 8'(LANE_POWER_W);
     for (int bit_index = 0; bit_index < VEC_POWER_W; bit_index++) begin
       if (lane_power[bit_index]) begin
         room = 8'(LANE_POWER_W - bit_index - 1);
@@ -126,8 +127,8 @@ module ivm_proj
     room = room >>> 1;
     if (room < 8'(ROW_SHIFT_MIN)) begin
       return row_shift_t'(ROW_SHIFT_MIN);
-    end else if (room > 8'(ROW_SHIFT_MAX)) begin
-      return row_shift_t'(ROW_SHIFT_MAX);
+    end else if (room > limit) begin
+      return row_shift_t'(limit);
     end
     return row_shift_t'(room);
   endfunction
@@ -315,7 +316,7 @@ module ivm_proj
   user_mask_t scale_users;
 
   assign guard       = guard_of(power_max_q);
-  assign row_shift   = row_shift_of(lane_power_q);
+  assign row_shift   = row_shift_of(lane_power_q, guard_q);
   assign scale_users = flagged_q | ((row_shift != '0) ? users_q : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

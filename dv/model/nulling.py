@@ -16,9 +16,8 @@ BASIS_BOUND      = 2.0 ** -12
 
 # Projection guard and row shift (Numerics Specification, section 14)
 GUARD_POWER_W    = 35
-LANE_POWER_W     = 31
+LANE_POWER_W     = 32
 ROW_SHIFT_MIN    = -2
-ROW_SHIFT_MAX    = 15
 
 
 @dataclass
@@ -78,9 +77,9 @@ def guard_shift(power):
     return max(0, ceil_half(bitlen(power) - GUARD_POWER_W))
 
 
-def row_shift(lane_power):
-    """Largest t with lane_power 2^2t below 2^LANE_POWER_W, within its range."""
-    return min(ROW_SHIFT_MAX, max(ROW_SHIFT_MIN, (LANE_POWER_W - bitlen(lane_power)) // 2))
+def row_shift(lane_power, guard):
+    """Largest t up to the guard with lane_power 2^2t below 2^LANE_POWER_W."""
+    return min(guard, max(ROW_SHIFT_MIN, (LANE_POWER_W - bitlen(lane_power)) // 2))
 
 
 def scale_to_unit(engine, row, power):
@@ -130,7 +129,7 @@ def project(engine, own_rows, basis_rows, collapse_ratio):
             peak = max(peak, remove(engine, row, basis, coef, guard))
     projected = [engine.dot(row, row)[0] for row in own_rows]
     lane_power = max(engine.power(row, first=True) for row in own_rows)
-    shift = row_shift(lane_power)
+    shift = row_shift(lane_power, guard)
     flagged = []
     for row, before, after in zip(own_rows, power, projected):
         flag = (after << (RATIO_FRAC_W + 2 * guard)) <= collapse_ratio * before
