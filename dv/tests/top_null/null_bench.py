@@ -201,12 +201,12 @@ def spike_neighbor(row, lane):
     return neighbor / np.max(np.abs(np.concatenate([neighbor.real, neighbor.imag])))
 
 
-def line_of_sight(rng, num_ant, layers, nulls, kind, rms=4096.0):
-    """Own rows at full scale in line of sight, with their lane 0 real, and
-    neighbor rows of one kind: ``spike`` (spike_neighbor of the own rows in
-    turn), ``near`` (line of sight within 0.02 to 0.16 rad of an own row) or
-    ``collinear`` (one neighbor equal to own row 0, the rest ``near``)."""
-    full = 32767.0 / rms
+def line_of_sight(rng, num_ant, layers, nulls, kind):
+    """Own rows in line of sight with unit magnitude on every antenna and lane
+    0 real, and neighbor rows of one kind: ``spike`` (spike_neighbor of the own
+    rows in turn), ``near`` (line of sight within 0.02 to 0.16 rad of an own
+    row) or ``collinear`` (one neighbor equal to own row 0, the rest
+    ``near``). Quantized with an RMS of 32767, both are at full scale."""
     angles = rng.uniform(-1.0, 1.0, layers)
     own = np.array([steering_row(num_ant, angle) for angle in angles])
     neighbor = []
@@ -218,7 +218,7 @@ def line_of_sight(rng, num_ant, layers, nulls, kind, rms=4096.0):
             neighbor.append(own[0])
         else:
             neighbor.append(steering_row(num_ant, angles[k] + 0.02 * (j + 1)))
-    return own * full, np.array(neighbor) * full
+    return own, np.array(neighbor)
 
 
 def descriptors(slot, plans, num_dl_symbols, num_ul_symbols):

@@ -309,7 +309,8 @@ async def line_of_sight(dut):
     """Own rows at full scale in line of sight, with neighbor rows equal to
     them but for one antenna, close to them in angle, or parallel to one.
     No lane of the projection may saturate, and every null must be 30 dB
-    deep."""
+    deep. The accuracy is asserted where the model keeps every neighbor
+    direction, because the float64 reference keeps them all."""
     rng = np.random.default_rng(68)
     groups = 5
     env = await nb.start_env(dut, seed=68, num_groups=groups)
@@ -320,14 +321,19 @@ async def line_of_sight(dut):
     plans = []
     for group, (own_layers, nulls, kind) in enumerate(cases):
         own, neighbor = nb.line_of_sight(rng, env.num_ant, own_layers, nulls, kind)
-        plans.append(nb.plan_group(rng, group, own_masks(rng, env, own_layers),
-                                   nb.random_mask(rng, nulls, 8), env.num_ant, own=own,
-                                   neighbor=neighbor, label=f"K={own_layers} L={nulls} {kind}"))
-    await run_and_check(dut, env, tap, rng, 10, plans, groups, accuracy_groups=set())
+        plan = nb.plan_group(rng, group, own_masks(rng, env, own_layers),
+                             nb.random_mask(rng, nulls, 8), env.num_ant, own=own,
+                             neighbor=neighbor, rms=32767.0,
+                             label=f"K={own_layers} L={nulls} {kind}")
+        plan.compute(env.control)
+        plans.append(plan)
+    full_rank = {plan.group for plan in plans if plan.weights.rank == len(plan.neighbors)}
+    await run_and_check(dut, env, tap, rng, 10, plans, groups, accuracy_groups=full_rank)
     for plan in plans:
         nulled = plan.weights.result.detail["nulling"]
-        dut._log.info("%s: largest projected lane %d, guard %d, row shift %d", plan.label,
-                      nulled.lane_peak, nulled.guard, nulled.row_shift)
+        dut._log.info("%s: rank %d, largest projected lane %d, guard %d, row shift %d",
+                      plan.label, plan.weights.rank, nulled.lane_peak, nulled.guard,
+                      nulled.row_shift)
         assert nulled.lane_peak < nb.LANE_LIMIT, \
             f"{plan.label}: a projected lane reaches {nulled.lane_peak}"
     assert plans[-1].weights.collapsed & 1, \
