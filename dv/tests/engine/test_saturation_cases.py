@@ -195,8 +195,6 @@ async def saturation_backward(dut):
 # The lane values are those of the model before the 18-bit saturation.
 SECTION = "Ivinghoe-MIMO Numerics Specification, section 7"
 KNOWN_MISSES = {
-    "prescale": f"weight error -36.7 dB downlink, -20.9 dB uplink, because the prescale "
-                f"R_0 = 2 h_0 of the projected row saturates lane 0 at 144,178 ({SECTION})",
     "forward":  f"weight error -35.5 dB downlink, -21.2 dB uplink, because the forward "
                 f"substitution update of R_1 saturates at 144,182 ({SECTION})",
     "backward": f"weight error -23.0 dB downlink, -12.8 dB uplink, because the backward "
