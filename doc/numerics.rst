@@ -595,8 +595,8 @@ The basis row ``q_j`` replaces ``r_j`` in the same row.
 Any removal of section 13.2 is part of an orthogonal projection, which can
 leave lane ``l`` of a row ``r`` at up to ``(|r[l]| + ||r||) / 2`` in
 magnitude. Neighbor rows below ``2^14`` have ``||r|| < 2^17.5`` at
-``N = 64``, so the removals of this section stay below ``2^16.7`` and never
-saturate.
+``N = 64``, so the removals of this section stay below ``2^16.7``, up to the
+rounding of the earlier removals, and do not saturate.
 
 The values of this section and section 14 have the formats listed below.
 
