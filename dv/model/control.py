@@ -52,6 +52,26 @@ ERR_NAME = {
     ERR_WATCHDOG: "WATCHDOG", ERR_AXI: "AXI",
 }
 
+# Take responses of the sequencer (ivm_take_e), one per descriptor popped
+TAKE_ACCEPTED    = 0
+TAKE_FIELD       = 1
+TAKE_SLOT_ORDER  = 2
+TAKE_GROUP_ORDER = 3
+TAKE_STARTED     = 4
+
+TAKE_OF_REASON = {
+    "first group above last group": TAKE_FIELD,
+    "last group beyond NUM_GROUP": TAKE_FIELD,
+    "empty own mask": TAKE_FIELD,
+    "own mask above NUM_LAYER": TAKE_FIELD,
+    "two users on one lane": TAKE_FIELD,
+    "slot older than the previous descriptor": TAKE_SLOT_ORDER,
+    "slot of the previous descriptor already closed": TAKE_SLOT_ORDER,
+    "slot still held by a bank": TAKE_SLOT_ORDER,
+    "range not above the previous range of the slot": TAKE_GROUP_ORDER,
+    "slot already started": TAKE_STARTED,
+}
+
 # Interrupt bits
 IRQ_ERROR      = 0
 IRQ_SLOT_READY = 1
@@ -68,7 +88,14 @@ def slot_later(a, b):
 
 
 def slot_older(a, b):
-    return slot_later(b, a)
+    """Every other nonzero distance, 128 included, counts as older."""
+    return a % SLOT_MOD != b % SLOT_MOD and not slot_later(a, b)
+
+
+def far_behind(slot, current):
+    """True when ``slot`` is older than ``current`` by 64 to 128, outside the slot
+    record window, so that a symbol of it begins a new slot."""
+    return WINDOW_BEHIND < (current - slot) % SLOT_MOD <= SLOT_MOD // 2
 
 
 def in_window(slot, newest):
@@ -230,13 +257,15 @@ class ControlModel:
     ``events`` collects what the design reports, in order, as tuples:
     ("error", ErrorEvent), ("assign", bank, slot), ("complete", bank, slot),
     ("release", bank, slot), ("abandon", slot, bank), ("swap", direction, bank),
-    ("reject", descriptor), ("drop", descriptor). ``take_events`` empties it.
+    ("reject", descriptor), ("drop", descriptor), and ("take", descriptor, outcome)
+    for every descriptor popped, in queue order. ``take_events`` empties it.
     """
 
-    def __init__(self, num_group=68, num_layer=16, regs=None):
+    def __init__(self, num_group=68, num_layer=16, regs=None, weights_only=False):
         self.num_group = num_group
         self.num_layer = num_layer
         self.regs = regs if regs is not None else RegisterModel()
+        self.weights_only = weights_only
         self.choose_bank = min
         self.reset()
 
@@ -346,6 +375,7 @@ class ControlModel:
     def _rejected(self, desc, reason):
         slot = desc.slot % SLOT_MOD
         self.queue.popleft()
+        self.events.append(("take", desc, TAKE_OF_REASON[reason]))
         self._error(ERR_DESC_REJECT, slot, desc.first_group)
         self.regs.count("CNT_DESC_REJECT")
         self.events.append(("reject", desc, reason))
@@ -387,6 +417,9 @@ class ControlModel:
                     self.events.append(("assign", bank, slot))
 
                 self.queue.popleft()
+                self.events.append(("take", desc, TAKE_ACCEPTED))
+                if self.weights_only:
+                    self.events.append(("accept", desc))
                 self.open_slot = slot
                 self.previous_slot = slot
                 record.last_group = desc.last_group
@@ -415,6 +448,10 @@ class ControlModel:
                 self.regs.interrupt(IRQ_SLOT_READY)
                 self.events.append(("complete", index, bank.slot))
                 changed = True
+
+        # No stream releases a bank in the weights-only build
+        if self.weights_only:
+            return changed
         for index, bank in enumerate(self.banks):
             if bank.state == COMPLETE and self._releasable(index):
                 self.events.append(("release", index, bank.slot))
@@ -440,6 +477,23 @@ class ControlModel:
 
     # ---- release -----------------------------------------------------------
 
+    def status_written(self, slot):
+        """Weights-only build: the write response of the slot's status record has
+        returned. The bank is freed, and the slot of the last accepted descriptor
+        is forgotten unless a later slot has been accepted since (section 8.6)."""
+        slot %= SLOT_MOD
+        index = self.bank_holding(slot, COMPLETE)
+        if index is None:
+            raise AssertionError(f"status record of slot {slot} without a complete bank")
+        self.events.append(("release", index, slot))
+        self.banks[index] = Bank(FREE, slot)
+
+        # A later descriptor naming the slot opens it afresh
+        del self.slots[slot]
+        if self.previous_slot == slot:
+            self.previous_slot = None
+        self.settle()
+
     def finished(self, direction, slot):
         """True when the stream is finished with the slot (section 5.3)."""
         stream = self.streams[direction]
@@ -455,8 +509,11 @@ class ControlModel:
 
     def _releasable(self, index):
         slot = self.banks[index].slot
-        if not self.banks[index].forgotten \
-                and not all(self.finished(direction, slot) for direction in DIRECTIONS):
+
+        # A slot more than 64 ahead of the newest slot begun is outside the window too
+        outside = self.banks[index].forgotten \
+            or (self.newest is not None and not in_window(slot, self.newest))
+        if not outside and not all(self.finished(direction, slot) for direction in DIRECTIONS):
             return False
         for record in self.slots.values():
             if record.late and record.fallback == (index, slot):
@@ -535,11 +592,21 @@ class ControlModel:
         bank = self.banks[index]
         return index if bank.state == COMPLETE and bank.slot == slot else None
 
-    def _advance_window(self, slot):
-        """Drop the records that a newly begun slot leaves outside the window."""
-        if self.newest is not None and not slot_later(slot, self.newest):
+    def _advance_window(self, slot, far=False):
+        """Drop the records that a newly begun slot leaves outside the window. A slot
+        far behind the stream's current slot becomes the newest as well."""
+        if self.newest is not None and not slot_later(slot, self.newest) and not far:
             return
         self.newest = slot
+
+        # Going back, a stream record later than the new newest slot goes too
+        if far:
+            for stream in self.streams.values():
+                if stream.slot is not None and slot_later(stream.slot, slot):
+                    stream.slot = None
+                    stream.bank = None
+                    stream.started = 0
+                    stream.passed = False
         for stream in self.streams.values():
             if stream.slot is not None and not in_window(stream.slot, slot):
                 stream.slot = None
@@ -578,9 +645,10 @@ class ControlModel:
         slot %= SLOT_MOD
         stream = self.streams[direction]
         decision = Decision(direction, slot)
-        self._advance_window(slot)
+        far = stream.slot is not None and far_behind(slot, stream.slot)
+        self._advance_window(slot, far)
 
-        if stream.slot is None or slot_later(slot, stream.slot):
+        if stream.slot is None or slot_later(slot, stream.slot) or far:
             stream.slot = slot
             stream.started = 0
             stream.passed = False
