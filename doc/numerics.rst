@@ -26,8 +26,9 @@ The group is solved in the following order.
 2. ``ivm_orth`` forms an orthonormal basis ``Q`` of the neighbor rows and
    drops dependent directions (section 13).
 3. ``ivm_proj`` replaces every own row by its projection
-   ``H_p = H - (H Q^H) Q`` in place and flags collapsed layers (section 14).
-   From here on ``h`` denotes the projected rows.
+   ``H_p = H - (H Q^H) Q`` in place, scaled by a power of two, and flags
+   collapsed layers (section 14). From here on ``h`` denotes the projected
+   rows and ``E`` their exponent.
 4. ``ivm_gram`` forms ``G = h h^H`` and the two regularization terms
    (section 4).
 5. ``ivm_chol`` factors ``G + alpha I`` (downlink) and ``G + sigma^2 I``
@@ -94,10 +95,13 @@ complex value separately. A complex product ``c a`` is formed exactly as
 ===============
 
 The ingest normalizes every group as specified in the Ivinghoe-MIMO
-Interface Specification (sections 5.5 and 5.6), so that the channel in the units of
-``s_chan`` (a sample times ``2^row_exp``) equals ``h x 2^E``. ``h`` is the
-normalized integer, with every magnitude below ``2^15``, and ``E`` is
-``group_exp``. The load phase places
+Interface Specification (sections 5.5 and 5.6), so that the own channel in the
+units of ``s_chan`` (a sample times ``2^row_exp``) equals ``h x 2^E``. ``h`` is
+the normalized integer, with every magnitude below ``2^15``, and ``E`` is
+``group_exp``. The neighbor rows are normalized as a block of their own, with
+every magnitude below ``2^14``. Their exponent is not passed on, because the
+basis of section 13 is scaled to a unit norm whatever the scale of the
+neighbor rows. The load phase places
 each component sign-extended into an 18-bit lane, and own user ``u`` of the
 group goes to row ``ROW_OWN0 + u`` or ``ROW_OWN1 + u``, selected by the copy
 bit of the job. Rows are sparse by user index. The working rows of layer
@@ -689,9 +693,15 @@ its own instance of the reciprocal square root of section 5.
 
 ``L`` is the number of set bits of ``null_mask``, and neighbor ``j`` (0 to
 ``L - 1``) is the ``j``-th set bit ``n_j`` in ascending order. Its channel is
-normalized with the rest of the group (section 2) and loaded sign-extended
-into row ``ROW_BASIS + n_j``, which is called ``r_j`` below. The basis row
-``q_j`` replaces ``r_j`` in the same row.
+normalized with the other neighbor rows of the group (section 2) and loaded
+sign-extended into row ``ROW_BASIS + n_j``, which is called ``r_j`` below.
+The basis row ``q_j`` replaces ``r_j`` in the same row.
+
+Any removal of section 13.2 is part of an orthogonal projection, which can
+leave lane ``l`` of a row ``r`` at up to ``(|r[l]| + ||r||) / 2`` in
+magnitude. Neighbor rows below ``2^14`` have ``||r|| < 2^17.5`` at
+``N = 64``, so the removals of this section stay below ``2^16.7``, up to the
+rounding of the earlier removals, and do not saturate.
 
 The values of this section and section 14 have the formats listed below.
 
@@ -805,9 +815,10 @@ in each part, a vector of norm at most ``sqrt(2N) / 2 = 5.7``, which is
 rounding of one removal and of one scale, each at most ``2^-13.5``, and
 second-order terms from the first pass, which stay below ``2^-12`` in total.
 The bound was checked with the bit-exact steps of this section on Rayleigh
-groups of 1 to 8 neighbors and 1 to 16 layers, on neighbor rows from full
-scale down to an RMS of 8, and on pairs of neighbors that differ by 1 to 10
-percent. The largest entry seen was 8.7e-5.
+groups of 1 to 8 neighbors and 1 to 16 layers, on neighbor rows that arrive
+at an RMS from 4096 down to 8 (and are normalized as in section 2), and on
+pairs of neighbors that differ by 1 to 10 percent. The largest entry seen
+was 8.7e-5.
 
 14. Projection
 ==============
@@ -817,17 +828,69 @@ copy, in layer order) onto the complement of the basis ``Q`` of section 13,
 in place. The projection is the order-independent form
 ``H_p = H - (H Q^H) Q``, so every coefficient is taken from the original own
 rows. It runs for every group in which ``ivm_orth`` runs, also when ``R = 0``.
+The steps are the following.
 
 1. ``P_k = dot_re`` of ``VOP_DOT`` with ``a = b = h_k``, for every ``k``.
 2. ``c_kj = VOP_DOT`` with ``a = h_k`` and ``b = q_j``, for every ``k`` and
    every kept ``j``, all before any own row changes.
-3. For every ``k``, ``remove(h_k, q_j, c_kj)`` (section 13.2) for the kept
-   ``j`` in ascending order.
-4. ``P'_k = dot_re`` of ``VOP_DOT`` with ``a = b = h_k`` after the removals
-   of step 3.
-5. Layer ``k`` is flagged when ``2^16 P'_k <= COLLAPSE_RATIO P_k``, exact in
-   integers. A flagged row is written as zero by ``VOP_SCALE`` of ``h_k`` in
-   place with ``c = (0, 0)`` and ``s = 0``.
+3. The guard ``g`` is 0 when ``R = 0``. Otherwise it is the smallest
+   ``g >= 0`` with ``max_k P_k < 2^(35 + 2g)``. When ``g > 0``, every own
+   row is scaled by ``VOP_SCALE`` in place with ``c = (1, 0)`` and ``s = g``.
+4. For every ``k``, ``remove(h_k, q_j, c_kj)`` (section 13.2) for the kept
+   ``j`` in ascending order, with the update shift raised to ``32 - e + g``,
+   because ``c_kj`` was taken before the guard.
+5. ``P'_k = dot_re`` of ``VOP_DOT`` with ``a = b = h_k`` after the removals
+   of step 4, and ``A_k`` is ``power_max`` of one ``VOP_POWER`` request on
+   ``h_k`` alone, with ``first`` and ``last`` both set.
+6. Layer ``k`` is flagged when ``2^(16 + 2g) P'_k <= COLLAPSE_RATIO P_k``,
+   exact in integers.
+7. With ``A = max_k A_k``, the row shift is
+   ``t = min(g, max(-2, floor((32 - bitlen(A)) / 2)))``.
+8. A flagged row is written as zero by ``VOP_SCALE`` of ``h_k`` in place with
+   ``c = (0, 0)`` and ``s = 0``. When ``t`` is not 0, every other row is
+   scaled by ``VOP_SCALE`` in place, with ``c = (2^t, 0)`` and ``s = 0`` for
+   ``t > 0`` and with ``c = (1, 0)`` and ``s = -t`` for ``t < 0``.
+
+The rows then hold ``H_p 2^(t - g)`` in the units of the loaded rows, and
+their exponent is ``E + g - t``. Gram, Cholesky and solve use that exponent
+in place of ``group_exp``. Loaded rows have ``P_k < 2^37`` at ``N = 64``, so
+``g`` is at most 1 and the exponent lies between ``E`` and ``E + 3``.
+
+The guard keeps every lane of step 4 inside the 18-bit lanes. Every partial
+sum of the removals is an orthogonal projection of ``h_k 2^-g`` up to
+rounding, so no lane exceeds ``(|h_k[l]| + ||h_k||) 2^-g / 2`` (section 13.1).
+With ``||h_k|| 2^-g < 2^17.5`` that is below ``2^16.7``. Own rows that carry
+a full-scale line of sight on every antenna at ``N = 64`` reach
+``||h_k|| = 2^18.5`` and take ``g = 1``, and the spike neighbor of the table
+below would otherwise drive a lane to ``4.5 |h_k[l]|``. Rayleigh rows
+normalized as in section 2 have powers near ``2^33`` and take ``g = 0``.
+
+The table below gives the shifts and the largest lane of step 4 that the
+bit-exact steps of this section give on two groups of four own rows at full
+scale in line of sight.
+
+.. list-table:: Projection shifts on full-scale line-of-sight rows, ``N = 64``
+   :header-rows: 1
+
+   * - Neighbor rows
+     - ``g``
+     - ``t``
+     - Largest lane of step 4
+   * - equal to an own row except at one antenna, where it is turned against
+       it and raised by ``||h_k||``
+     - 1
+     - -1
+     - 73,729
+   * - line of sight within 0.02 to 0.16 rad of an own row
+     - 1
+     - 1
+     - 19,716
+
+The row shift undoes the guard where the lanes allow it, and otherwise
+brings the largest lane power below ``2^32``, so that the doubled rows of
+section 7 fit the 18-bit lanes. The rows are never scaled above the loaded
+rows. A group with ``g = 0`` whose projected lanes stay below ``2^16`` is
+therefore left exactly as the removals wrote it.
 
 A flagged layer has ``G[k][k] = 0`` and is therefore collapsed under
 sections 6 to 10. It gets zero weights in both sets, adds nothing to the
@@ -843,9 +906,8 @@ keep. Its reset value ``0x0100`` flags a layer that keeps at most ``2^-8`` of
 its power after the projection. Only an own row that lies close to the span
 of the neighbor rows is flagged.
 
-Rows of ``H_p`` can exceed the 16-bit range of the loaded rows, up to the
-18-bit saturation of the updates. The sections that follow read them as
-18-bit rows, and the uplink gain of section 9 is taken against ``H_p``.
+After the row shift every lane of the own rows has a power below ``2^32``.
+The uplink gain of section 9 is taken against these rows.
 
 ``RANK_THRESHOLD`` and ``COLLAPSE_RATIO`` are read when each comparison is
 made. They must be changed only while the engine is idle (``STATUS`` bit 14
