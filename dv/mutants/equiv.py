@@ -6,14 +6,15 @@
 
 The row's note names the module and the RTL files that it needs, as
 "equivalent TOP file ... [nomatch=net,...] [define=NAME] [param=NAME=VALUE]
-[blackbox=FILE]". A file named with a folder is read from that path of the
-repository, a file list (.f) stands for the files that it lists, and a model
-named by blackbox (a RAM macro, for example) is read
-as its ports only, the same black box on both sides. The nets named by nomatch are left out of the matching
-because the mutant changes them only where nothing reads them. Gold is the
-unchanged RTL and gate the mutated copy, both at the layout preset and with
-the defines and parameters named. RAM wrappers are the same black box on both
-sides unless the mutant is in the wrapper itself, and async2sync models the
+[blackbox=FILE] [seq=N]". A file named with a folder is read from that path
+of the repository, a file list (.f) stands for the files that it lists, and
+a model named by blackbox (a RAM macro, for example) is read as its ports
+only, the same black box on both sides. The nets named by nomatch are left
+out of the matching because the mutant changes them only where nothing reads
+them, and seq sets the time steps of equiv_simple. Gold is the unchanged RTL
+and gate the mutated copy, both at the layout preset and with the defines
+and parameters named. RAM wrappers are the same black box on both sides
+unless the mutant is in the wrapper itself, and async2sync models the
 asynchronous resets. equiv_make pairs the nets by name, equiv_simple and
 equiv_induct prove the pairs, and equiv_status must report none unproven.
 """
@@ -72,7 +73,7 @@ def read_side(files, top, name, defines=(), params=()):
 def prove(row, work):
     words = row["note"].split()
     top = words[1]
-    options = ("nomatch=", "define=", "param=", "blackbox=")
+    options = ("nomatch=", "define=", "param=", "blackbox=", "seq=")
     names = [word for word in words[2:] if not word.startswith(options)]
     names = [line.split("//")[0].strip() for name in names
              for line in ((ROOT / "rtl" / name).read_text().splitlines()
@@ -83,6 +84,8 @@ def prove(row, work):
     defines = [word.split("=", 1)[1] for word in words[2:] if word.startswith("define=")]
     params = [word.split("=", 1)[1] for word in words[2:] if word.startswith("param=")]
     stubs = [word.split("=", 1)[1] for word in words[2:] if word.startswith("blackbox=")]
+    steps = [word.split("=", 1)[1] for word in words[2:] if word.startswith("seq=")]
+    seq = f" -seq {int(steps[0])}" if steps else ""
     work = work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     mutated = pathlib.Path(row["file"]).name
@@ -121,7 +124,7 @@ def prove(row, work):
             f"equiv_make -blacklist {blacklist} gold gate equiv",
             "hierarchy -top equiv",
             "equiv_struct",
-            "equiv_simple -undef",
+            f"equiv_simple -undef{seq}",
             "equiv_induct -undef",
             "equiv_status -assert",
             ""]))
