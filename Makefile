@@ -110,12 +110,12 @@ mutants:
 	$(PYTHON) dv/mutants/run.py
 
 # ----------------------------------------------------------------------------
-# Formal: bounded proof of the job sequencer
+# Formal: SymbiYosys proofs, bounded checks and covers
 # ----------------------------------------------------------------------------
 
+# Two tasks at a time. An undecided proof or an unreached cover fails.
 formal:
-	@mkdir -p $(BUILD)/formal
-	cd formal && sby -f -d ../$(BUILD)/formal/job_seq ivm_job_seq.sby bmc
+	$(PYTHON) formal/run_formal.py $(BUILD)/formal
 
 # ----------------------------------------------------------------------------
 # Generated constant tables

@@ -1,25 +1,33 @@
 # ============================================================================
 # ivm_job_seq.sby
-# Bounded check of the job sequencer invariants
+# Job sequencer invariants by induction, both builds
 # ============================================================================
 
 [tasks]
-bmc
-cover
+prove_inline inline proof
+prove_weights weights proof
+cover_inline inline
+cover_weights weights
 
 [options]
-bmc: mode bmc
-bmc: depth 40
-cover: mode cover
-cover: depth 40
+proof: mode prove
+proof: depth 3
+proof: timeout 900
+cover_inline: mode cover
+cover_weights: mode cover
+cover_inline: depth 30
+cover_weights: depth 30
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+proof: smtbmc yices
+cover_inline: smtbmc yices
+cover_weights: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS ivm_pkg.sv ivm_fifo.sv ivm_job_seq_intake.sv ivm_job_seq_dispatch.sv ivm_job_seq_err.sv ivm_job_seq_symbol.sv ivm_job_seq_stream.sv ivm_job_seq_bank.sv ivm_job_seq.sv ivm_job_seq_props.sv --top ivm_job_seq_props
-prep -top ivm_job_seq_props
+inline: read_slang -U SYNTHESIS -D FORMAL -G WEIGHTS_ONLY=0 ivm_pkg.sv ivm_fifo.sv ivm_job_seq_intake.sv ivm_job_seq_dispatch.sv ivm_job_seq_err.sv ivm_job_seq_symbol.sv ivm_job_seq_stream.sv ivm_job_seq_bank.sv ivm_job_seq.sv ivm_job_seq_env.sv --top ivm_job_seq_env
+weights: read_slang -U SYNTHESIS -D FORMAL -G WEIGHTS_ONLY=1 ivm_pkg.sv ivm_fifo.sv ivm_job_seq_intake.sv ivm_job_seq_dispatch.sv ivm_job_seq_err.sv ivm_job_seq_symbol.sv ivm_job_seq_stream.sv ivm_job_seq_bank.sv ivm_job_seq.sv ivm_job_seq_env.sv --top ivm_job_seq_env
+prep -top ivm_job_seq_env
+proof: chformal -remove n:*queue_order*
 
 [files]
 ../rtl/ivm_pkg.sv
@@ -31,4 +39,4 @@ prep -top ivm_job_seq_props
 ../rtl/ivm_job_seq_stream.sv
 ../rtl/ivm_job_seq_bank.sv
 ../rtl/ivm_job_seq.sv
-ivm_job_seq_props.sv
+ivm_job_seq_env.sv

@@ -154,14 +154,16 @@ module ivm_fifo #(
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
+`ifndef FORMAL
   initial begin
     assert (DEPTH >= 1)
     else $error("ivm_fifo: DEPTH must be at least 1");
   end
+`endif
 
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> (level_q != LEVEL_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) !push || (level_q != LEVEL_MAX));
 
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> (level_q != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) !pop || (level_q != '0));
 
   assert property (@(posedge clk) disable iff (!rst_n) level_q <= LEVEL_MAX);
 
@@ -170,11 +172,13 @@ module ivm_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    level_q == ring_level_q + level_t'(head_valid_q));
 
+`ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
       out_data
   ));
+`endif
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

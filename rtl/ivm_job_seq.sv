@@ -609,39 +609,75 @@ module ivm_job_seq
   for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank_assert
     for (genvar d = 0; d < NUM_DIR; d++) begin : g_dir
       assert property (@(posedge clk) disable iff (!rst_n)
-                       bank_q[b].state != BANK_COMPLETE
-                       |-> (inflight[d][b] == '0)
-                       && !(stream_q[d].bank_valid && (stream_q[d].bank == 1'(b))));
+                       (bank_q[b].state == BANK_COMPLETE)
+                       || ((inflight[d][b] == '0)
+                           && !(stream_q[d].bank_valid && (stream_q[d].bank == 1'(b)))));
     end
   end
 
+  // A response names a complete bank
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(sym_rsp_o.valid && sym_rsp_o.bank_valid)
+                   || (bank_q[sym_rsp_o.bank].state == BANK_COMPLETE));
+
   // A passed bank is abandoned while it is still being written
   assert property (@(posedge clk) disable iff (!rst_n)
-                   passed_go |-> (bank_q[passed_bank].state == BANK_WRITING));
+                   !passed_go || (bank_q[passed_bank].state == BANK_WRITING));
 
   // The last accepted slot is forgotten as it leaves the window
   assert property (@(posedge clk) disable iff (!rst_n)
-                   newest_valid_q && last_valid_q && slot_outside(
-      newest_slot_q, last_slot_q
-  ) |=> !last_valid_q || (last_slot_q != $past(
-      last_slot_q
-  )));
+                   !(newest_valid_d && last_valid_d && slot_outside(
+      newest_slot_d, last_slot_d
+  )) || head_commit);
+
+  // The open slot is being written into its bank, and so is the slot of a
+  // task waiting for dispatch
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !open_valid_q || ((bank_q[open_bank_q].state == BANK_WRITING)
+                                     && (bank_q[open_bank_q].slot == open_slot_q)
+                                     && !bank_q[open_bank_q].closed));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !task_req_o.valid
+                   || ((bank_q[task_req_o.task_info.bank].state == BANK_WRITING)
+                       && (bank_q[task_req_o.task_info.bank].slot == task_req_o.task_info.slot)));
 
   // Tasks go only into the writing bank of their slot
   assert property (@(posedge clk) disable iff (!rst_n)
-                   task_req_o.valid && task_rsp_i.ready
-                   |-> (bank_q[task_req_o.task_info.bank].state == BANK_WRITING)
-                   && (bank_q[task_req_o.task_info.bank].slot == task_req_o.task_info.slot));
+                   !(task_req_o.valid && task_rsp_i.ready)
+                   || ((bank_q[task_req_o.task_info.bank].state == BANK_WRITING)
+                       && (bank_q[task_req_o.task_info.bank].slot == task_req_o.task_info.slot)));
+
+  // No task of a slot in the cycle in which that slot is abandoned
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(abandon_o.valid && task_req_o.valid
+                     && (task_req_o.task_info.slot == abandon_o.slot)));
+
+  // Each descriptor taken from the head gets exactly one outcome
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (head_take == (head_commit || head_reject)) && !(head_commit && head_reject)
+                   && (!head_take || head.valid));
+
+  // A late slot raises its error
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !declare || (evt[EVT_LATE].valid && err_room));
 
   // Weights-only build
   if (WEIGHTS_ONLY) begin : g_weights_assert
     assert property (@(posedge clk) disable iff (!rst_n) !sym_req_i.valid && !sym_end_i.valid);
 
-    assert property (@(posedge clk) disable iff (!rst_n) !declare && !swap);
+    assert property (@(posedge clk) disable iff (!rst_n) !declare && !swap && !req_q.valid);
+
+    // No stream ever begins a slot, so no slot record is kept
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !newest_valid_q && !recent_valid && (inflight == '0)
+                     && !stream_q[DIR_DL].valid && !stream_q[DIR_UL].valid
+                     && !late_q[0].valid && !late_q[1].valid);
 
     // Only a complete bank is released, never one still being written
     assert property (@(posedge clk) disable iff (!rst_n)
-                     bank_release_i.valid |-> (bank_q[bank_release_i.bank].state == BANK_COMPLETE));
+                     !bank_release_i.valid
+                     || (bank_q[bank_release_i.bank].state == BANK_COMPLETE));
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

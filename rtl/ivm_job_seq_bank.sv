@@ -278,25 +278,49 @@ module ivm_job_seq_bank
                    !((bank_q[0].state != BANK_FREE) && (bank_q[1].state != BANK_FREE)
                      && (bank_q[0].slot == bank_q[1].slot)));
 
-  // A bank is handed out only when free and never released while written
   for (genvar b = 0; b < NUM_BANK; b++) begin : g_assert
+    // A bank is handed out only when free
     assert property (@(posedge clk) disable iff (!rst_n)
-                     alloc_i && (alloc_bank_i == 1'(b)) |-> (bank_q[b].state == BANK_FREE));
+                     !(alloc_i && (alloc_bank_i == 1'(b))) || (bank_q[b].state == BANK_FREE));
 
+    // A writing bank is freed only by abandoning its slot
     assert property (@(posedge clk) disable iff (!rst_n)
-                     (bank_q[b].state == BANK_WRITING) && (bank_d[b].state == BANK_FREE)
-                     |-> abandon_i && (bank_q[b].slot == abandon_slot_i));
+                     !((bank_q[b].state == BANK_WRITING) && (bank_d[b].state == BANK_FREE))
+                     || (abandon_i && (bank_q[b].slot == abandon_slot_i)));
+
+    // A bank completes only when closed with every dispatched group written
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !((bank_q[b].state != BANK_COMPLETE) && (bank_d[b].state == BANK_COMPLETE))
+                     || ((bank_q[b].state == BANK_WRITING) && bank_q[b].closed
+                         && (bank_q[b].pending == '0)));
+
+    // A complete bank is released only once no stream can use it, or in the
+    // weights-only build once its status record has been answered
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !((bank_q[b].state == BANK_COMPLETE) && (bank_d[b].state == BANK_FREE))
+                     || (WEIGHTS_ONLY ? (writes_done_i && (writes_done_bank_i == 1'(b))) :
+                         !hold[b]));
 
     // A passed bank is abandoned, never completed
     assert property (@(posedge clk) disable iff (!rst_n)
-                     passed_o[b] |-> (bank_d[b].state != BANK_COMPLETE));
+                     !passed_o[b] || (bank_d[b].state != BANK_COMPLETE));
+
+    // Only a writing bank has groups pending
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (bank_q[b].state == BANK_WRITING) || (bank_q[b].pending == '0));
   end
 
   // A group comes back only for a group dispatched into its bank
   assert property (@(posedge clk) disable iff (!rst_n)
-                   group_done_i.valid && (bank_q[group_done_i.bank].state == BANK_WRITING)
-                   && (bank_q[group_done_i.bank].slot == group_done_i.slot)
-                   |-> bank_q[group_done_i.bank].pending != '0);
+                   !(group_done_i.valid && (bank_q[group_done_i.bank].state == BANK_WRITING)
+                     && (bank_q[group_done_i.bank].slot == group_done_i.slot))
+                   || (bank_q[group_done_i.bank].pending != '0));
+
+  // A clear follows the hand-out of its bank
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_clear_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !clear_q[b] || (bank_q[b].state == BANK_WRITING));
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -65,19 +65,21 @@ module ivm_job_seq_dispatch
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk) disable iff (!rst_n) load_i.valid |-> load_ready_o && !kill);
+  assert property (@(posedge clk) disable iff (!rst_n) !load_i.valid || (load_ready_o && !kill));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   load_i.valid |-> load_i.task_info.group <= load_last_group_i);
+                   !load_i.valid || (load_i.task_info.group <= load_last_group_i));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   task_q.valid |-> task_q.task_info.group <= last_group_q);
+                   !task_q.valid || (task_q.task_info.group <= last_group_q));
 
+`ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n)
                    task_req_o.valid && !task_rsp_i.ready && !kill_i.valid |=>
                    task_req_o.valid && $stable(
       task_req_o.task_info
   ));
+`endif
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -78,11 +78,14 @@ module ivm_job_seq_err
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
+`ifndef FORMAL
   initial begin
     assert (DEPTH == (1 << PTR_W))
     else $error("ivm_job_seq_err: DEPTH must be a power of two");
   end
+`endif
 
+  // No event is lost
   assert property (@(posedge clk) disable iff (!rst_n)
                    int'(count_q) + int'(num_push) <= DEPTH + int'(pop));
   /* verilator lint_on SYNCASYNCNET */

@@ -210,16 +210,57 @@ module ivm_job_seq_intake
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk) disable iff (!rst_n) desc_push_i.valid |-> push_ready_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !desc_push_i.valid || push_ready_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) push_ready_q |-> fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !push_ready_q || fifo_in_ready);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    level_q == DESC_LEVEL_W'(fifo_level) + DESC_LEVEL_W'(head_valid_q));
 
   assert property (@(posedge clk) disable iff (!rst_n) level_q <= DESC_LEVEL_W'(DESC_QUEUE_DEPTH));
 
-  assert property (@(posedge clk) disable iff (!rst_n) head_take_i |-> head_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !head_take_i || head_valid_q);
+
+  // Queue order. One descriptor at a time is followed from its push to its
+  // take. It is picked by bit 0 of dl_reg, which no decision reads, so that
+  // the formal flow can follow any descriptor.
+  logic                      watch_start;
+  logic                      watch_valid_q;
+  entry_t                    watch_entry_q;
+  logic   [DESC_LEVEL_W-1:0] watch_ahead_q;
+
+  assign watch_start = push && !watch_valid_q && desc_push_i.desc.dl_reg[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_valid_q <= 1'b0;
+      watch_entry_q <= '0;
+      watch_ahead_q <= '0;
+    end else if (watch_start) begin
+      watch_valid_q <= 1'b1;
+      watch_entry_q <= push_entry;
+      watch_ahead_q <= level_q - DESC_LEVEL_W'(head_take_i);
+    end else if (watch_valid_q && head_take_i) begin
+      if (watch_ahead_q == '0) begin
+        watch_valid_q <= 1'b0;
+      end else begin
+        watch_ahead_q <= watch_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  // The followed descriptor is still queued, and it is taken as it stands
+  // once every descriptor ahead of it has been taken
+  assert property (@(posedge clk) disable iff (!rst_n) !watch_valid_q || (watch_ahead_q < level_q));
+
+  queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(watch_valid_q && (watch_ahead_q == '0) && head_valid_q)
+                   || (head_q == watch_entry_q));
+
+  // A head that passed the field checks has an ordered group range
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(head_valid_q && !head_fault_q) || (head_q.first_group <= head_q.last_group));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -390,70 +390,96 @@ module ivm_job_seq_stream
   for (genvar d = 0; d < NUM_DIR; d++) begin : g_stream_assert
     // No stream is past the newest slot
     assert property (@(posedge clk) disable iff (!rst_n)
-                     stream_q[d].valid
-                     |-> newest_valid_q && !slot_later(
+                     !stream_q[d].valid
+                     || (newest_valid_q && !slot_later(
         stream_q[d].slot, newest_slot_q
-    ));
-
-    // Records outside the window last one cycle at most
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     newest_valid_q && stream_q[d].valid
-                     && slot_outside(
-        newest_slot_q, stream_q[d].slot
-    ) |=> !stream_q[d].valid || (stream_q[d].slot != $past(
-        stream_q[d].slot
     )));
 
+    // A record left outside the window was written in this cycle
     assert property (@(posedge clk) disable iff (!rst_n)
-                     newest_valid_q && skipped_valid_q[d]
-                     && slot_outside(
-        newest_slot_q, skipped_slot_q[d]
-    ) |=> !skipped_valid_q[d] || (skipped_slot_q[d] != $past(
-        skipped_slot_q[d]
-    )));
+                     !(newest_valid_d && stream_d[d].valid
+                       && slot_outside(
+        newest_slot_d, stream_d[d].slot
+    )) || (fire_i && req_new && (req_dir == ivm_dir_e'(d))));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(newest_valid_d && skipped_valid_d[d]
+                       && slot_outside(
+        newest_slot_d, skipped_slot_d[d]
+    )) || (release_i != '0));
 
     // The serving bank never changes inside a slot, and a lost bank stays lost
     assert property (@(posedge clk) disable iff (!rst_n)
-                     stream_q[d].valid && stream_q[d].bank_valid
-                     |=> !stream_q[d].valid || (stream_q[d].slot != $past(
-        stream_q[d].slot
-    )) || !stream_q[d].bank_valid || (stream_q[d].bank == $past(
-        stream_q[d].bank
-    )));
+                     !(stream_q[d].valid && stream_d[d].valid && stream_d[d].bank_valid
+                       && (stream_d[d].slot == stream_q[d].slot))
+                     || (stream_q[d].bank_valid && (stream_d[d].bank == stream_q[d].bank)));
 
+    // A bank is swapped in only at the first symbol of a slot
     assert property (@(posedge clk) disable iff (!rst_n)
-                     stream_q[d].valid && !stream_q[d].bank_valid
-                     |=> (stream_q[d].slot != $past(
-        stream_q[d].slot
-    )) || !stream_q[d].bank_valid);
+                     !stream_d[d].bank_valid
+                     || (stream_q[d].valid && stream_q[d].bank_valid
+                         && (stream_d[d].slot == stream_q[d].slot)
+                         && (stream_d[d].bank == stream_q[d].bank))
+                     || (fire_i && req_new && (req_dir == ivm_dir_e'(d))));
+
+    // and only when complete
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !stream_d[d].bank_valid
+                     || (bank_i[stream_d[d].bank].state == BANK_COMPLETE));
+
+    // The fallback of a late slot stays in force until each stream that
+    // carries symbols of it has reached it
+    for (genvar i = 0; i < NUM_LATE; i++) begin : g_late
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !(late_q[i].valid && late_q[i].fallback_valid
+                         && !reached(
+          stream_q[d].valid, stream_q[d].slot, late_q[i].slot
+      ) && !(late_q[i].count_known && (late_q[i].count[d] == '0))) ||
+          ((bank_i[late_q[i].fallback_bank].state == BANK_COMPLETE) &&
+           (bank_i[late_q[i].fallback_bank].slot == late_q[i].fallback_slot)));
+    end
+  end
+
+  // The newest slot is the current slot of a stream
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !newest_valid_q
+                   || (stream_q[DIR_DL].valid && (stream_q[DIR_DL].slot == newest_slot_q))
+                   || (stream_q[DIR_UL].valid && (stream_q[DIR_UL].slot == newest_slot_q)));
+
+  for (genvar i = 0; i < NUM_LATE; i++) begin : g_late_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(newest_valid_d && late_d[i].valid
+                       && slot_outside(
+        newest_slot_d, late_d[i].slot
+    )) || (late_alloc && (late_index == 1'(i))));
   end
 
   // The latest started complete slot stays in its bank
   assert property (@(posedge clk) disable iff (!rst_n)
-                   recent_valid_q |-> (bank_i[recent_bank_q].state == BANK_COMPLETE)
-                   && (bank_i[recent_bank_q].slot == recent_slot_q));
-
-  for (genvar i = 0; i < NUM_LATE; i++) begin : g_late_assert
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     newest_valid_q && late_q[i].valid
-                     && slot_outside(
-        newest_slot_q, late_q[i].slot
-    ) |=> !late_q[i].valid || (late_q[i].slot != $past(
-        late_q[i].slot
-    )));
-  end
+                   !recent_valid_q || ((bank_i[recent_bank_q].state == BANK_COMPLETE)
+                                       && (bank_i[recent_bank_q].slot == recent_slot_q)));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   newest_valid_q && recent_valid_q && slot_outside(
-      newest_slot_q, recent_slot_q
-  ) |=> !recent_valid_q || (recent_slot_q != $past(
-      recent_slot_q
-  )));
+                   !(newest_valid_d && recent_valid_d
+                     && slot_outside(
+      newest_slot_d, recent_slot_d
+  )) || swap);
+
+  // A swap names the complete bank of the new slot
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(swap && stream_d[req_dir].bank_valid)
+                   || (bank_i[stream_d[req_dir].bank].slot == req_slot));
+
+  // A late slot keeps the fallback bank in force
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(declare && recent_kept)
+                   || (stream_d[req_dir].bank_valid && (stream_d[req_dir].bank == recent_bank_q)));
 
   // A symbol is given only a complete bank that stays for it
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fire_i && answer_bank_valid_o
-                   |-> (bank_i[answer_bank_o].state == BANK_COMPLETE) && !release_i[answer_bank_o]);
+                   !(fire_i && answer_bank_valid_o)
+                   || ((bank_i[answer_bank_o].state == BANK_COMPLETE)
+                       && !release_i[answer_bank_o]));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -160,7 +160,7 @@ module ivm_job_seq_symbol
   for (genvar d = 0; d < NUM_DIR; d++) begin : g_assert
     // Every symbol end has an open symbol
     assert property (@(posedge clk) disable iff (!rst_n)
-                     sym_end_i.valid && (sym_end_i.dir == ivm_dir_e'(d)) |-> tag_valid[d]);
+                     !(sym_end_i.valid && (sym_end_i.dir == ivm_dir_e'(d))) || tag_valid[d]);
 
     // Symbols in flight on a bank are a part of the open tags
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,10 +168,12 @@ module ivm_job_seq_symbol
   end
 
   // The apply array holds a request until it is taken
+`ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n)
                    sym_req_i.valid && !sym_rsp_o.ready |=> $stable(
       sym_req_i
   ));
+`endif
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

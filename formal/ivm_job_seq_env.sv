@@ -1,0 +1,323 @@
+// ============================================================================
+// ivm_job_seq_env.sv
+// Formal environment of the job sequencer
+// ============================================================================
+
+module ivm_job_seq_env
+  import ivm_pkg::*;
+#(
+    parameter bit WEIGHTS_ONLY = 1'b0
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input ivm_ctrl_t           ctrl_i,
+    input ivm_desc_push_t      desc_push_i,
+    input ivm_task_rsp_t       task_rsp_i,
+    input ivm_group_done_t     group_done_i,
+    input ivm_sym_req_t        sym_req_i,
+    input ivm_sym_end_t        sym_end_i,
+    input ivm_bank_release_t   bank_release_i
+);
+
+  localparam int NUM_BANK = 2;
+  localparam int NUM_DIR = 2;
+  localparam int OPEN_W = 3;
+  localparam int INFLIGHT_W = 3;
+
+  ivm_desc_push_rsp_t       desc_push_rsp;
+  ivm_task_req_t            task_req;
+  ivm_abandon_t             abandon;
+  ivm_bank_ctrl_t     [1:0] bank_ctrl;
+  ivm_sym_rsp_t             sym_rsp;
+  ivm_seq_status_t          status;
+  ivm_sym_req_t             sym_req;
+  ivm_sym_end_t             sym_end;
+  ivm_bank_release_t        bank_release;
+
+  // The weights-only top ties the symbol ports off, and the inline top the release
+  assign sym_req      = WEIGHTS_ONLY ? '0 : sym_req_i;
+  assign sym_end      = WEIGHTS_ONLY ? '0 : sym_end_i;
+  assign bank_release = WEIGHTS_ONLY ? bank_release_i : '0;
+
+  ivm_job_seq #(
+      .CFG         (CFG_LAYOUT),
+      .WEIGHTS_ONLY(WEIGHTS_ONLY)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_i         (ctrl_i),
+      .desc_push_i    (desc_push_i),
+      .desc_push_rsp_o(desc_push_rsp),
+      .task_req_o     (task_req),
+      .task_rsp_i     (task_rsp_i),
+      .abandon_o      (abandon),
+      .bank_ctrl_o    (bank_ctrl),
+      .group_done_i   (group_done_i),
+      .sym_req_i      (sym_req),
+      .sym_rsp_o      (sym_rsp),
+      .sym_end_i      (sym_end),
+      .bank_release_i (bank_release),
+      .status_o       (status)
+  );
+
+  // --------------------------------------------------------------------------
+  // Environment state
+  // --------------------------------------------------------------------------
+
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  // Streams of requests taken and not yet answered, oldest first
+  logic     [1:0] asked_count_q;
+  ivm_dir_e [1:0] asked_dir_q;
+  logic           take;
+
+  assign take = sym_req.valid && sym_rsp.ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asked_count_q <= '0;
+      asked_dir_q   <= '{DIR_DL, DIR_DL};
+    end else begin
+      if (sym_rsp.valid) begin
+        asked_dir_q[0] <= asked_dir_q[1];
+      end
+      if (take && (asked_count_q == 2'(sym_rsp.valid))) begin
+        asked_dir_q[0] <= sym_req.dir;
+      end else if (take) begin
+        asked_dir_q[1] <= sym_req.dir;
+      end
+      asked_count_q <= asked_count_q + 2'(take) - 2'(sym_rsp.valid);
+    end
+  end
+
+  // Symbols answered and not yet ended, per stream
+  logic [NUM_DIR-1:0][OPEN_W-1:0] open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      for (int d = 0; d < NUM_DIR; d++) begin
+        open_q[d] <= open_q[d]
+            + OPEN_W'(sym_rsp.valid && (asked_dir_q[0] == ivm_dir_e'(d)))
+            - OPEN_W'(sym_end.valid && (sym_end.dir == ivm_dir_e'(d)));
+      end
+    end
+  end
+
+  // Groups dispatched into each bank and not yet written back
+  logic [NUM_BANK-1:0][GROUP_W:0] issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANK; b++) begin
+        if (bank_ctrl[b].state == BANK_FREE) begin
+          issued_q[b] <= '0;
+        end else begin
+          issued_q[b] <= issued_q[b]
+              + (GROUP_W + 1)'(task_req.valid && task_rsp_i.ready
+                               && (task_req.task_info.bank == 1'(b)))
+              - (GROUP_W + 1)'(group_done_i.valid && (group_done_i.bank == 1'(b)));
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+
+  // Start in reset, then run with resets at any time
+  assume property (@(posedge clk) !first_q || !rst_n);
+
+  // The register file pushes only into a queue that is not full
+  assume property (@(posedge clk) !desc_push_i.valid || desc_push_rsp.ready);
+
+  // The apply array asks for one symbol at a time, waits for the answer, and
+  // asks for the next symbol of a stream only after the previous one ended
+  assume property (@(posedge clk) !sym_req.valid
+                   || ((asked_count_q == '0) && (open_q[sym_req.dir] == '0)));
+
+  // A symbol ends only after its answer
+  assume property (@(posedge clk) !sym_end.valid || (open_q[sym_end.dir] != '0));
+
+  // The weight store reports a group only once, for a group dispatched into
+  // the writing bank of its slot
+  assume property (@(posedge clk) !group_done_i.valid
+                   || ((bank_ctrl[group_done_i.bank].state == BANK_WRITING)
+                       && (bank_ctrl[group_done_i.bank].slot == group_done_i.slot)
+                       && (issued_q[group_done_i.bank] != '0)));
+
+  // The master releases a bank only after the status record of its complete slot
+  assume property (@(posedge clk) !bank_release.valid
+                   || (bank_ctrl[bank_release.bank].state == BANK_COMPLETE));
+
+  // --------------------------------------------------------------------------
+  // Helper invariants
+  // --------------------------------------------------------------------------
+
+  // Open symbols are the tags of the sequencer, and groups in flight its
+  // pending counts
+  for (genvar d = 0; d < NUM_DIR; d++) begin : g_tags
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     u_dut.u_symbol.tag_level[d] == open_q[d]
+                     + OPEN_W'(sym_rsp.valid && (asked_dir_q[0] == ivm_dir_e'(d))));
+  end
+
+  // The request asked is in the request stage or being answered
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   asked_count_q == 2'(u_dut.req_q.valid) + 2'(sym_rsp.valid));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (asked_count_q <= 2'd1) && (!u_dut.req_q.valid || (u_dut.req_q.dir == asked_dir_q[0]))
+                   && ((asked_count_q == '0) || (open_q[asked_dir_q[0]] == '0)));
+
+  // One open symbol per stream, so its tag is the output of the tag queue
+  for (genvar d = 0; d < NUM_DIR; d++) begin : g_inflight
+    assert property (@(posedge clk) disable iff (!rst_n) open_q[d] <= OPEN_W'(1));
+
+    for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       u_dut.inflight[d][b] == INFLIGHT_W'(u_dut.u_symbol.tag_valid[d]
+                       && u_dut.u_symbol.tag_out[d].bank_valid
+                       && (u_dut.u_symbol.tag_out[d].bank == 1'(b))));
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_pending
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (bank_ctrl[b].state != BANK_WRITING)
+                     || (issued_q[b] == u_dut.u_bank.bank_q[b].pending));
+  end
+
+  // Symbol decisions are at least three cycles apart, so a slot record left
+  // outside the window is dropped before the next decision. Every record is
+  // otherwise inside the window and no later than the newest slot.
+  function automatic logic kept(logic valid, logic [SLOT_W-1:0] slot);
+    return !valid || (u_dut.newest_valid_q && !slot_later(slot, u_dut.newest_slot_q)
+                      && (!u_dut.slot_outside(u_dut.newest_slot_q, slot) || !u_dut.req_q.valid));
+  endfunction
+
+  for (genvar d = 0; d < NUM_DIR; d++) begin : g_window
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     kept(u_dut.stream_q[d].valid, u_dut.stream_q[d].slot));
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_late_window
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     kept(u_dut.late_q[i].valid, u_dut.late_q[i].slot));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   kept(u_dut.u_stream.recent_valid_q, u_dut.u_stream.recent_slot_q));
+
+  // While a late slot is the newest slot, a stream without a slot record can
+  // only have been idle since the declaration, so the fallback is still the
+  // latest started complete slot. A symbol of the slot 128 away then reaches
+  // the late slot by serial comparison for the one cycle of its record.
+  for (genvar i = 0; i < 2; i++) begin : g_fallback_recent
+    for (genvar d = 0; d < NUM_DIR; d++) begin : g_dir
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !(u_dut.late_q[i].valid && u_dut.late_q[i].fallback_valid
+                         && u_dut.newest_valid_q && (u_dut.late_q[i].slot == u_dut.newest_slot_q)
+                         && !u_dut.stream_q[d].valid
+                         && !(u_dut.late_q[i].count_known && (u_dut.late_q[i].count[d] == '0)))
+                       || (u_dut.u_stream.recent_valid_q
+                           && (u_dut.u_stream.recent_bank_q == u_dut.late_q[i].fallback_bank)
+                           && (u_dut.u_stream.recent_slot_q == u_dut.late_q[i].fallback_slot)));
+    end
+  end
+
+  // The fallback of a late slot was inside the window with it, so the two
+  // are less than a window apart and the fallback is no later than the newest
+  for (genvar i = 0; i < 2; i++) begin : g_fallback_window
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(u_dut.late_q[i].valid && u_dut.late_q[i].fallback_valid
+                       && !u_dut.slot_outside(u_dut.newest_slot_q, u_dut.late_q[i].slot))
+                     || (!slot_later(u_dut.late_q[i].fallback_slot, u_dut.newest_slot_q)
+                         && (SLOT_W'(u_dut.late_q[i].slot - u_dut.late_q[i].fallback_slot + 63)
+                             <= SLOT_W'(126))));
+  end
+
+  // --------------------------------------------------------------------------
+  // Reachability of every antecedent
+  // --------------------------------------------------------------------------
+
+  // Descriptors, banks and dispatch
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.head_commit && u_dut.head_alloc);
+
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.head_commit && !u_dut.head_alloc);
+
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.head_reject);
+
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.head_close && u_dut.head_reject);
+
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_intake.watch_valid_q
+                  && (u_dut.u_intake.watch_ahead_q == '0) && u_dut.head_take
+                  && (u_dut.desc_push_rsp_o.level > DESC_LEVEL_W'(2)));
+
+  cover property (@(posedge clk) disable iff (!rst_n) task_req.valid && task_rsp_i.ready);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  group_done_i.valid && (issued_q[group_done_i.bank] == (GROUP_W + 1)'(2)));
+
+  cover property (@(posedge clk) disable iff (!rst_n) status.slot_ready);
+
+  cover property (@(posedge clk) disable iff (!rst_n) bank_ctrl[0].clear || bank_ctrl[1].clear);
+
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank_cover
+    cover property (@(posedge clk) disable iff (!rst_n) (bank_ctrl[b].state == BANK_COMPLETE)
+                    && (u_dut.u_bank.bank_d[b].state == BANK_FREE));
+  end
+
+  if (WEIGHTS_ONLY) begin : g_weights_cover
+    cover property (@(posedge clk) disable iff (!rst_n) bank_release.valid
+                    && u_dut.last_valid_q && (bank_ctrl[bank_release.bank].slot == u_dut.last_slot_q));
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    (bank_ctrl[0].state == BANK_COMPLETE) && (bank_ctrl[1].state == BANK_COMPLETE));
+  end else begin : g_inline_cover
+    // Symbols, swaps and late slots
+    cover property (@(posedge clk) disable iff (!rst_n) status.dl_swap);
+
+    cover property (@(posedge clk) disable iff (!rst_n) status.ul_swap);
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.req_fire && !u_dut.u_stream.req_new
+                    && u_dut.rsp_bank_valid);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    status.late_job && (status.dl_bank_valid || status.ul_bank_valid));
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_stream.join_late
+                    && u_dut.u_stream.fallback_ok);
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.late_q[0].valid
+                    && u_dut.late_q[0].fallback_valid && !u_dut.stream_q[DIR_DL].valid);
+
+    cover property (@(posedge clk) disable iff (!rst_n) abandon.valid && !status.late_job);
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_stream.skip_hit);
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.inflight[DIR_UL][1] != '0);
+
+    // Records leaving the slot window
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.stream_q[DIR_DL].valid
+                    && !u_dut.u_stream.stream_d[DIR_DL].valid);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_dut.u_stream.recent_valid_q && !u_dut.u_stream.recent_kept);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_dut.late_q[0].valid && !u_dut.u_stream.late_kept[0]);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_dut.last_valid_q && !u_dut.last_valid_d && !u_dut.head_commit);
+  end
+
+endmodule
