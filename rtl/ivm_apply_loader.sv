@@ -538,52 +538,83 @@ module ivm_apply_loader
   // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
 
+  // Bank given to the open symbol of each stream, and the previous cycle
+  logic [1:0] given_valid_q;
+  logic [1:0] given_bank_q;
+  logic [1:0] open_past_q;
+  logic [1:0] bank_past_q;
+  logic [1:0] zero_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      given_valid_q <= '0;
+      given_bank_q  <= '0;
+      open_past_q   <= '0;
+      bank_past_q   <= '0;
+      zero_past_q   <= '0;
+    end else begin
+      if ((state_q == LD_SYM_RSP) && sym_rsp_i.valid) begin
+        given_valid_q[dir_q] <= sym_rsp_i.bank_valid && !sym_rsp_i.stale;
+        given_bank_q[dir_q]  <= sym_rsp_i.bank;
+      end
+      open_past_q <= open_q;
+      bank_past_q <= bank_q;
+      zero_past_q <= zero_q;
+    end
+  end
+
+  // Weight and side reads go only to the bank given to the symbol
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !ws_rd_req_o.valid || (given_valid_q[ws_rd_req_o.dir]
+                                          && (ws_rd_req_o.bank == given_bank_q[ws_rd_req_o.dir])));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !side_rd_req_o.valid
+                   || (given_valid_q[dir_q] && (side_rd_req_o.bank == given_bank_q[dir_q])));
+
+  // Weight reads only for active layers of a scheduled, unmuted group of an
+  // open symbol
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !ws_rd_req_o.valid || (open_q[dir_q] && !zero_q[dir_q] && scheduled_q
+                                          && !muted_q
+                                          && (count_t'(ws_rd_req_o.layer) < layers_q)
+                                          && (int'(ws_rd_req_o.layer) < NUM_LAYER)
+                                          && (int'(ws_rd_req_o.quarter) < NUM_QUARTER)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !side_rd_req_o.valid || (open_q[dir_q] && !zero_q[dir_q]));
+
+  // The serving bank of a stream never changes inside a symbol
+  for (genvar s = 0; s < 2; s++) begin : g_bank_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(open_past_q[s] && open_q[s])
+                     || ((bank_q[s] == bank_past_q[s]) && (zero_q[s] == zero_past_q[s])));
+  end
+
+  // Shadow weights are never written while they wait to be copied
+  assert property (@(posedge clk) disable iff (!rst_n) !(|load_valid) || !weights_busy_q);
+
   // Responses arrive exactly WS_READ_LATENCY cycles after their request
   assert property (@(posedge clk) disable iff (!rst_n)
                    ws_rd_rsp_i.valid == flight_valid_q[WS_READ_LATENCY-1]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
+                   !side_rd_rsp_i.valid || (state_q == LD_SIDE_RSP));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !sym_rsp_i.valid || (state_q == LD_SYM_RSP));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !next_take || next_valid_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !symbol_done[DIR_DL] || (open_q[DIR_DL] && !end_pending_q[DIR_DL]));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !symbol_done[DIR_UL] || (open_q[DIR_UL] && !end_pending_q[DIR_UL]));
+
+`ifndef FORMAL
+  assert property (@(posedge clk) disable iff (!rst_n)
                    side_rd_req_o.valid |-> ##WS_READ_LATENCY side_rd_rsp_i.valid);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   side_rd_rsp_i.valid |-> (state_q == LD_SIDE_RSP));
-
-  assert property (@(posedge clk) disable iff (!rst_n) sym_rsp_i.valid |-> (state_q == LD_SYM_RSP));
-
-  // Weight reads only for active layers of a scheduled, unmuted group of the
-  // serving bank of an open symbol
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ws_rd_req_o.valid |-> open_q[dir_q] && !zero_q[dir_q] && scheduled_q
-                                         && !muted_q
-                                         && (count_t'(ws_rd_req_o.layer) < layers_q)
-                                         && (int'(ws_rd_req_o.layer) < NUM_LAYER)
-                                         && (int'(ws_rd_req_o.quarter) < NUM_QUARTER));
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   side_rd_req_o.valid |-> open_q[dir_q] && !zero_q[dir_q]);
-
-  // The serving bank of a stream never changes inside a symbol
-  for (genvar s = 0; s < 2; s++) begin : g_bank_check
-    assert property (@(posedge clk) disable iff (!rst_n) open_q[s] && $past(
-        open_q[s]
-    ) |-> $stable(
-        bank_q[s]
-    ) && $stable(
-        zero_q[s]
-    ));
-  end
-
-  // Shadow weights are never written while they wait to be copied
-  assert property (@(posedge clk) disable iff (!rst_n) (|load_valid) |-> !weights_busy_q);
-
-  assert property (@(posedge clk) disable iff (!rst_n) next_take |-> next_valid_q);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   symbol_done[DIR_DL] |-> open_q[DIR_DL] && !end_pending_q[DIR_DL]);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   symbol_done[DIR_UL] |-> open_q[DIR_UL] && !end_pending_q[DIR_UL]);
-
+`endif
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

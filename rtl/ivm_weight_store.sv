@@ -328,34 +328,115 @@ module ivm_weight_store
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
+`ifndef FORMAL
   initial begin
     assert (CFG.NUM_ANT % WS_ANT_WORD == 0 && WORDS_PER_LAYER <= 4)
     else $error("ivm_weight_store: NUM_ANT must be 16, 32, 48 or 64");
     assert (longint'(CFG.NUM_GROUP) << GAIN_W <= (longint'(1) << GAIN_SUM_W))
     else $error("ivm_weight_store: gain sums can overflow");
   end
+`endif
+
+  typedef logic [CFG.NUM_GROUP-1:0] group_map_t;
+
+  // Previous cycle of each bank
+  logic [NUM_BANK-1:0]                              cleared_q;
+  logic [NUM_BANK-1:0]                              cleared_write_q;
+  logic [NUM_BANK-1:0][  GROUP_W-1:0]               cleared_group_q;
+  logic [NUM_BANK-1:0][MAX_LAYER-1:0][GAIN_SUM_W:0] gain_expect_q;
+  logic [NUM_BANK-1:0][MAX_LAYER-1:0][GAIN_SUM_W:0] error_expect_q;
+
+  for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_history
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cleared_q[bank]       <= 1'b0;
+        cleared_write_q[bank] <= 1'b0;
+        cleared_group_q[bank] <= '0;
+        gain_expect_q[bank]   <= '0;
+        error_expect_q[bank]  <= '0;
+      end else begin
+        cleared_q[bank]       <= bank_ctrl_i[bank].clear;
+        cleared_write_q[bank] <= bank_ctrl_i[bank].clear && side_ram_write[bank];
+        cleared_group_q[bank] <= side_wr_i.group;
+        for (int layer = 0; layer < MAX_LAYER; layer++) begin
+          gain_expect_q[bank][layer] <= (GAIN_SUM_W + 1)'(g_sum[bank].gain_base[layer])
+              + (GAIN_SUM_W + 1)'(g_sum[bank].gain_add[layer]);
+          error_expect_q[bank][layer] <= (GAIN_SUM_W + 1)'(g_sum[bank].error_base[layer])
+              + (GAIN_SUM_W + 1)'(g_sum[bank].error_add[layer]);
+        end
+      end
+    end
+  end
 
   for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_assert
     for (genvar dir = 0; dir < NUM_DIR; dir++) begin : g_dir
       assert property (@(posedge clk) disable iff (!rst_n)
                        !(ws_ram_read[bank][dir] && ws_ram_write[bank][dir]));
+
+      // A weight word lands only in a writing bank of its slot
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !ws_ram_write[bank][dir]
+                       || (ws_wr_i.valid && (ws_wr_i.bank == 1'(bank))
+                           && (ws_wr_i.dir == ivm_dir_e'(dir))
+                           && (bank_ctrl_i[bank].state == BANK_WRITING)
+                           && (bank_ctrl_i[bank].slot == ws_wr_i.slot)));
+
+      // No free bank is read
+      free_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !ws_ram_read[bank][dir] || (bank_ctrl_i[bank].state != BANK_FREE));
     end
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      !(side_ram_read[bank] && side_ram_write[bank]));
 
+    // A side entry lands only in a writing bank of its slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !side_ram_write[bank]
+                     || (side_wr_i.valid && (side_wr_i.bank == 1'(bank))
+                         && (bank_ctrl_i[bank].state == BANK_WRITING)
+                         && (bank_ctrl_i[bank].slot == side_wr_i.slot)));
+
     // Every group is written once per slot
     assert property (@(posedge clk) disable iff (!rst_n)
-                     side_ram_write[bank] && !bank_ctrl_i[bank].clear
-                     |-> !scheduled_q[bank][side_addr_t'(side_wr_i.group)]);
+                     !(side_ram_write[bank] && !bank_ctrl_i[bank].clear)
+                     || !scheduled_q[bank][side_addr_t'(side_wr_i.group)]);
+
+    // A clear empties the scheduled map, and a side write in the clear cycle
+    // lands after it
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !cleared_q[bank]
+                     || (scheduled_q[bank] == (cleared_write_q[bank] ?
+                         group_map_t'(1) << cleared_group_q[bank] : '0)));
+
+    // The sums carry past the 24 bits of a gain and never wrap
+    for (genvar layer = 0; layer < MAX_LAYER; layer++) begin : g_sum_assert
+      gain_carry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (GAIN_SUM_W + 1)'(gain_sum_q[bank][layer]) == gain_expect_q[bank][layer]);
+
+      error_carry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (GAIN_SUM_W + 1)'(error_sum_q[bank][layer]) == error_expect_q[bank][layer]);
+    end
+
+    // The side macro is read only for a scheduled group
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !side_ram_read[bank] || scheduled_q[bank][side_addr_t'(side_rd_req_i.group)]);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) ws_rd_req_i.valid |-> ws_rd_in_range);
+  assert property (@(posedge clk) disable iff (!rst_n) !ws_rd_req_i.valid || ws_rd_in_range);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   side_rd_req_i.valid |-> (32'(side_rd_req_i.group) < CFG.NUM_GROUP));
+                   !side_rd_req_i.valid || (32'(side_rd_req_i.group) < CFG.NUM_GROUP));
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(ws_wr_i.valid && (bank_ctrl_i[ws_wr_i.bank].state == BANK_WRITING))
+                   || ws_wr_in_range);
+
+`ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n)
                    ws_rd_req_i.valid |-> ##WS_READ_LATENCY ws_rd_rsp_o.valid);
 
@@ -363,17 +444,7 @@ module ivm_weight_store
                    side_rd_req_i.valid |-> ##WS_READ_LATENCY side_rd_rsp_o.valid);
 
   assert property (@(posedge clk) disable iff (!rst_n) side_accept |=> group_done_o.valid);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ws_wr_i.valid && (bank_ctrl_i[ws_wr_i.bank].state == BANK_WRITING)
-                   |-> ws_wr_in_range);
-
-  // The side macro is read only for a scheduled group
-  for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_select_assert
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     side_ram_read[bank]
-                     |-> scheduled_q[bank][side_addr_t'(side_rd_req_i.group)]);
-  end
+`endif
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
