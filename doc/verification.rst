@@ -1,0 +1,192 @@
+..
+   ===========================================================================
+   verification.rst
+   Formal model, assumptions and proved properties
+   ===========================================================================
+
+##########################################
+Ivinghoe-MIMO Formal Verification
+##########################################
+
+1. Formal Model
+===============
+
+The slot and bank rules of the Interface Specification, sections 4, 5, 8.6
+and 10, are proved on the RTL with SymbiYosys. Three models are built with
+Yosys and ``read_slang``, each at the layout preset.
+
+* The job sequencer (``ivm_job_seq`` with its parts and ``ivm_fifo``), once
+  for each build (``WEIGHTS_ONLY`` 0 and 1).
+* The weight store (``ivm_weight_store``) alone, with a stand-in for the RAM
+  wrapper that holds no words, so only control is proved.
+* The apply loader (``ivm_apply_loader``) alone.
+
+The descriptor queue FIFO (``ivm_fifo`` at depth 16) is proved on its own for
+order.
+
+The properties are the concurrent assertions at the end of the RTL modules.
+Each is a single boolean expression sampled at ``clk`` and disabled while
+``rst_n`` is low, so that Verilator checks the same text in every simulation
+that contains the module and Yosys reads it for the proof. The formal flow
+defines ``FORMAL``, which leaves out the few assertions that use sequence
+operators. Properties that compare with an earlier cycle use a register of
+the assertion section, reset like the design. Helper invariants that hold
+only in the environment below are kept in the environment files in
+``formal/`` and are proved together with the design properties.
+
+Slot numbers keep their full 8 bits, and the queue its depth of 16. No width
+is reduced, so the 64-slot record window and the serial comparison modulo 256
+are in the proof as built.
+
+2. Environment
+==============
+
+Every input is free in every cycle except for the rules below, which the
+neighbouring units follow. The first cycle is in reset, and a reset may come
+at any later cycle.
+
+.. list-table:: Environment of the job sequencer
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Rule
+     - Reason
+   * - A descriptor is pushed only while the queue is not full.
+     - The register file answers a full queue itself (section 4).
+   * - One symbol request is outstanding at a time, and a stream asks for
+       its next symbol only after its previous symbol has ended.
+     - The apply loader asks for the bank of a symbol and waits for the
+       answer (section 7.6).
+   * - A symbol ends only after its request has been answered.
+     - ``sym_end`` follows the last weight read of the symbol (section 7.6).
+   * - A group is reported written only once, and only for a group
+       dispatched into the writing bank of its slot.
+     - The weight store accepts writes only into the writing bank of their
+       slot (section 10).
+   * - Weights-only build: a bank is released only while complete.
+     - The master releases a bank after the status record of its slot
+       (section 8.6).
+
+The symbol ports of the weights-only build and the release port of the
+inline build are tied off as in the two tops.
+
+Note that the first two rules keep symbol decisions at least three cycles
+apart. The sequencer relies on that spacing. A stream record written outside
+the slot record window is dropped one cycle later, and a second decision in
+that cycle could move the newest slot so that the record falls inside the
+window again, ahead of the newest slot. The apply loader never asks that
+fast.
+
+The weight store is proved under the rules that the job sequencer clears a
+bank only while it is writing, that the engine writes each group once per
+slot, that no macro sees a read and a write in one cycle, and that requests
+stay inside the configured sizes. The apply loader is proved under the rules
+that an answer follows a taken request, that weight and side responses come
+``WS_READ_LATENCY`` cycles after their requests, that the later groups of a
+symbol come after its first group and before its end, and that a symbol ends
+only while the loader is not working on that stream.
+
+3. Properties
+=============
+
+The properties are grouped below by the rule that they show.
+
+.. list-table:: Job sequencer properties
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rule
+     - Property
+     - Module
+   * - No slot mixes weights of two banks
+     - The bank pointer of a stream never changes inside a slot, and a lost
+       pointer stays lost. A symbol in flight and an answer name a complete
+       bank.
+     - ``ivm_job_seq_stream``, ``ivm_job_seq``
+   * - A bank is swapped in only at the first symbol of a slot, and only
+       when complete
+     - A new pointer appears only with a symbol that begins a slot of that
+       stream, and it names a complete bank. A swap names the bank of the
+       new slot.
+     - ``ivm_job_seq_stream``
+   * - A late slot leaves the previous bank in force and raises the error
+     - A declared slot takes the fallback bank, and ``LATE_JOB`` enters the
+       error queue, which never overflows. The fallback stays complete until
+       each stream that carries symbols of the late slot has reached it.
+     - ``ivm_job_seq_stream``, ``ivm_job_seq``, ``ivm_job_seq_err``
+   * - A bank is rewritten only when neither stream can use it
+     - A bank is handed out only when free and cleared only while writing.
+       A free or writing bank is named by no pointer and no symbol in
+       flight. A complete bank is released only without a hold, or in the
+       weights-only build only by the master. Tasks go only into the
+       writing bank of their slot, and never in the cycle that abandons it.
+     - ``ivm_job_seq_bank``, ``ivm_job_seq``
+   * - Descriptors are taken in order, and each gets one outcome
+     - A take is exactly one of accept and reject, and only of a valid head.
+       The FIFO hands out every entry once, in order.
+     - ``ivm_job_seq``, ``ivm_job_seq_intake``, ``ivm_fifo``
+   * - Slot records stay inside the window
+     - A record outside the window was written in the same cycle, the newest
+       slot is the slot of a stream, and no stream is past it.
+     - ``ivm_job_seq_stream``, ``ivm_job_seq``
+
+.. list-table:: Weight store and apply loader properties
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Module
+     - Property
+   * - ``ivm_weight_store``
+     - A weight word or side entry lands only in a writing bank whose slot
+       matches the write. A clear empties the scheduled map, and a side
+       write in the clear cycle lands after it. The gain and error sums carry
+       past the 24 bits of a gain and never wrap at 32 bits. No free bank is
+       read.
+   * - ``ivm_apply_loader``
+     - Weight and side reads go only to the bank given to the open symbol of
+       their stream, and the bank of a stream never changes inside a
+       symbol.
+
+Three properties are not in an unbounded proof. The order check of the
+intake (the followed descriptor is the head that is taken) compares against
+the queue contents, which the induction cannot see, so it is checked in
+simulation and the order is proved on ``ivm_fifo`` instead. The carry of the
+gain and error sums depends on the number of groups written since the clear,
+so it is checked for 12 cycles from reset and by the weight store testbench
+(``dv/tests/weight_store``). No free bank is read is an input rule of the
+weight store, checked in simulation. The sequencer proves that a symbol's
+bank stays complete until the symbol ends, and the loader proves that it
+reads only that bank while the symbol is open.
+
+4. Results
+==========
+
+``make formal`` runs the tasks below, two at a time, and fails on a failed or
+undecided proof, a failed bounded check and an unreached cover.
+
+.. list-table:: Formal tasks
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Task
+     - Engine
+     - Result
+   * - ``ivm_job_seq`` ``prove_inline``
+     - k-induction, smtbmc with Yices
+     - proved at depth 3
+   * - ``ivm_job_seq`` ``prove_weights``
+     - k-induction, smtbmc with Yices
+     - proved at depth 3
+   * - ``ivm_fifo`` ``prove``
+     - PDR (ABC)
+     - proved
+   * - ``ivm_bank_swap`` ``prove_store``, ``prove_loader``
+     - PDR (ABC)
+     - proved
+   * - ``ivm_bank_swap`` ``bmc_store``
+     - BMC, smtbmc with Yices
+     - no failure in 12 cycles
+   * - ``cover_inline``, ``cover_weights``, ``cover``, ``cover_store``,
+       ``cover_loader``
+     - smtbmc with Yices
+     - every cover reached
