@@ -422,7 +422,7 @@ module ivm_job_seq_stream
                          && (stream_d[d].bank == stream_q[d].bank))
                      || (fire_i && req_new && (req_dir == ivm_dir_e'(d))));
 
-    // and only when complete
+    // A stream pointer names only a complete bank
     assert property (@(posedge clk) disable iff (!rst_n)
                      !stream_d[d].bank_valid
                      || (bank_i[stream_d[d].bank].state == BANK_COMPLETE));
