@@ -34,7 +34,7 @@ store: read_slang -U SYNTHESIS -D FORMAL ivm_pkg.sv ivm_ram_1rw_formal.sv ivm_we
 loader: read_slang -U SYNTHESIS -D FORMAL ivm_pkg.sv ivm_apply_loader.sv ivm_apply_loader_env.sv --top ivm_apply_loader_env
 store: prep -top ivm_weight_store_env
 loader: prep -top ivm_apply_loader_env
-prove_store: chformal -remove n:*gain_carry* n:*error_carry* n:*free_read*
+prove_store: chformal -remove n:*gain_carry* n:*error_carry* n:*sum_bound* n:*free_read*
 bmc_store: chformal -remove n:*free_read*
 
 [files]

@@ -411,8 +411,18 @@ module ivm_weight_store
                      || (scheduled_q[bank] == (cleared_write_q[bank] ?
                          group_map_t'(1) << cleared_group_q[bank] : '0)));
 
-    // The sums carry past the 24 bits of a gain and never wrap
+    // The sums carry past the 24 bits of a gain and never wrap, because each
+    // scheduled group adds at most one full-scale gain to a sum
     for (genvar layer = 0; layer < MAX_LAYER; layer++) begin : g_sum_assert
+      sum_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (64'(gain_sum_q[bank][layer])
+                        <= 64'($countones(
+          scheduled_q[bank]
+      )) * ((64'(1) << GAIN_W) - 1)) && (64'(error_sum_q[bank][layer]) <= 64'($countones(
+          scheduled_q[bank]
+      )) * ((64'(1) << GAIN_W) - 1)));
+
       gain_carry :
       assert property (@(posedge clk) disable iff (!rst_n)
                        (GAIN_SUM_W + 1)'(gain_sum_q[bank][layer]) == gain_expect_q[bank][layer]);
