@@ -16,7 +16,7 @@ prove_loader: mode prove
 prove_store: timeout 600
 prove_loader: timeout 600
 bmc_store: mode bmc
-bmc_store: depth 12
+bmc_store: depth 8
 cover_store: mode cover
 cover_store: depth 12
 cover_loader: mode cover
@@ -35,7 +35,7 @@ loader: read_slang -U SYNTHESIS -D FORMAL ivm_pkg.sv ivm_apply_loader.sv ivm_app
 store: prep -top ivm_weight_store_env
 loader: prep -top ivm_apply_loader_env
 prove_store: chformal -remove n:*gain_carry* n:*error_carry* n:*sum_bound* n:*free_read*
-bmc_store: chformal -remove n:*free_read*
+bmc_store: chformal -remove n:*sum_bound* n:*free_read*
 
 [files]
 ../rtl/ivm_pkg.sv

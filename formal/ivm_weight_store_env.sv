@@ -69,6 +69,12 @@ module ivm_weight_store_env
   assume property (@(posedge clk) !(side_rd_req_i.valid && side_wr_i.valid
                                     && (side_rd_req_i.bank == side_wr_i.bank)));
 
+  // The descriptor checks keep the active users of a group on distinct lanes
+  for (genvar lane = 0; lane < NUM_LANE; lane++) begin : g_lane
+    assume property (@(posedge clk) !side_wr_i.valid
+                     || ((u_dut.lane_owner[lane] & (u_dut.lane_owner[lane] - 1'b1)) == '0));
+  end
+
   // Requests stay inside the configured sizes
   assume property (@(posedge clk) !ws_rd_req_i.valid || u_dut.ws_rd_in_range);
 

@@ -439,9 +439,8 @@ module ivm_weight_store
   // Acceptance keeps the active users of one descriptor on distinct lanes
   for (genvar lane = 0; lane < NUM_LANE; lane++) begin : g_lane_assert
     assert property (@(posedge clk) disable iff (!rst_n)
-                     side_accept && !side_wr_i.side.muted |-> $onehot0(
-        lane_owner[lane]
-    ));
+                     !(side_accept && !side_wr_i.side.muted)
+                     || ((lane_owner[lane] & (lane_owner[lane] - 1'b1)) == '0));
   end
 
   for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_assert

@@ -37,6 +37,9 @@ SIDE_RD_FIELDS = [("valid", 1), ("bank", 1), ("group", 7)]
 SIDE_RSP_FIELDS = [("valid", 1), ("scheduled", 1), ("side", SIDE_W)]
 WS_RSP_FIELDS = [("valid", 1), ("data", 384)]
 
+# Gain sums, error sums and shared-lane flags of one bank, by stream lane
+SUMS_W = 512 + 512 + 16
+
 
 def pack(fields, values):
     word = 0
@@ -70,7 +73,10 @@ def identity_map():
 # ----------------------------------------------------------------------------
 
 class StoreModel:
-    """Weight store rules of the Interface Specification, sections 5.1 and 10."""
+    """Weight store rules of the Interface Specification, sections 5.1 and 10.
+
+    Own user u is placed on stream lane u, so the sum of active layer k is
+    the sum of lane k."""
 
     def __init__(self, num_group, num_layer, quarters):
         self.num_group = num_group
@@ -131,6 +137,7 @@ class Bench:
                              ("ws_rd_rsp_o", WS_RSP_FIELDS)):
             width = sum(w for _, w in fields)
             assert len(getattr(dut, name)) == width, f"{name} is not {width} bits"
+        assert len(dut.gain_sum_o) == 2 * SUMS_W
 
     async def reset(self):
         dut = self.dut
@@ -181,10 +188,11 @@ class Bench:
 
     def check_sums(self, seen):
         for bank in (0, 1):
-            word = seen["sums"] >> (1024 * bank)
+            word = seen["sums"] >> (SUMS_W * bank)
+            assert word & 0xFFFF == 0, f"bank {bank} reports a lane shared by two users"
             for layer in range(self.num_layer):
-                gain = (word >> (512 + 32 * layer)) & SUM_MASK
-                error = (word >> (32 * layer)) & SUM_MASK
+                gain = (word >> (16 + 512 + 32 * layer)) & SUM_MASK
+                error = (word >> (16 + 32 * layer)) & SUM_MASK
                 assert self.model.gain[bank][layer] <= SUM_MASK
                 assert gain == self.model.gain[bank][layer], f"bank {bank} gain {layer}"
                 assert error == self.model.error[bank][layer], f"bank {bank} error {layer}"
