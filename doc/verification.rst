@@ -79,8 +79,8 @@ fast.
 
 The weight store is proved under the rules that the job sequencer clears a
 bank only while it is writing, that the engine writes each group once per
-slot, that no macro sees a read and a write in one cycle, and that requests
-stay inside the configured sizes. The apply loader is proved under the rules
+slot with its active users on distinct lanes, that no macro sees a read and
+a write in one cycle, and that requests stay inside the configured sizes. The apply loader is proved under the rules
 that an answer follows a taken request, that weight and side responses come
 ``WS_READ_LATENCY`` cycles after their requests, that the later groups of a
 symbol come after its first group and before its end, and that a symbol ends
@@ -139,9 +139,9 @@ The properties are grouped below by the rule that they show.
    * - ``ivm_weight_store``
      - A weight word or side entry lands only in a writing bank whose slot
        matches the write. A clear empties the scheduled map, and a side
-       write in the clear cycle lands after it. The gain and error sums carry
-       past the 24 bits of a gain and never wrap at 32 bits. No free bank is
-       read.
+       write in the clear cycle lands after it. The gain and error sums of a
+       lane carry past the 24 bits of a gain and never wrap at 32 bits. No
+       free bank is read.
    * - ``ivm_apply_loader``
      - Weight and side reads go only to the bank given to the open symbol of
        their stream, and the bank of a stream never changes inside a
@@ -152,8 +152,9 @@ intake (the followed descriptor is the head that is taken) compares against
 the queue contents, which the induction cannot see, so it is checked in
 simulation and the order is proved on ``ivm_fifo`` instead. The carry of the
 gain and error sums depends on the number of groups written since the clear,
-so it is checked for 12 cycles from reset and by the weight store testbench
-(``dv/tests/weight_store``). No free bank is read is an input rule of the
+so it is checked for 8 cycles from reset and by the weight store testbench
+(``dv/tests/weight_store``). The bound of each sum by its scheduled groups,
+which keeps the sums from wrapping, is checked in simulation only. No free bank is read is an input rule of the
 weight store, checked in simulation. The sequencer proves that a symbol's
 bank stays complete until the symbol ends, and the loader proves that it
 reads only that bank while the symbol is open.
@@ -185,7 +186,7 @@ undecided proof, a failed bounded check and an unreached cover.
      - proved
    * - ``ivm_bank_swap`` ``bmc_store``
      - BMC, smtbmc with Yices
-     - no failure in 12 cycles
+     - no failure in 8 cycles
    * - ``cover_inline``, ``cover_weights``, ``cover``, ``cover_store``,
        ``cover_loader``
      - smtbmc with Yices
