@@ -581,7 +581,10 @@ serves it.
 
 1. A slot later than the stream's current slot begins a new slot on that
    stream. If a complete bank holds that slot, the stream switches to it
-   (``IRQ_STATUS[2]`` or ``[3]``). This is the atomic swap.
+   (``IRQ_STATUS[2]`` or ``[3]``). This is the atomic swap. A slot 64 to 128
+   slots older than the current one lies outside the slot record window and
+   begins a new slot in the same way, so a stream recovers at its first
+   symbol after a pause of any length.
 2. If no complete bank holds it, the slot is late. It is declared late once,
    for both directions, ``LATE_JOB`` is logged and ``CNT_LATE_JOB`` counts
    it. Both streams are then served for the whole of that slot from one
@@ -594,8 +597,8 @@ serves it.
 4. A symbol of the stream's current slot is served from the same bank. A
    symbol beyond the declared symbol count of that slot leaves as zeros and
    ``SYMBOL_COUNT`` is logged.
-5. A symbol of a slot older than the stream's current slot leaves as zeros and
-   ``STALE_SLOT`` is logged.
+5. A symbol of a slot 1 to 63 slots older than the stream's current slot
+   leaves as zeros and ``STALE_SLOT`` is logged.
 
 Every subcarrier of a symbol is therefore computed with the weights of one
 bank, or is zero.
@@ -626,14 +629,19 @@ has already passed it. This applies to an older slot whatever its own
 declared count was, and it takes precedence over the fallback bank of a
 forgotten late slot.
 
-Slot numbers are compared serially modulo 256, which is only valid for slots
-less than 128 apart. The sequencer therefore keeps a slot record only while
+Slot numbers are compared serially modulo 256. Slot ``s`` is later than slot
+``n`` when ``(s - n) mod 256`` lies between 1 and 127, and older at every
+other nonzero distance, 128 included. The comparison is only meaningful for
+slots less than 128 apart, so the sequencer keeps a slot record only while
 its slot lies in a window from 63 slots before to 64 slots after the newest
 slot that either stream has begun. Slot ``s`` lies inside the window of the
 newest slot ``n`` when ``(n - s) mod 256`` is at most 63 or at least 192.
-The newest slot is set by the first symbol after reset and then moves only
-to a later slot, when a symbol begins one. Until the first symbol there is no
-newest slot and no record is dropped. The records concerned are the
+The newest slot is set by the first symbol after reset. It then moves to a
+later slot when a symbol begins one, and back to the slot of a symbol that
+begins a new slot 64 to 128 slots older than its stream's current slot (rule
+1). In that case the record of the other stream is also dropped if it is
+later than the new newest slot. Until the first symbol there is no newest
+slot and no record is dropped. The records concerned are the
 following.
 
 * The current slot and bank pointer of each stream.
@@ -740,6 +748,11 @@ slot seen in a task, an abandon or a ``group_start`` beat, as with the slot
 records of the sequencer (section 5.2). A slot number that comes round again
 after the wrap is therefore taken as a new slot. A group of a forgotten slot
 is compared with the expected group like any other.
+
+The first task of a descriptor that the sequencer accepted without a last
+accepted slot to compare it with (section 4.1) is marked as an order start.
+Its slot becomes the newest slot, however far it lies from the one before,
+because the two are not ordered.
 
 Beats that arrive outside a group, after ``tlast`` and before the next
 ``group_start``, are dropped without an error. A ``group_start`` inside a
@@ -2129,7 +2142,8 @@ every module takes them as type parameters. The boundaries are listed below.
    * - ``ivm_job_seq``
      - ``ivm_chan_ingest``
      - ``ivm_task_req_t``, ``ivm_task_rsp_t``, ``ivm_abandon_t``
-     - groups in dispatch order, abandoned slot
+     - groups in dispatch order with the order start (section 5.4), abandoned
+       slot
    * - ``ivm_chan_ingest``
      - weight engine
      - ``ivm_group_req_t``, ``ivm_buf_rd_req_t``, ``ivm_buf_release_t``
@@ -2166,6 +2180,10 @@ every module takes them as type parameters. The boundaries are listed below.
      - ``ivm_job_seq``
      - ``ivm_desc_push_t``, ``ivm_bank_release_t``
      - fetched descriptors, bank freed after the status record
+   * - ``ivm_job_seq``
+     - ``ivm_axi_master``
+     - ``ivm_desc_take_t``
+     - outcome of every descriptor taken from the queue, in push order
    * - ``ivm_axi_master``
      - ``ivm_weight_store``
      - ``ivm_ws_rd_req_t``, ``ivm_side_rd_req_t``
@@ -2189,10 +2207,44 @@ macros of a bank never see a read and a write together.
 In the weights-only build ``ivm_axi_master`` takes the place of the apply
 array and reads a bank while the engine is still writing it. The master
 withholds a read in any cycle in which the engine writes the same macro.
-The master also watches ``group_done`` and the bank states, and it tells an
-accepted descriptor from a rejected one by the fall of the queue level
-together with the ``desc_reject`` status pulse, because the queue does not
-keep the destination address.
+The master also watches ``group_done`` and the bank states. The queue does
+not keep the destination address, so the master keeps its own copy of every
+descriptor that it pushes and learns the fate of each from the take response
+of the sequencer. Every descriptor that leaves the head of the queue,
+accepted or rejected, is answered exactly once, one cycle after it is taken
+and in push order. The response carries the outcome and the push count of
+the descriptor modulo 32 (``seq``), which the master checks against its own
+count. The outcomes are listed below, and a descriptor that fails several
+checks of section 4.1 reports the first in this order.
+
+.. list-table:: Take outcomes (``ivm_take_e``)
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Check of section 4.1 that failed
+   * - 0
+     - ``TAKE_ACCEPTED``
+     - none
+   * - 1
+     - ``TAKE_FIELD``
+     - group range, ``own_mask`` or a lane used twice
+   * - 2
+     - ``TAKE_SLOT_ORDER``
+     - slot older than the last accepted one, that slot closed, or the slot
+       held by a bank while not open
+   * - 3
+     - ``TAKE_GROUP_ORDER``
+     - range not above the previous range of the open slot
+   * - 4
+     - ``TAKE_STARTED``
+     - slot already started on a stream, or a later slot begun
+
+In the inline build the take response is left unconnected and the register
+map is unchanged. A rejection is logged as ``DESC_REJECT`` with its slot and
+first group as before, and software finds the reason from the descriptor and
+the checks of section 4.1. ``TAKE_STARTED`` never occurs in the weights-only
+build, because no stream begins a slot there.
 
 The weight engine reports the activity of its units on ``unit_active_o`` and
 clocks each unit through its own clock gate, enabled by ``unit_clk_en_i``

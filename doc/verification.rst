@@ -112,7 +112,8 @@ The properties are grouped below by the rule that they show.
    * - A late slot leaves the previous bank in force and raises the error
      - A declared slot takes the fallback bank, and ``LATE_JOB`` enters the
        error queue, which never overflows. The fallback stays complete until
-       each stream that carries symbols of the late slot has reached it.
+       each stream that carries symbols of the late slot has reached it
+       (undecided, see below).
      - ``ivm_job_seq_stream``, ``ivm_job_seq``, ``ivm_job_seq_err``
    * - A bank is rewritten only when neither stream can use it
      - A bank is handed out only when free and cleared only while writing.
@@ -123,7 +124,9 @@ The properties are grouped below by the rule that they show.
      - ``ivm_job_seq_bank``, ``ivm_job_seq``
    * - Descriptors are taken in order, and each gets one outcome
      - A take is exactly one of accept and reject, and only of a valid head.
-       The FIFO hands out every entry once, in order.
+       Every pushed descriptor gets exactly one take response, and exactly
+       the committed ones are reported accepted. The FIFO hands out every
+       entry once, in order.
      - ``ivm_job_seq``, ``ivm_job_seq_intake``, ``ivm_fifo``
    * - Slot records stay inside the window
      - A record outside the window was written in the same cycle, the newest
@@ -147,10 +150,16 @@ The properties are grouped below by the rule that they show.
        their stream, and the bank of a stream never changes inside a
        symbol.
 
-Three properties are not in an unbounded proof. The order check of the
-intake (the followed descriptor is the head that is taken) compares against
-the queue contents, which the induction cannot see, so it is checked in
-simulation and the order is proved on ``ivm_fifo`` instead. The carry of the
+Four properties are not in an unbounded proof. The fallback property of the
+late rule was proved before a symbol far older than the stream's current slot
+began a new slot. Such a symbol sets the newest slot back, and a late record
+ahead of the new newest slot is kept, so a stream that had passed the late
+slot can stand before it again after its fallback was released. The
+induction no longer closes at depth 5, and no failure from reset has been
+found in 5 cycles. The order checks of the intake (the followed descriptor,
+and the push count of the head) compare against the queue contents, which
+the induction cannot see, so they are checked in simulation and the order is
+proved on ``ivm_fifo`` instead. The carry of the
 gain and error sums depends on the number of groups written since the clear,
 so it is checked for 8 cycles from reset and by the weight store testbench
 (``dv/tests/weight_store``). The bound of each sum by its scheduled groups,
@@ -172,12 +181,16 @@ undecided proof, a failed bounded check and an unreached cover.
    * - Task
      - Engine
      - Result
-   * - ``ivm_job_seq`` ``prove_inline``
+   * - ``ivm_job_seq`` ``prove_inline`` (without the fallback property)
      - k-induction, smtbmc with Yices
      - proved at depth 3
    * - ``ivm_job_seq`` ``prove_weights``
      - k-induction, smtbmc with Yices
      - proved at depth 3
+   * - ``ivm_job_seq`` ``prove_late`` (every sequencer property, with the
+       fallback property)
+     - k-induction, smtbmc with Yices
+     - undecided at depth 5
    * - ``ivm_fifo`` ``prove``
      - PDR (ABC)
      - proved

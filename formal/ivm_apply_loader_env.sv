@@ -63,7 +63,6 @@ module ivm_apply_loader_env
       .next_shift_right(),
       .next_shift_left (),
       .next_lane_active(),
-      .next_lane_layer (),
       .sinr_start      (),
       .sinr_no_estimate(),
       .sinr_bank       ()

@@ -4,7 +4,8 @@
 # ============================================================================
 
 [tasks]
-prove_inline inline proof
+prove_inline inline proof main
+prove_late inline proof
 prove_weights weights proof
 cover_inline inline
 cover_weights weights
@@ -13,6 +14,7 @@ cover_weights weights
 proof: mode prove
 proof: depth 3
 proof: timeout 900
+prove_late: depth 5
 cover_inline: mode cover
 cover_weights: mode cover
 cover_inline: depth 30
@@ -28,6 +30,7 @@ inline: read_slang -U SYNTHESIS -D FORMAL -G WEIGHTS_ONLY=0 ivm_pkg.sv ivm_fifo.
 weights: read_slang -U SYNTHESIS -D FORMAL -G WEIGHTS_ONLY=1 ivm_pkg.sv ivm_fifo.sv ivm_job_seq_intake.sv ivm_job_seq_dispatch.sv ivm_job_seq_err.sv ivm_job_seq_symbol.sv ivm_job_seq_stream.sv ivm_job_seq_bank.sv ivm_job_seq.sv ivm_job_seq_env.sv --top ivm_job_seq_env
 prep -top ivm_job_seq_env
 proof: chformal -remove n:*queue_order*
+main: chformal -remove n:*late_fallback*
 
 [files]
 ../rtl/ivm_pkg.sv

@@ -25,6 +25,7 @@ module ivm_job_seq_env
   localparam int INFLIGHT_W = 3;
 
   ivm_desc_push_rsp_t       desc_push_rsp;
+  ivm_desc_take_t           desc_take;
   ivm_task_req_t            task_req;
   ivm_abandon_t             abandon;
   ivm_bank_ctrl_t     [1:0] bank_ctrl;
@@ -48,6 +49,7 @@ module ivm_job_seq_env
       .ctrl_i         (ctrl_i),
       .desc_push_i    (desc_push_i),
       .desc_push_rsp_o(desc_push_rsp),
+      .desc_take_o    (desc_take),
       .task_req_o     (task_req),
       .task_rsp_i     (task_rsp_i),
       .abandon_o      (abandon),
@@ -200,13 +202,15 @@ module ivm_job_seq_env
   // outside the window is dropped before the next decision. Every record is
   // otherwise inside the window and no later than the newest slot.
   function automatic logic kept(logic valid, logic [SLOT_W-1:0] slot);
-    return !valid || (u_dut.newest_valid_q && !slot_later(slot, u_dut.newest_slot_q)
+    return !valid || (u_dut.newest_valid_q
                       && (!u_dut.slot_outside(u_dut.newest_slot_q, slot) || !u_dut.req_q.valid));
   endfunction
 
   for (genvar d = 0; d < NUM_DIR; d++) begin : g_window
     assert property (@(posedge clk) disable iff (!rst_n)
-                     kept(u_dut.stream_q[d].valid, u_dut.stream_q[d].slot));
+                     kept(u_dut.stream_q[d].valid, u_dut.stream_q[d].slot)
+                     && !(u_dut.stream_q[d].valid
+                          && slot_later(u_dut.stream_q[d].slot, u_dut.newest_slot_q)));
   end
 
   for (genvar i = 0; i < 2; i++) begin : g_late_window
@@ -216,34 +220,6 @@ module ivm_job_seq_env
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    kept(u_dut.u_stream.recent_valid_q, u_dut.u_stream.recent_slot_q));
-
-  // While a late slot is the newest slot, a stream without a slot record can
-  // only have been idle since the declaration, so the fallback is still the
-  // latest started complete slot. A symbol of the slot 128 away then reaches
-  // the late slot by serial comparison for the one cycle of its record.
-  for (genvar i = 0; i < 2; i++) begin : g_fallback_recent
-    for (genvar d = 0; d < NUM_DIR; d++) begin : g_dir
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       !(u_dut.late_q[i].valid && u_dut.late_q[i].fallback_valid
-                         && u_dut.newest_valid_q && (u_dut.late_q[i].slot == u_dut.newest_slot_q)
-                         && !u_dut.stream_q[d].valid
-                         && !(u_dut.late_q[i].count_known && (u_dut.late_q[i].count[d] == '0)))
-                       || (u_dut.u_stream.recent_valid_q
-                           && (u_dut.u_stream.recent_bank_q == u_dut.late_q[i].fallback_bank)
-                           && (u_dut.u_stream.recent_slot_q == u_dut.late_q[i].fallback_slot)));
-    end
-  end
-
-  // The fallback of a late slot was inside the window with it, so the two
-  // are less than a window apart and the fallback is no later than the newest
-  for (genvar i = 0; i < 2; i++) begin : g_fallback_window
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     !(u_dut.late_q[i].valid && u_dut.late_q[i].fallback_valid
-                       && !u_dut.slot_outside(u_dut.newest_slot_q, u_dut.late_q[i].slot))
-                     || (!slot_later(u_dut.late_q[i].fallback_slot, u_dut.newest_slot_q)
-                         && (SLOT_W'(u_dut.late_q[i].slot - u_dut.late_q[i].fallback_slot + 63)
-                             <= SLOT_W'(126))));
-  end
 
   // --------------------------------------------------------------------------
   // Reachability of every antecedent

@@ -18,6 +18,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 TASKS = [
     ("ivm_job_seq.sby", "prove_inline", "proof"),
     ("ivm_job_seq.sby", "prove_weights", "proof"),
+    ("ivm_job_seq.sby", "prove_late", "proof"),
     ("ivm_fifo.sby", "prove", "proof"),
     ("ivm_bank_swap.sby", "prove_store", "proof"),
     ("ivm_bank_swap.sby", "prove_loader", "proof"),
@@ -58,6 +59,9 @@ def judge(build, name, kind, returncode, seconds):
             detail = f"k-induction, depth {depth.group(1)}"
         elif frames:
             detail = f"pdr, reached frame {max(frames)}"
+        elif "Temporal induction failed" in text and depth:
+            detail = (f"k-induction does not close at depth {depth.group(1)}, "
+                      f"no failure in the first {max(steps) + 1 if steps else 0} steps")
         else:
             detail = f"k-induction, base case reached step {max(steps) if steps else 0}"
     elif kind == "bounded":
