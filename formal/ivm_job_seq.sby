@@ -12,8 +12,9 @@ cover_weights weights
 
 [options]
 proof: mode prove
-proof: depth 3
 proof: timeout 900
+prove_inline: depth 3
+prove_weights: depth 3
 prove_late: depth 5
 cover_inline: mode cover
 cover_weights: mode cover

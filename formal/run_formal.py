@@ -50,17 +50,18 @@ def judge(build, name, kind, returncode, seconds):
     detail = ""
     if kind == "proof":
         config = (build / name / "config.sby").read_text() if (build / name).exists() else ""
-        depth = re.search(r"^depth (\d+)", config, re.M)
+        depths = re.findall(r"^depth (\d+)", config, re.M)
+        depth = depths[-1] if depths else None
         frames = [int(x) for x in re.findall(r"engine_\d+: +(\d+) : ", text)]
         steps = [int(x) for x in re.findall(r"Checking assertions in step (\d+)", text)]
         if "Property proved" in text:
             detail = f"pdr, converged by frame {max(frames) if frames else 0}"
         elif "Temporal induction successful" in text and depth:
-            detail = f"k-induction, depth {depth.group(1)}"
+            detail = f"k-induction, depth {depth}"
         elif frames:
             detail = f"pdr, reached frame {max(frames)}"
         elif "Temporal induction failed" in text and depth:
-            detail = (f"k-induction does not close at depth {depth.group(1)}, "
+            detail = (f"k-induction does not close at depth {depth}, "
                       f"no failure in the first {max(steps) + 1 if steps else 0} steps")
         else:
             detail = f"k-induction, base case reached step {max(steps) if steps else 0}"
