@@ -22,7 +22,8 @@ Yosys and ``read_slang``, each at the layout preset.
 * The apply loader (``ivm_apply_loader``) alone.
 
 The descriptor queue FIFO (``ivm_fifo`` at depth 16) is proved on its own for
-order.
+order, with one data bit and one followed entry. One bit is enough because
+the FIFO never reads its data.
 
 The properties are the concurrent assertions at the end of the RTL modules.
 Each is a single boolean expression sampled at ``clk`` and disabled while
@@ -70,21 +71,24 @@ at any later cycle.
 The symbol ports of the weights-only build and the release port of the
 inline build are tied off as in the two tops.
 
-Note that the first two rules keep symbol decisions at least three cycles
-apart. The sequencer relies on that spacing. A stream record written outside
-the slot record window is dropped one cycle later, and a second decision in
-that cycle could move the newest slot so that the record falls inside the
-window again, ahead of the newest slot. The apply loader never asks that
-fast.
+Note that the second rule keeps symbol decisions at least three cycles
+apart, and the window helpers of the proof use that spacing. A stream record
+written outside the slot record window is dropped one cycle later, and a
+second decision in that cycle could move the newest slot so that the record
+falls inside the window again, ahead of the newest slot. This failed without
+the rule before stream records later than the newest slot were dropped as
+well, and it has not been run without the rule since. The apply loader never
+asks that fast.
 
 The weight store is proved under the rules that the job sequencer clears a
 bank only while it is writing, that the engine writes each group once per
 slot with its active users on distinct lanes, that no macro sees a read and
-a write in one cycle, and that requests stay inside the configured sizes. The apply loader is proved under the rules
-that an answer follows a taken request, that weight and side responses come
-``WS_READ_LATENCY`` cycles after their requests, that the later groups of a
-symbol come after its first group and before its end, and that a symbol ends
-only while the loader is not working on that stream.
+a write in one cycle, and that requests stay inside the configured sizes.
+The apply loader is proved under the rules that an answer follows a taken
+request, that weight and side responses come ``WS_READ_LATENCY`` cycles after
+their requests, that the later groups of a symbol come after its first group
+and before its end, and that a symbol ends only while the loader is not
+working on that stream.
 
 3. Properties
 =============
@@ -150,23 +154,27 @@ The properties are grouped below by the rule that they show.
        their stream, and the bank of a stream never changes inside a
        symbol.
 
-Four properties are not in an unbounded proof. The fallback property of the
-late rule was proved before a symbol far older than the stream's current slot
-began a new slot. Such a symbol sets the newest slot back, and a late record
-ahead of the new newest slot is kept, so a stream that had passed the late
-slot can stand before it again after its fallback was released. The
-induction no longer closes at depth 5, and no failure from reset has been
-found in 5 cycles. The order checks of the intake (the followed descriptor,
-and the push count of the head) compare against the queue contents, which
-the induction cannot see, so they are checked in simulation and the order is
-proved on ``ivm_fifo`` instead. The carry of the
-gain and error sums depends on the number of groups written since the clear,
-so it is checked for 8 cycles from reset and by the weight store testbench
-(``dv/tests/weight_store``). The bound of each sum by its scheduled groups,
-which keeps the sums from wrapping, is checked in simulation only. No free bank is read is an input rule of the
-weight store, checked in simulation. The sequencer proves that a symbol's
-bank stays complete until the symbol ends, and the loader proves that it
-reads only that bank while the symbol is open.
+The following properties are not in an unbounded proof.
+
+* The fallback property of the late rule. It was proved before a symbol far
+  older than the stream's current slot began a new slot. Such a symbol sets
+  the newest slot back, and a late record ahead of the new newest slot is
+  kept, so a stream that had passed the late slot can stand before it again
+  after its fallback was released. The induction no longer closes at depth
+  5, and no failure from reset has been found in 5 cycles.
+* The order checks of the intake (the followed descriptor, and the push
+  count of the head). They compare against the queue contents, which the
+  induction cannot see, so they are checked in simulation and the order is
+  proved on ``ivm_fifo`` instead.
+* The carry of the gain and error sums, which depends on the number of
+  groups written since the clear. It is checked for 8 cycles from reset and
+  by the weight store testbench (``dv/tests/weight_store``). The bound of
+  each sum by its scheduled groups, which keeps the sums from wrapping, is
+  checked in simulation only.
+* No free bank is read, an input rule of the weight store, checked in
+  simulation. The sequencer proves that a symbol's bank stays complete until
+  the symbol ends, and the loader proves that it reads only that bank while
+  the symbol is open.
 
 4. Results
 ==========
@@ -200,7 +208,7 @@ undecided proof, a failed bounded check and an unreached cover.
    * - ``ivm_bank_swap`` ``bmc_store``
      - BMC, smtbmc with Yices
      - no failure in 8 cycles
-   * - ``cover_inline``, ``cover_weights``, ``cover``, ``cover_store``,
-       ``cover_loader``
+   * - ``cover_inline``, ``cover_weights``, ``ivm_fifo`` ``cover``,
+       ``cover_store``, ``cover_loader``
      - smtbmc with Yices
      - every cover reached

@@ -6,18 +6,18 @@
 module ivm_apply_loader_env
   import ivm_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic             [1:0]             group_valid,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic             [1:0]              group_valid,
     input logic             [1:0][GROUP_W-1:0] group_index,
-    input logic             [1:0]             group_first,
+    input logic             [1:0]              group_first,
     input logic             [1:0][ SLOT_W-1:0] group_slot,
-    input ivm_sym_rsp_t                       sym_rsp_i,
-    input logic             [1:0]             symbol_done,
-    input ivm_ws_rd_rsp_t                     ws_rd_rsp_data,
-    input ivm_side_rd_rsp_t                   side_rd_rsp_data,
-    input logic                               swap,
-    input logic                               next_take
+    input ivm_sym_rsp_t                        sym_rsp_i,
+    input logic             [1:0]              symbol_done,
+    input ivm_ws_rd_rsp_t                      ws_rd_rsp_data,
+    input ivm_side_rd_rsp_t                    side_rd_rsp_data,
+    input logic                                swap,
+    input logic                                next_take
 );
 
   localparam ivm_cfg_t CFG = CFG_LAYOUT;

@@ -3,28 +3,28 @@
 // Formal environment of the FIFO order proof
 // ============================================================================
 
-// The FIFO moves its data without reading it, so two data bits and a
+// The FIFO moves its data without reading it, so one data bit and a
 // followed entry show order, loss and duplication for any data width.
 module ivm_fifo_env #(
     parameter int DEPTH = 16
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       in_valid,
-    input logic [1:0] in_data,
-    input logic       out_ready,
-    input logic       watch
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic in_data,
+    input logic out_ready,
+    input logic watch
 );
 
   localparam int LEVEL_W = $clog2(DEPTH + 1);
 
   logic               in_ready;
   logic               out_valid;
-  logic [        1:0] out_data;
+  logic               out_data;
   logic [LEVEL_W-1:0] level;
 
   ivm_fifo #(
-      .data_t(logic [1:0]),
+      .data_t(logic),
       .DEPTH (DEPTH)
   ) u_dut (
       .clk      (clk),
@@ -53,7 +53,7 @@ module ivm_fifo_env #(
   logic               push;
   logic               pop;
   logic               watch_valid_q;
-  logic [        1:0] watch_data_q;
+  logic               watch_data_q;
   logic [LEVEL_W-1:0] watch_ahead_q;
 
   assign push = in_valid && in_ready;
@@ -78,8 +78,7 @@ module ivm_fifo_env #(
   end
 
   // The followed entry leaves after every entry ahead of it, as it came in
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !watch_valid_q || (watch_ahead_q < level));
+  assert property (@(posedge clk) disable iff (!rst_n) !watch_valid_q || (watch_ahead_q < level));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(watch_valid_q && (watch_ahead_q == '0))

@@ -8,15 +8,15 @@ module ivm_job_seq_env
 #(
     parameter bit WEIGHTS_ONLY = 1'b0
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input ivm_ctrl_t           ctrl_i,
-    input ivm_desc_push_t      desc_push_i,
-    input ivm_task_rsp_t       task_rsp_i,
-    input ivm_group_done_t     group_done_i,
-    input ivm_sym_req_t        sym_req_i,
-    input ivm_sym_end_t        sym_end_i,
-    input ivm_bank_release_t   bank_release_i
+    input logic              clk,
+    input logic              rst_n,
+    input ivm_ctrl_t         ctrl_i,
+    input ivm_desc_push_t    desc_push_i,
+    input ivm_task_rsp_t     task_rsp_i,
+    input ivm_group_done_t   group_done_i,
+    input ivm_sym_req_t      sym_req_i,
+    input ivm_sym_end_t      sym_end_i,
+    input ivm_bank_release_t bank_release_i
 );
 
   localparam int NUM_BANK = 2;
@@ -202,24 +202,27 @@ module ivm_job_seq_env
   // outside the window is dropped before the next decision. Every record is
   // otherwise inside the window and no later than the newest slot.
   function automatic logic kept(logic valid, logic [SLOT_W-1:0] slot);
-    return !valid || (u_dut.newest_valid_q
-                      && (!u_dut.slot_outside(u_dut.newest_slot_q, slot) || !u_dut.req_q.valid));
+    return !valid || (u_dut.newest_valid_q &&
+                      (!u_dut.slot_outside(u_dut.newest_slot_q, slot) || !u_dut.req_q.valid));
   endfunction
 
   for (genvar d = 0; d < NUM_DIR; d++) begin : g_window
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     kept(u_dut.stream_q[d].valid, u_dut.stream_q[d].slot)
-                     && !(u_dut.stream_q[d].valid
-                          && slot_later(u_dut.stream_q[d].slot, u_dut.newest_slot_q)));
+    assert property (@(posedge clk) disable iff (!rst_n) kept(
+        u_dut.stream_q[d].valid, u_dut.stream_q[d].slot
+    ) && !(u_dut.stream_q[d].valid && slot_later(
+        u_dut.stream_q[d].slot, u_dut.newest_slot_q
+    )));
   end
 
   for (genvar i = 0; i < 2; i++) begin : g_late_window
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     kept(u_dut.late_q[i].valid, u_dut.late_q[i].slot));
+    assert property (@(posedge clk) disable iff (!rst_n) kept(
+        u_dut.late_q[i].valid, u_dut.late_q[i].slot
+    ));
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   kept(u_dut.u_stream.recent_valid_q, u_dut.u_stream.recent_slot_q));
+  assert property (@(posedge clk) disable iff (!rst_n) kept(
+      u_dut.u_stream.recent_valid_q, u_dut.u_stream.recent_slot_q
+  ));
 
   // --------------------------------------------------------------------------
   // Reachability of every antecedent

@@ -6,23 +6,23 @@
 module ivm_weight_store_env
   import ivm_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input ivm_bank_ctrl_t [1:0] bank_ctrl_i,
-    input ivm_ws_wr_t           ws_wr_i,
-    input ivm_side_wr_t         side_wr_i,
-    input ivm_ws_rd_req_t       ws_rd_req_i,
-    input ivm_side_rd_req_t     side_rd_req_i
+    input logic                   clk,
+    input logic                   rst_n,
+    input ivm_bank_ctrl_t   [1:0] bank_ctrl_i,
+    input ivm_ws_wr_t             ws_wr_i,
+    input ivm_side_wr_t           side_wr_i,
+    input ivm_ws_rd_req_t         ws_rd_req_i,
+    input ivm_side_rd_req_t       side_rd_req_i
 );
 
   localparam ivm_cfg_t CFG = CFG_LAYOUT;
   localparam int NUM_BANK = 2;
   localparam int NUM_DIR = 2;
 
-  ivm_group_done_t       group_done;
-  ivm_ws_rd_rsp_t        ws_rd_rsp;
-  ivm_side_rd_rsp_t      side_rd_rsp;
-  ivm_gain_sum_t   [1:0] gain_sum;
+  ivm_group_done_t        group_done;
+  ivm_ws_rd_rsp_t         ws_rd_rsp;
+  ivm_side_rd_rsp_t       side_rd_rsp;
+  ivm_gain_sum_t    [1:0] gain_sum;
 
   ivm_weight_store #(
       .CFG(CFG)
