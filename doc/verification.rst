@@ -31,7 +31,7 @@ Each is a single boolean expression sampled at ``clk`` and disabled while
 that contains the module and Yosys reads it for the proof. The formal flow
 defines ``FORMAL``, which leaves out the few assertions that use sequence
 operators. Properties that compare with an earlier cycle use a register of
-the assertion section, reset like the design. Helper invariants that hold
+the assertion section, reset like the design. Supporting invariants that hold
 only in the environment below are kept in the environment files in
 ``formal/`` and are proved together with the design properties.
 
@@ -72,7 +72,7 @@ The symbol ports of the weights-only build and the release port of the
 inline build are tied off as in the two tops.
 
 Note that the second rule keeps symbol decisions at least three cycles
-apart, and the window helpers of the proof use that spacing. A stream record
+apart, and the window invariants of the proof use that spacing. A stream record
 written outside the slot record window is dropped one cycle later, and a
 second decision in that cycle could move the newest slot so that the record
 falls inside the window again, ahead of the newest slot. This failed without

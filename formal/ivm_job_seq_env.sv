@@ -161,7 +161,7 @@ module ivm_job_seq_env
                    || (bank_ctrl[bank_release.bank].state == BANK_COMPLETE));
 
   // --------------------------------------------------------------------------
-  // Helper invariants
+  // Supporting invariants
   // --------------------------------------------------------------------------
 
   // Open symbols are the tags of the sequencer, and groups in flight its
