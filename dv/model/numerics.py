@@ -127,9 +127,14 @@ def rsqrt(x):
 
 SAMPLE_MIN = -(1 << 15)
 
+# Bit of the largest magnitude after normalization. Neighbor rows sit one bit
+# lower, which keeps the removals of the basis inside 18 bits.
+OWN_TARGET_MSB       = 14
+NEIGHBOR_TARGET_MSB  = 13
 
-def group_exponent(rows, row_exps):
-    """Group exponent of rows of 16-bit mantissas with their row exponents."""
+
+def group_exponent(rows, row_exps, target=OWN_TARGET_MSB):
+    """Block exponent of rows of 16-bit mantissas with their row exponents."""
     keys = []
     for (re, im), exponent in zip(rows, row_exps):
         parts = np.abs(np.maximum(np.concatenate([re, im]), SAMPLE_MIN + 1))
@@ -137,8 +142,8 @@ def group_exponent(rows, row_exps):
         if peak:
             keys.append(bitlen(peak) - 1 + exponent)
     if not keys:
-        return max(row_exps)
-    return max(keys) - 14
+        return max(row_exps, default=0)
+    return max(keys) - target
 
 
 def normalize_component(mantissa, shift):
@@ -147,16 +152,30 @@ def normalize_component(mantissa, shift):
     return (mantissa + (1 << (-shift - 1))) >> -shift
 
 
-def normalize_group(rows, row_exps):
-    """Rows as the engine reads them from the buffer, and the group exponent."""
-    group_exp = group_exponent(rows, row_exps)
+def normalize_block(rows, row_exps, target):
+    block_exp = group_exponent(rows, row_exps, target)
     result = []
     for (re, im), exponent in zip(rows, row_exps):
         re = np.maximum(np.asarray(re, dtype=np.int64), SAMPLE_MIN + 1)
         im = np.maximum(np.asarray(im, dtype=np.int64), SAMPLE_MIN + 1)
-        shift = exponent - group_exp
+        shift = exponent - block_exp
         result.append((normalize_component(re, shift), normalize_component(im, shift)))
-    return result, group_exp
+    return result, block_exp
+
+
+def normalize_group(rows, row_exps, neighbors=0):
+    """Rows as the engine reads them from the buffer, and the group exponent.
+
+    The first ``neighbors`` rows are neighbor rows. They are normalized as a
+    block of their own, whose exponent the basis does not need, and the group
+    exponent is that of the own rows.
+    """
+    rows, row_exps = list(rows), list(row_exps)
+    neighbor_rows, _ = normalize_block(rows[:neighbors], row_exps[:neighbors],
+                                       NEIGHBOR_TARGET_MSB)
+    own_rows, group_exp = normalize_block(rows[neighbors:], row_exps[neighbors:],
+                                          OWN_TARGET_MSB)
+    return neighbor_rows + own_rows, group_exp
 
 
 # ----------------------------------------------------------------------------
@@ -191,6 +210,7 @@ class VectorEngine:
         self.im = np.zeros((num_row, num_ant), dtype=np.int64)
         self.acc = np.zeros(num_ant, dtype=np.int64)
         self.trace = None
+        self.saturated = 0
 
     def log(self, *entry):
         if self.trace is not None:
@@ -210,19 +230,24 @@ class VectorEngine:
         dot_im = int(np.sum(a_im * b_re - a_re * b_im))
         return dot_re, dot_im
 
+    def write_saturated(self, row_b, wide_re, wide_im):
+        """Row write through the 18-bit lane saturation; True when a lane clipped."""
+        new_re, new_im = sat(wide_re, VEC_ELEM_W), sat(wide_im, VEC_ELEM_W)
+        clipped = bool(np.any(new_re != wide_re) or np.any(new_im != wide_im))
+        self.saturated += int(clipped)
+        self.re[row_b], self.im[row_b] = new_re, new_im
+        return clipped
+
     def update(self, row_a, row_b, coef_re, coef_im, shift):
         self.log("VOP_UPDATE", row_a, row_b, coef_re, coef_im, shift)
         prod_re, prod_im = cmul(coef_re, coef_im, self.re[row_a], self.im[row_a])
-        new_re = sat(self.re[row_b] - rnd(prod_re, shift), VEC_ELEM_W)
-        new_im = sat(self.im[row_b] - rnd(prod_im, shift), VEC_ELEM_W)
-        self.re[row_b], self.im[row_b] = new_re, new_im
+        return self.write_saturated(row_b, self.re[row_b] - rnd(prod_re, shift),
+                                    self.im[row_b] - rnd(prod_im, shift))
 
     def scale(self, row_a, row_b, coef_re, coef_im, shift):
         self.log("VOP_SCALE", row_a, row_b, coef_re, coef_im, shift)
         prod_re, prod_im = cmul(coef_re, coef_im, self.re[row_a], self.im[row_a])
-        new_re = sat(rnd(prod_re, shift), VEC_ELEM_W)
-        new_im = sat(rnd(prod_im, shift), VEC_ELEM_W)
-        self.re[row_b], self.im[row_b] = new_re, new_im
+        return self.write_saturated(row_b, rnd(prod_re, shift), rnd(prod_im, shift))
 
     def power(self, row_a, first):
         lane_power = self.re[row_a] ** 2 + self.im[row_a] ** 2
@@ -252,13 +277,13 @@ class VectorEngine:
             dot_re, dot_im = self.dot(row_a, row_b)
             return {"dot_re": dot_re, "dot_im": dot_im}
         if op == "VOP_UPDATE":
-            self.update(row_a, row_b, coef_re, coef_im, shift)
-        elif op == "VOP_SCALE":
-            self.scale(row_a, row_b, coef_re, coef_im, shift)
-        elif op == "VOP_POWER":
+            return {"sat": int(self.update(row_a, row_b, coef_re, coef_im, shift))}
+        if op == "VOP_SCALE":
+            return {"sat": int(self.scale(row_a, row_b, coef_re, coef_im, shift))}
+        if op == "VOP_POWER":
             power_max = self.power(row_a, first)
             return {"power_max": power_max} if last else {}
-        elif op == "VOP_WRITE":
+        if op == "VOP_WRITE":
             self.write(row_b, quarter, data)
         elif op == "VOP_READ":
             return {"data": self.read(row_a, quarter)}
@@ -310,10 +335,16 @@ class Factor:
     hits: int
     kmin: int
     pivots: list = field(default_factory=list)
+    pre: int = 0
 
 
 def block_shift(max_diagonal):
     return 2 * ceil_half(bitlen(max_diagonal) - 34)
+
+
+def prescale_shift(max_diagonal):
+    """p with 2^p sqrt(D) below 2^16.5, so forward partial sums keep a lane bit spare."""
+    return (33 - bitlen(max_diagonal)) // 2
 
 
 def cholesky(gram, term, pivot_floor, collapsed=None):
@@ -323,7 +354,8 @@ def cholesky(gram, term, pivot_floor, collapsed=None):
         collapsed = [gram[k][k][0] == 0 for k in range(num_layer)]
 
     # Block normalization
-    sh = block_shift(max(gram[k][k][0] + term for k in range(num_layer)))
+    max_diagonal = max(gram[k][k][0] + term for k in range(num_layer))
+    sh = block_shift(max_diagonal)
     upper = [[None] * num_layer for _ in range(num_layer)]
     for k in range(num_layer):
         for j in range(k, num_layer):
@@ -357,27 +389,42 @@ def cholesky(gram, term, pivot_floor, collapsed=None):
 
     live = [k_list[k] for k in range(num_layer) if not collapsed[k]]
     kmin = min(live) if live else 17
-    return Factor(lower, y_list, k_list, sh, hits, kmin, pivots)
+    return Factor(lower, y_list, k_list, sh, hits, kmin, pivots, prescale_shift(max_diagonal))
 
 
 # ----------------------------------------------------------------------------
 # Triangular solves
 # ----------------------------------------------------------------------------
 
+# Forward rows hold Y 2^FWD_ROW_BITS, and the backward pass starts from
+# Y 2^(FWD_ROW_BITS - BWD_HEADROOM)
+FWD_ROW_BITS = 16
+BWD_HEADROOM = 4
+BWD_ROW_BITS = FWD_ROW_BITS - BWD_HEADROOM
+
+
+def prescale_coef(pre):
+    """Coefficient and shift of the VOP_SCALE that forms h 2^pre."""
+    return (1 << pre, 0) if pre >= 0 else (1, -pre)
+
+
 def solve_shifts(factor):
     half = factor.sh // 2
+    pre = factor.pre
     fb = max(14 + factor.kmin, 16) - half
     return {
-        "fs": [max(k_j + half + 3, 0) for k_j in factor.k],
-        "fu": 13 - half,
+        "pre": pre,
+        "fs": [k_j + half + pre + 16 - FWD_ROW_BITS for k_j in factor.k],
+        "fu": FWD_ROW_BITS - pre - half,
+        "rs": BWD_HEADROOM,
         "fb": fb,
-        "bs": [30 - half + k_j - fb for k_j in factor.k],
-        "bu": fb - 14 + half,
+        "bs": [16 + BWD_ROW_BITS - half + k_j - fb for k_j in factor.k],
+        "bu": fb - BWD_ROW_BITS + half,
     }
 
 
 def substitute(engine, rows, factor):
-    """Forward then backward substitution on the working rows, in place."""
+    """Forward substitution, headroom rescale and backward substitution, in place."""
     shifts = solve_shifts(factor)
     num_layer = len(rows)
     lower = factor.lower
@@ -387,6 +434,10 @@ def substitute(engine, rows, factor):
         engine.scale(rows[j], rows[j], factor.y[j], 0, shifts["fs"][j])
         for i in range(j + 1, num_layer):
             engine.update(rows[j], rows[i], lower[i][j][0], lower[i][j][1], shifts["fu"])
+
+    # Backward headroom
+    for j in range(num_layer):
+        engine.scale(rows[j], rows[j], 1, 0, shifts["rs"])
 
     # Backward
     for j in reversed(range(num_layer)):
@@ -488,6 +539,7 @@ class GroupResult:
     error: list
     collapsed: list
     pivot_hits: int
+    solve_sat: int = 0
     alpha: int = 0
     sigma2: int = 0
     gram: list = None
@@ -531,10 +583,12 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
     dl_factor = cholesky(gram, alpha, pivot_floor, collapsed)
     ul_factor = cholesky(gram, sigma2, pivot_floor, collapsed)
 
-    # Solves on working rows at twice the own rows
+    # Solves on working rows at h 2^pre of their set
+    dl_coef, dl_shift = prescale_coef(dl_factor.pre)
+    ul_coef, ul_shift = prescale_coef(ul_factor.pre)
     for k in range(num_layer):
-        engine.scale(own_rows[k], dl_rows[k], 2, 0, 0)
-        engine.scale(own_rows[k], ul_rows[k], 2, 0, 0)
+        engine.scale(own_rows[k], dl_rows[k], dl_coef, 0, dl_shift)
+        engine.scale(own_rows[k], ul_rows[k], ul_coef, 0, ul_shift)
     dl_shifts = substitute(engine, dl_rows, dl_factor)
     ul_shifts = substitute(engine, ul_rows, ul_factor)
 
@@ -554,7 +608,7 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
         dl_re=dl_re, dl_im=dl_im, ul_re=ul_re, ul_im=ul_im,
         dl_exp=dl_exp, ul_exp=ul_exp, gain=gain, error=error,
         collapsed=collapsed, pivot_hits=dl_factor.hits + ul_factor.hits,
-        alpha=alpha, sigma2=sigma2, gram=gram,
+        solve_sat=engine.saturated, alpha=alpha, sigma2=sigma2, gram=gram,
         dl_factor=dl_factor, ul_factor=ul_factor,
         detail={"dl_shifts": dl_shifts, "ul_shifts": ul_shifts,
                 "layer_power": layer_power, "dl_pmax": dl_pmax, "cb": cb,
@@ -610,6 +664,7 @@ class GroupWeights:
     gain: list = field(default_factory=lambda: [0] * 16)
     error: list = field(default_factory=lambda: [0] * 16)
     pivot_hits: int = 0
+    solve_sat: int = 0
     group_exp: int = 0
     result: GroupResult = None
 
@@ -638,16 +693,19 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
     own_re = np.array([rows[user][0] for user in users], dtype=np.int64)
     own_im = np.array([rows[user][1] for user in users], dtype=np.int64)
 
-    # Basis and projection, only with neighbor rows
+    # Basis and projection, only with neighbor rows. The projection shifts the
+    # own rows, and the solve takes the exponent of the shifted rows.
     nulled = None
+    solve_exp = group_exp
     if neighbor_rows is not None and len(neighbor_rows):
         from . import nulling
         if not isinstance(neighbor_rows, dict):
             neighbor_rows = dict(enumerate(neighbor_rows))
         own_re, own_im, nulled = nulling.null_group(own_re, own_im, neighbor_rows,
                                                     rank_threshold, collapse_ratio)
+        solve_exp = group_exp + nulled.exp_shift
 
-    result = solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor,
+    result = solve_group(own_re, own_im, dl_reg, ul_noise, solve_exp, pivot_floor,
                          dl_power_limit)
     result.detail["nulling"] = nulled
     gain = result.gain + [0] * (16 - len(users))
@@ -658,7 +716,8 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
         ul_words=weight_words(result.ul_re, result.ul_im),
         dl_exp=result.dl_exp, ul_exp=list(result.ul_exp) + [0] * (16 - len(users)),
         collapsed=result.collapsed_mask(), gain=gain, error=error,
-        pivot_hits=result.pivot_hits, group_exp=group_exp, result=result)
+        pivot_hits=result.pivot_hits, solve_sat=result.solve_sat, group_exp=group_exp,
+        result=result)
     weights.rank = 0 if nulled is None else nulled.rank
     return weights
 
