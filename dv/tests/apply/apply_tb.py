@@ -647,9 +647,15 @@ class ApplyBench:
                         layer_map=list(range(16)), dl_exp=3, ul_exp=[3] * 16)
             word = SIDE_RD_RSP.pack(valid=1, scheduled=0, side=side)
         else:
+            # One uplink exponent for every layer, or a list of one per layer
+            if np.ndim(entry.ul_exp) == 0:
+                ul_exp = [entry.ul_exp & 0xFF] * 16
+            else:
+                ul_exp = [int(value) & 0xFF for value in entry.ul_exp]
+                ul_exp += [0] * (16 - len(ul_exp))
             side = dict(muted=int(entry.muted), own_mask=entry.own_mask,
                         layer_map=entry.layer_map, dl_exp=entry.dl_exp & 0xFF,
-                        ul_exp=[entry.ul_exp & 0xFF] * 16, collapsed=entry.collapsed, rank=entry.rank)
+                        ul_exp=ul_exp, collapsed=entry.collapsed, rank=entry.rank)
             word = SIDE_RD_RSP.pack(valid=1, scheduled=1, side=side)
         self.side_due[cycle + WS_READ_LATENCY] = word
 

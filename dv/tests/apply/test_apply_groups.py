@@ -38,6 +38,24 @@ async def group_boundaries(dut):
     assert len(bench.model[DL].symbols) == 2 and len(bench.model[UL].symbols) == 2
 
 
+@cocotb.test()
+async def uplink_layer_exponents(dut):
+    """Uplink groups whose layers each carry their own exponent, so every
+    column of every pass scales by a different shift."""
+    bench = ApplyBench(dut, seed=193, group_active=4)
+    bench.fill_bank(0, range(4), bench.num_layer)
+    for group in range(4):
+        entry = bench.banks[0].groups[group]
+        exponents = bench.random.sample(range(-7, 4), len(entry.users))
+        entry.ul_exp = exponents
+    await bench.start()
+    for index in range(2):
+        bench.send(UL, 31 + 2 * index, Answer(True, 0), amplitude=3000)
+    await bench.wait_done(limit=WATCHDOG_CYCLES)
+    bench.check_all()
+    assert len(bench.model[UL].symbols) == 2
+
+
 def test_apply_groups():
     runner.run("ivm_apply_gated_tb", "test_apply_groups", SOURCES, preset="layout",
                build_name="vapp_layout")
