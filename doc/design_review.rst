@@ -288,10 +288,8 @@ simulation or by timing, and each fixed at its cause.
 
 The specification of the weights-only build (Interface Specification,
 section 8) was reviewed in the same way. Its findings are listed below. The
-scratch runs named here are not part of the committed test suite. The
-committed top-level tests of the build are in ``dv/tests/top_weights``
-(cases ``many_slots``, ``axi_errors``, ``core_reset``, ``bus_reset`` and
-``stop_port``).
+top-level tests of the build are in ``dv/tests/top_weights``. A scratch run
+named here is not part of the committed test suite.
 
 .. list-table:: Weights-only build findings
    :header-rows: 1
@@ -323,8 +321,8 @@ committed top-level tests of the build are in ``dv/tests/top_weights``
        when the burst was issued. Only the next read address waits for the
        failure records (section 8.6). Each failed entry of a burst gets its
        own record, and read errors are logged on their own error event.
-     - Scratch run of the weights-only bench, case
-       ``write_and_fetch_errors``.
+     - ``test_weights_errors.py`` case ``read_burst_errors`` (SLVERR and
+       DECERR beats in one burst of four entries).
    * - 3
      - ``RING_SIZE`` 64, ``RING_CONS`` 0, ``RING_PROD`` 1. A read burst of
        four entries pushes the stale entries 1 to 3.
@@ -342,8 +340,9 @@ committed top-level tests of the build are in ``dv/tests/top_weights``
        inverts at each pass over the status area (section 8.5). A failed
        status record logs group 127 and a failed descriptor read group 126
        (section 8.6).
-     - Scratch run of the weights-only bench, cases ``status_write_error``
-       and ``write_and_fetch_errors``.
+     - ``test_weights_errors.py`` case ``decerr`` (fetch, group write and
+       status record write) and ``test_top_weights.py`` case
+       ``axi_errors``.
    * - 5
      - Writes were issued with ``AWCACHE`` 3 (bufferable), so an interconnect
        can answer a write from a buffer before the data is visible, and the
@@ -363,7 +362,9 @@ committed top-level tests of the build are in ``dv/tests/top_weights``
        ``status`` 3 when it is nonzero, and the count of other rejections
        since the previous record. A slot with no bank and a lost
        ``end_of_slot`` entry are specified (section 8.5).
-     - Scratch run of the weights-only bench, case ``rejected_in_slot``.
+     - ``test_weights_errors.py`` case ``ring_rejects`` (every rejection
+       rule of section 4.1) and ``test_top_weights.py`` case
+       ``rejected_in_ring``.
    * - 7
      - A record of 132 beats split at 4 KB takes up to 12 bursts, so with 8
        outstanding the ninth waits for the first response. The stated
@@ -385,7 +386,8 @@ committed top-level tests of the build are in ``dv/tests/top_weights``
        record in progress, then starts nothing new. ``AXI_STATUS[7]`` shows
        that the port is quiet. The reset sequence is stop, wait for quiet,
        then reset (section 8.7).
-     - Scratch run of the weights-only bench, case ``stop_then_reset``.
+     - ``test_weights_errors.py`` cases ``stop_then_reset`` (memory keeps
+       its contents and the ring is resumed) and ``stop_doorbell``.
    * - 9
      - The last channel estimate of a slot never arrives. With no symbols
        there is no late rule, so the bank is held indefinitely.
@@ -401,13 +403,14 @@ committed top-level tests of the build are in ``dv/tests/top_weights``
        descriptor is rejected.
      - high
      - The last accepted slot is forgotten when its status record has been
-       answered and no later descriptor has been accepted (section 8.6).
-     - Scratch run of the weights-only bench, case
-       ``slot_gap_after_record``. Before the fix the slot was rejected. After
-       it the slot is accepted and dispatched, but the task-order assertion
-       of ``ivm_chan_ingest`` then fails, because it compares the new task
-       with the previous one 130 slots back. That assertion is not yet
-       fixed, so the case does not pass.
+       answered and no later descriptor has been accepted (section 8.6). The
+       first task accepted without a previous slot to compare with is an
+       order start, at which the ingest restarts its order checks, because
+       the task-order assertion of ``ivm_chan_ingest`` fired on the first
+       such task after a jump of 128 slots (section 5.4).
+     - ``test_weights_pause.py`` cases ``pause_63``, ``pause_64``,
+       ``pause_65``, ``pause_128``, ``pause_300`` and
+       ``reopen_forgotten``.
    * - 11
      - The text left open the end of the 32-descriptor hold, the rest of a
        failed group, bank release by fetch-failure records, the order of
@@ -418,6 +421,26 @@ committed top-level tests of the build are in ``dv/tests/top_weights``
      - low
      - Each is now stated in sections 8.1 to 8.6, as the RTL behaves.
      - Read of the RTL. Not run.
+   * - 12
+     - The master told an accepted descriptor from a rejected one by the fall
+       of the queue level and a reject pulse in the same cycle, so its
+       entries rested on the timing of two status signals and not on an
+       answer for each descriptor.
+     - medium
+     - The sequencer answers every descriptor that it takes with one
+       response, in push order, carrying the outcome and the reason
+       (section 10). The master marks its entries from it.
+     - ``test_job_seq.py`` compares every response with the model, and
+       ``test_top_weights.py`` case ``rejected_in_ring``. Mutant rows 73 to
+       77.
+   * - 13
+     - A group of a descriptor with ``ul_noise`` 0 has an error of exactly
+       zero, but the master formed the error word of its record as
+       ``2^23 - gain`` and wrote the rounding left in the gain.
+     - low
+     - The master keeps a zero-error flag per group and writes zero error
+       words for it.
+     - ``test_weights_records.py`` case ``zero_noise``.
 
 6. Nulling, Numerics and Power Review
 =====================================
@@ -444,27 +467,34 @@ is listed among the known issues of the README.
        of section 7 saturates it at 18 bits, giving about -21 dB of weight
        error with no flag.
      - high
-     - None yet. A prescale by ``2^p`` with ``p = min(1, -1 - sh/2)`` keeps
-       every partial sum below ``2^17``.
-     - ``test_saturation_cases.py`` case ``prescale``, a known issue:
-       bit-exact with the model, -20.9 dB uplink weight error.
+     - A prescale by ``2^pre`` chosen per set from the largest diagonal
+       entry (Numerics Specification, section 7.1), and the guard and row
+       shift of the projection (section 14), which keep the projected row
+       inside 18 bits.
+     - ``test_saturation_cases.py`` case ``prescale`` and
+       ``test_top_solve.py`` case ``saturation_channels``, both at the
+       accuracy targets with no saturated solve operation. Mutant rows 78
+       and 79.
    * - 2
      - Two own rows without nulls, ``cond(H)`` about 7.2, one row at full
        scale on every antenna. A forward partial sum reaches 144,175 and
        saturates.
      - high
-     - None yet. The same prescale as row 1.
-     - ``test_saturation_cases.py`` case ``forward``, a known issue:
-       bit-exact, -21.2 dB uplink weight error.
+     - The prescale of row 1, with the forward rows kept at ``Y 2^16``.
+     - ``test_saturation_cases.py`` case ``forward`` and
+       ``test_top_solve.py`` case ``saturation_channels``.
    * - 3
      - Two own rows without nulls, ``cond(H)`` about 25.6, at 20 dB. A
        backward partial sum reaches -195,174 and saturates, because a factor
        of 8 of headroom covers ``cond(H)`` up to about 8 only.
      - high
-     - None yet. ``Y`` at ``2^(12 - sh/2)`` gives a factor of 32, and a
-       saturation counter would make such groups visible.
-     - ``test_saturation_cases.py`` case ``backward``, a known issue:
-       bit-exact, -12.8 dB uplink weight error.
+     - A 4-bit headroom shift before the backward pass bounds the backward
+       sums for ``cond(An')`` below 1023 (Numerics Specification, section
+       7.3), and ``CNT_SOLVE_SAT`` counts every saturated solve operation.
+       Outside that bound a lane can still saturate, which is a known issue.
+     - ``test_saturation_cases.py`` case ``backward``, and
+       ``test_top_solve.py`` case ``saturation_counter``, which reads a
+       nonzero count on a near-singular group.
    * - 4
      - Section 7 lets the two weight sets interleave. An uplink power request
        between two downlink ``VOP_POWER`` requests would restart the shared
@@ -480,27 +510,38 @@ is listed among the known issues of the README.
        ``(|h_l| + ||h||) / 2``, above the 18-bit range, so the projection
        itself saturates and the null fills to about -23 dB.
      - medium
-     - None yet. Own rows carried at 19 bits through the projection, or
-       halved before it with the exponent raised by one.
-     - Reasoning and a float model of sections 13 and 14. Not run on the RTL.
+     - Before the fix the RTL gave -5.0, -6.0 and -16.9 dB null depth on
+       such rows. The own rows are scaled by a guard ``2^-g`` before the
+       removals and by a row shift after them, and the group exponent takes
+       both (Numerics Specification, section 14).
+     - ``test_top_null.py`` case ``line_of_sight`` on both presets. Mutant
+       rows 82 and 83.
    * - 6
      - Two descriptors of a slot with different ``own_mask``. ``gain_sum[k]``
        is indexed by active layer, so a lane's SINR blends two users.
      - medium
-     - None yet. Sums indexed by stream lane.
-     - Reasoning. Not run.
+     - The sums are indexed by stream lane, and a lane on which two
+       descriptors of a slot put different users reports ``0x80``
+       (Interface Specification, section 7.5).
+     - ``test_top_apply.py`` case ``sinr_two_descriptors``. Mutant rows 69
+       to 71.
    * - 7
      - ``ul_noise`` of 0 gives ``error = 0`` and the lane reports ``0x80``,
        the code of a lane without a layer.
      - low
-     - None yet. Report +127 when the gain sum is nonzero.
-     - Reasoning. Not run.
+     - The engine writes an error of zero for ``ul_noise`` 0 and the lane
+       reports +127 (Interface Specification, section 7.5).
+     - ``test_top_apply.py`` case ``sinr_zero_noise``, and
+       ``test_weights_records.py`` case ``zero_noise`` for the records of
+       the weights-only build. Mutant row 72.
    * - 8
      - ``PM_WINDOW`` saturates after 2^32 cycles while the column counters go
        on, so a long window reads a duty of 12% or 18% instead of 7%.
      - medium
-     - None yet. Hold every counter once ``PM_WINDOW`` saturates.
-     - Reasoning. Not run.
+     - Every power counter holds once ``PM_WINDOW`` is full, until
+       ``PM_CLEAR`` (Interface Specification, section 7.10.3).
+     - ``test_power_counters.py`` with 8-bit counters, and the assertion of
+       ``ivm_power_mgr``. Mutant row 68.
    * - 9
      - The select rule of section 7.10.2 read literally gates weight writes
        by the scheduled map, which is set only by the side write that
@@ -526,3 +567,13 @@ is listed among the known issues of the README.
        Cholesky gate is (section 9 of the Interface Specification).
      - ``test_chol.py`` drops the Cholesky enable at random while it is
        idle.
+   * - 12
+     - Neighbor rows 48 dB under the own rows share the group exponent, so
+       their mantissas keep a few bits and the null depth falls to -30.1 dB,
+       and to about -24 dB at 60 dB under.
+     - medium
+     - The neighbor rows are normalized as a block of their own at ingest
+       (Interface Specification, section 5.6), because the basis does not
+       depend on their scale.
+     - ``test_top_null.py`` case ``extreme_exponents`` on both presets.
+       Mutant rows 80 and 81.
