@@ -645,10 +645,12 @@ newest slot ``n`` when ``(n - s) mod 256`` is at most 63 or at least 192.
 The newest slot is set by the first symbol after reset. It then moves to a
 later slot when a symbol begins one, and back to the slot of a symbol that
 begins a new slot 64 to 128 slots older than its stream's current slot (rule
-1). In that case the record of the other stream is also dropped if it is
-later than the new newest slot. Until the first symbol there is no newest
-slot and no record is dropped. The records concerned are the
-following.
+1). In that case the record of the other stream and every remembered late
+slot are also dropped if they are later than the new newest slot. The
+fallback bank of such a late slot may already have been released, so a stream
+that reaches the slot again declares it late anew (rule 2). Until the first
+symbol there is no newest slot and no record is dropped. The records
+concerned are the following.
 
 * The current slot and bank pointer of each stream.
 * The slot of the last accepted descriptor.

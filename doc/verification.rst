@@ -116,8 +116,7 @@ The properties are grouped below by the rule that they show.
    * - A late slot leaves the previous bank in force and raises the error
      - A declared slot takes the fallback bank, and ``LATE_JOB`` enters the
        error queue, which never overflows. The fallback stays complete until
-       each stream that carries symbols of the late slot has reached it
-       (undecided, see below).
+       each stream that carries symbols of the late slot has reached it.
      - ``ivm_job_seq_stream``, ``ivm_job_seq``, ``ivm_job_seq_err``
    * - A bank is rewritten only when neither stream can use it
      - A bank is handed out only when free and cleared only while writing.
@@ -134,8 +133,14 @@ The properties are grouped below by the rule that they show.
      - ``ivm_job_seq``, ``ivm_job_seq_intake``, ``ivm_fifo``
    * - Slot records stay inside the window
      - A record outside the window was written in the same cycle, the newest
-       slot is the slot of a stream, and no stream is past it.
+       slot is the slot of a stream, and neither a stream nor a remembered
+       late slot is past it.
      - ``ivm_job_seq_stream``, ``ivm_job_seq``
+
+The fallback property failed from reset in the sequencer testbench (case
+``far_jump_before_late_slot``) until a symbol that sets the newest slot back
+also dropped the remembered late slots ahead of it (Interface Specification,
+section 5.2).
 
 .. list-table:: Weight store and apply loader properties
    :header-rows: 1
@@ -156,12 +161,6 @@ The properties are grouped below by the rule that they show.
 
 The following properties are not in an unbounded proof.
 
-* The fallback property of the late rule. It was proved before a symbol far
-  older than the stream's current slot began a new slot. Such a symbol sets
-  the newest slot back, and a late record ahead of the new newest slot is
-  kept, so a stream that had passed the late slot can stand before it again
-  after its fallback was released. The induction no longer closes at depth
-  5, and no failure from reset has been found in 5 cycles.
 * The order checks of the intake (the followed descriptor, and the push
   count of the head). They compare against the queue contents, which the
   induction cannot see, so they are checked in simulation and the order is
@@ -198,7 +197,7 @@ undecided proof, a failed bounded check and an unreached cover.
    * - ``ivm_job_seq`` ``prove_late`` (every sequencer property, with the
        fallback property)
      - k-induction, smtbmc with Yices
-     - undecided at depth 5
+     - proved at depth 5
    * - ``ivm_fifo`` ``prove``
      - PDR (ABC)
      - proved

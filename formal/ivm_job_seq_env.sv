@@ -295,6 +295,10 @@ module ivm_job_seq_env
     cover property (@(posedge clk) disable iff (!rst_n)
                     u_dut.late_q[0].valid && !u_dut.u_stream.late_kept[0]);
 
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.late_q[0].valid
+                    && u_dut.u_stream.newest_valid_d
+                    && slot_later(u_dut.late_q[0].slot, u_dut.u_stream.newest_slot_d));
+
     cover property (@(posedge clk) disable iff (!rst_n)
                     u_dut.last_valid_q && !u_dut.last_valid_d && !u_dut.head_commit);
   end

@@ -141,9 +141,13 @@ module ivm_job_seq_stream
     // Stream records need no such filter, because no request of either stream
     // can meet one before it is dropped at the end of this cycle.
     recent_kept = recent_valid_q && !(newest_valid_d && slot_outside(newest_slot_d, recent_slot_q));
+
+    // A far slot drops the late slots ahead of it, like the other stream's
+    // record, because their fallback banks may have been released already.
     for (int i = 0; i < NUM_LATE; i++) begin
       late_kept[i] = late_q[i].valid &&
-          !(newest_valid_d && slot_outside(newest_slot_d, late_q[i].slot));
+          !(newest_valid_d && (slot_outside(newest_slot_d, late_q[i].slot) ||
+                               slot_later(late_q[i].slot, newest_slot_d)));
     end
     for (int d = 0; d < NUM_DIR; d++) begin
       skipped_kept[d] = skipped_valid_q[d] &&
@@ -471,6 +475,13 @@ module ivm_job_seq_stream
                    || (stream_q[DIR_UL].valid && (stream_q[DIR_UL].slot == newest_slot_q)));
 
   for (genvar i = 0; i < NUM_LATE; i++) begin : g_late_assert
+    // No late slot is past the newest slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !late_q[i].valid
+                     || (newest_valid_q && !slot_later(
+        late_q[i].slot, newest_slot_q
+    )));
+
     assert property (@(posedge clk) disable iff (!rst_n)
                      !(newest_valid_d && late_d[i].valid
                        && slot_outside(

@@ -599,7 +599,7 @@ class ControlModel:
             return
         self.newest = slot
 
-        # Going back, a stream record later than the new newest slot goes too
+        # Going back, a stream record or late slot later than the new newest slot goes too
         if far:
             for stream in self.streams.values():
                 if stream.slot is not None and slot_later(stream.slot, slot):
@@ -607,6 +607,7 @@ class ControlModel:
                     stream.bank = None
                     stream.started = 0
                     stream.passed = False
+            self.late_slots = [late for late in self.late_slots if not slot_later(late, slot)]
         for stream in self.streams.values():
             if stream.slot is not None and not in_window(stream.slot, slot):
                 stream.slot = None

@@ -518,6 +518,43 @@ async def late_slot_holds_fallback(dut):
 
 
 @cocotb.test()
+async def far_jump_before_late_slot(dut):
+    """The downlink passes late slot n+1, whose bank A is released, and then
+    jumps 64 slots back to n-62. Late slot n+1 is dropped with the newest slot,
+    so reaching it again declares it late anew."""
+    bench = await make_bench(dut, seed=9)
+    n = 20
+
+    # the uplink carries nothing, so only the downlink holds the banks
+    await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=0))
+    await bench.settle()
+    assert_served((await play(bench, [(DL, n)]))[0], n)
+    bank_a = bench.model.slot(n).bank
+
+    bench.hold(n + 1)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=0))
+    await bench.settle()
+    decision = (await play(bench, [(DL, n + 1)]))[0]
+    assert decision.late and decision.bank == bank_a
+    bench.release(n + 1)
+
+    # slot n+2 swaps in and bank A is free again
+    await bench.push(desc(n + 2, 0, 3, eos=True, dl=1, ul=0))
+    await bench.settle()
+    assert_served((await play(bench, [(DL, n + 2)]))[0], n + 2)
+    await bench.settle()
+    bank_b = bench.model.slot(n + 2).bank
+    assert bench.model.banks[bank_a].state != COMPLETE
+
+    # back to n-62, then forward to n+1 again
+    decisions = await play(bench, [(DL, n - 62), (DL, n + 1)])
+    assert decisions[0].late
+    assert decisions[1].late, "late slot n+1 must be declared again"
+    assert decisions[1].bank == bank_b
+    await bench.finish()
+
+
+@cocotb.test()
 async def idle_uplink_ages_out(dut):
     """The uplink stops after slot 0. Its record leaves the window at slot 64,
     and the downlink runs through the slot number wrap without a rejection."""
@@ -674,8 +711,8 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "late_slot_then_on_time", "late_slot_bookkeeping", "fallback_after_downlink_only_slot",
          "slot_without_symbols", "stale_and_excess_symbols", "zero_count_symbol_after_release",
          "zero_count_older_slot", "record_window", "skipped_slot_abandoned", "normal_swap",
-         "late_slot_holds_fallback", "idle_uplink_ages_out", "descriptor_gap_ages_out",
-         "reset_mid_traffic"]
+         "late_slot_holds_fallback", "far_jump_before_late_slot", "idle_uplink_ages_out",
+         "descriptor_gap_ages_out", "reset_mid_traffic"]
 
 KNOWN_ISSUES = {}
 
