@@ -577,3 +577,60 @@ is listed among the known issues of the README.
        depend on their scale.
      - ``test_top_null.py`` case ``extreme_exponents`` on both presets.
        Mutant rows 80 and 81.
+
+7. Verification Closure Findings
+================================
+
+The top-level tests of slot jumps and the induction proofs of the job
+sequencer found the cases below. Each was worked through against the
+Interface Specification before the design or the text was changed.
+
+.. list-table:: Verification closure findings
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The symbol streams of the inline build pause for 128 slots or more.
+       Every later slot number then reads as older than the stream's
+       current slot, so every symbol leaves as zeros until the numbers come
+       back within 127 slots.
+     - high
+     - A symbol whose slot is 64 to 128 slots older than its stream's
+       current slot lies outside the slot record window and begins a new
+       slot, which becomes the newest slot (section 5.2).
+     - ``test_top_pause.py`` cases ``pause_128``, ``pause_150`` and
+       ``pause_300``.
+   * - 2
+     - Two slots exactly 128 apart are neither later nor older under the
+       serial comparison, and no rule of sections 4.1 and 5.2 named that
+       distance. The model and the RTL disagreed on it.
+     - low
+     - A slot is later only at a distance of 1 to 127, and every other
+       nonzero distance reads as older (section 5.2).
+     - ``test_weights_errors.py`` case ``distance_128`` and
+       ``test_top_pause.py`` case ``pause_128``.
+   * - 3
+     - A late slot is remembered for the stream that has not reached it.
+       The other stream then jumps back by 64 slots, so it stands before the
+       late slot again while the fallback bank has already been released.
+     - medium
+     - A remembered late slot that is later than a newest slot set back by
+       such a jump is dropped with the other stream's record, and a stream
+       that reaches it declares it late anew (section 5.2).
+     - ``test_job_seq.py`` case ``far_jump_before_late_slot``, which failed
+       on the earlier RTL, and the ``prove_late`` induction of
+       ``make formal``.
+   * - 4
+     - Two symbol decisions in consecutive cycles can leave a stream record
+       ahead of the newest slot, because the drop uses the newest slot of
+       the cycle before.
+     - low
+     - No change. The apply loader asks for one symbol at a time and waits
+       for the answer, so decisions are at least three cycles apart. The
+       formal environment states that rule (Formal Verification, section 2).
+     - ``make formal``, tasks ``prove_inline`` and ``prove_late``.
