@@ -632,5 +632,6 @@ Interface Specification before the design or the text was changed.
      - low
      - No change. The apply loader asks for one symbol at a time and waits
        for the answer, so decisions are at least three cycles apart. The
-       formal environment states that rule (Formal Verification, section 2).
+       formal environment states that rule (Ivinghoe-MIMO Formal Verification,
+       section 2).
      - ``make formal``, tasks ``prove_inline`` and ``prove_late``.
