@@ -18,7 +18,7 @@ YOSYS       ?= yosys
 VERIBLE     ?= verible-verilog-format
 RTL_SOURCES  = $(wildcard rtl/*.sv)
 
-.PHONY: all ci lint format test test-long test-full-slot elab mutants formal accuracy tables clean
+.PHONY: all ci lint format test test-long test-full-slot coverage coverage-report elab mutants formal accuracy tables clean
 
 all: ci
 
@@ -71,6 +71,39 @@ test-long:
 # rate, outside CI because of its length
 test-full-slot:
 	$(PYTHON) -m pytest -q -ra -s dv/tests/top_null/full_slot.py
+
+# ----------------------------------------------------------------------------
+# Coverage: line, toggle and cover points over the tests of make test
+# ----------------------------------------------------------------------------
+
+COV_BUILD   := $(BUILD)/coverage
+COV_JOBS    ?= $(TEST_JOBS)
+COV_REPORT  := $(COV_BUILD)/report
+COVERAGE_TOOL ?= verilator_coverage
+
+# A failing test fails the target, but only after the report is written, so
+# that the figures of the run are kept
+coverage:
+	@command -v $(COVERAGE_TOOL) > /dev/null || { echo "coverage: $(COVERAGE_TOOL) not found"; exit 1; }
+	rm -rf $(COV_BUILD)/coverage-data $(COV_REPORT)
+	@mkdir -p $(COV_REPORT)
+	IVM_COVERAGE=1 IVM_BUILD_DIR=$(abspath $(COV_BUILD)) $(PYTHON) -m pytest -q -ra \
+	  -n $(COV_JOBS) --dist loadfile -m "not long" dv/tests > $(COV_REPORT)/pytest.log 2>&1; \
+	  echo $$? > $(COV_REPORT)/pytest.status; tail -n 30 $(COV_REPORT)/pytest.log
+	$(MAKE) --no-print-directory coverage-report
+	@test "$$(cat $(COV_REPORT)/pytest.status)" = 0 || { echo "coverage: tests failed, see $(COV_REPORT)/pytest.log"; exit 1; }
+
+# Merge and report the data of the last coverage run
+coverage-report:
+	@ls $(COV_BUILD)/coverage-data/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }
+	@mkdir -p $(COV_REPORT)
+	$(COVERAGE_TOOL) --write $(COV_REPORT)/merged.dat $(COV_BUILD)/coverage-data/*.dat
+	@for type in line branch toggle; do \
+	  $(COVERAGE_TOOL) --filter-type $$type --write-info $(COV_REPORT)/$$type.info \
+	    $(COV_REPORT)/merged.dat || exit 1; \
+	done
+	$(PYTHON) dv/coverage/report.py --rtl rtl --covers dv/coverage --info $(COV_REPORT) \
+	  --exclusions dv/coverage/exclusions.txt --out $(COV_REPORT)/summary.txt
 
 # ----------------------------------------------------------------------------
 # Accuracy: the whole sweep against float64, outside CI

@@ -6,17 +6,41 @@
 import fcntl
 import os
 import pathlib
+import uuid
 
 from cocotb_tools.runner import get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 RTL = pathlib.Path(os.environ.get("IVM_RTL_DIR", ROOT / "rtl"))
 BUILD = pathlib.Path(os.environ.get("IVM_BUILD_DIR", ROOT / "build"))
+COVERAGE = os.environ.get("IVM_COVERAGE", "0") == "1"
+COVER_DIR = ROOT / "dv" / "coverage"
 
 PRESETS = {
     "full": (64, 16, 8, 68, 6, 48),
     "layout": (16, 4, 8, 68, 2, 48),
 }
+
+# Cover modules, each holding its own bind, and the unit it is bound into
+COVER_UNITS = {
+    "ivm_cover_regs":    "ivm_regs",
+    "ivm_cover_axil":    "ivm_axil_cdc",
+    "ivm_cover_axi":     "ivm_axi_master",
+    "ivm_cover_seq":     "ivm_job_seq_stream",
+    "ivm_cover_abandon": "ivm_job_seq",
+    "ivm_cover_engine":  "ivm_weight_engine",
+    "ivm_cover_proj":    "ivm_proj",
+    "ivm_cover_exp":     "ivm_chan_ingest_exp",
+    "ivm_cover_apply":   "ivm_apply_loader",
+    "ivm_cover_power":   "ivm_power_mgr",
+}
+
+
+def cover_sources(srcs):
+    """Cover modules whose unit is in the build."""
+    units = {pathlib.Path(src).stem for src in srcs}
+    return [str(COVER_DIR / f"{module}.sv")
+            for module, unit in COVER_UNITS.items() if unit in units]
 
 
 def cfg_literal(preset):
@@ -59,6 +83,8 @@ def run(toplevel, test_module, sources, preset="full", params=None,
     bind = build_dir / "ivm_assert_bind.sv"
     if arm:
         srcs += [str(ROOT / "dv" / "common" / "ivm_assert_ctl.sv"), str(bind)]
+    if COVERAGE:
+        srcs += cover_sources(srcs)
     build_args = [
         "--assert",
         "-Wno-fatal",
@@ -73,6 +99,8 @@ def run(toplevel, test_module, sources, preset="full", params=None,
     ]
     if waves:
         build_args += ["--trace-fst", "--trace-structs"]
+    if COVERAGE:
+        build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
     runner = get_runner("verilator")
 
     # Test files that share a build may run in parallel workers
@@ -92,6 +120,13 @@ def run(toplevel, test_module, sources, preset="full", params=None,
             waves=waves,
         )
         fcntl.flock(lock, fcntl.LOCK_UN)
+    # Every run writes its own coverage file, because one test module can run
+    # once per case in the same build
+    if COVERAGE:
+        data = BUILD / "coverage-data"
+        data.mkdir(parents=True, exist_ok=True)
+        name = f"{build_name}.{test_module}.{uuid.uuid4().hex[:12]}.dat"
+        plusargs = [*plusargs, f"+verilator+coverage+file+{data / name}"]
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
