@@ -9,7 +9,7 @@ from collections import deque
 
 import cocotb
 from cocotb.triggers import Event, RisingEdge
-from cocotbext.axi import AxiBus
+from cocotbext.axi import AxiBus, AxiResp
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.memory import Memory
 
@@ -19,12 +19,14 @@ class AccessError(Exception):
 
 
 class FaultWindow:
-    """Answers SLVERR for accesses inside [first, last] until ``count`` have failed."""
+    """Answers ``resp`` (SLVERR unless told) for accesses inside [first, last]
+    until ``count`` have failed."""
 
-    def __init__(self, first, last, count=1):
+    def __init__(self, first, last, count=1, resp=AxiResp.SLVERR):
         self.first = first
         self.last = last
         self.count = count
+        self.resp = AxiResp(resp)
         self.hits = []
 
     def take(self, address, cycle):
@@ -39,8 +41,9 @@ class DelayLine:
     """Stands in for a response channel and hands each response on after a
     random latency, keeping their order."""
 
-    def __init__(self, channel, clock, rng, latency, now):
+    def __init__(self, channel, clock, rng, latency, now, error_resp=None):
         self.channel = channel
+        self.error_resp = error_resp
         self.clock = clock
         self.rng = rng
         self.latency = latency
@@ -54,6 +57,8 @@ class DelayLine:
         return self.channel._transaction_obj()
 
     async def send(self, item):
+        if self.error_resp is not None:
+            self.error_resp(item)
         due = max(self.last_due, self.now() + self.rng.randint(*self.latency))
         self.last_due = due
         self.queue.append((due, item))
@@ -88,6 +93,7 @@ class _WritePort(AxiRamWrite):
         owner = self.owner
         for window in owner.write_faults:
             if window.take(address, owner.cycle):
+                owner.write_resp = window.resp
                 owner.errors.append(("write", owner.cycle, address))
                 raise AccessError(f"write fault at {address:#x}")
         owner.writes.append((owner.cycle, address, bytes(data)))
@@ -103,6 +109,7 @@ class _ReadPort(AxiRamRead):
         owner = self.owner
         for window in owner.read_faults:
             if window.take(address, owner.cycle):
+                owner.read_resp = window.resp
                 owner.errors.append(("read", owner.cycle, address))
                 raise AccessError(f"read fault at {address:#x}")
         owner.reads.append((owner.cycle, address, length))
@@ -121,6 +128,8 @@ class SlaveMemory(Memory):
         self.rng = random.Random(seed)
         self.write_faults = []
         self.read_faults = []
+        self.write_resp = AxiResp.SLVERR
+        self.read_resp = AxiResp.SLVERR
         self.errors = []
         self.writes = []
         self.reads = []
@@ -131,8 +140,10 @@ class SlaveMemory(Memory):
         self.read_if = _ReadPort(self, bus.read, clock, reset, reset_active_level=False,
                                  mem=self.mem)
         now = lambda: self.cycle  # noqa: E731
-        self.write_if.b_channel = DelayLine(self.write_if.b_channel, clock, self.rng, latency, now)
-        self.read_if.r_channel = DelayLine(self.read_if.r_channel, clock, self.rng, latency, now)
+        self.write_if.b_channel = DelayLine(self.write_if.b_channel, clock, self.rng, latency, now,
+                                            self._write_error)
+        self.read_if.r_channel = DelayLine(self.read_if.r_channel, clock, self.rng, latency, now,
+                                           self._read_error)
         self.set_stall(stall)
         cocotb.start_soon(self._count(clock))
 
@@ -140,6 +151,16 @@ class SlaveMemory(Memory):
         while True:
             await RisingEdge(clock)
             self.cycle += 1
+
+    # The AXI model answers every failed access with SLVERR, so the response
+    # of the window that failed it is put in before the delay
+    def _write_error(self, item):
+        if int(item.bresp) == AxiResp.SLVERR:
+            item.bresp = self.write_resp
+
+    def _read_error(self, item):
+        if int(item.rresp) == AxiResp.SLVERR:
+            item.rresp = self.read_resp
 
     def _pauses(self, probability):
         rng = random.Random(self.rng.random())
@@ -156,13 +177,13 @@ class SlaveMemory(Memory):
         self.write_if.b_channel.latency = (low, high)
         self.read_if.r_channel.latency = (low, high)
 
-    def fail_write(self, first, last, count=1):
-        window = FaultWindow(first, last, count)
+    def fail_write(self, first, last, count=1, resp=AxiResp.SLVERR):
+        window = FaultWindow(first, last, count, resp)
         self.write_faults.append(window)
         return window
 
-    def fail_read(self, first, last, count=1):
-        window = FaultWindow(first, last, count)
+    def fail_read(self, first, last, count=1, resp=AxiResp.SLVERR):
+        window = FaultWindow(first, last, count, resp)
         self.read_faults.append(window)
         return window
 

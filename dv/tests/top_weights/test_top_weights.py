@@ -31,6 +31,8 @@ from weights_bench import (OKAY, SLVERR, ScoreboardError, WeightsBench,  # noqa:
 
 GROUP_TARGET = 2400
 
+DECERR = 3
+
 AXI_CTRL = 0x0A8
 AXI_STOP = 1 << 0
 
@@ -192,6 +194,65 @@ async def axi_errors(dut):
     await bench.fill_ring()
     await bench.wait_status(7)
     assert status_fault.hits, "the status record of slot 25 was never written"
+    await env.core_cycles(300)
+    await bench.check()
+
+
+@cocotb.test()
+async def axi_decode_errors(dut):
+    """DECERR on a descriptor read and on a weight write. The slot is handled as
+    for SLVERR, and the status record keeps the response code."""
+    bench = WeightsBench(dut, seed=13, preset=preset(), latency=(10, 60), stall=0.2)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=16)
+    env = bench.env
+    layers = bench.num_layer
+
+    # The descriptor of slot 30 fails on its read, slot 31 behind it goes on
+    lost = bench.job(30, 0, 1, layers)
+    bench.image.forget_group(30, 0)
+    bench.image.forget_group(30, 1)
+    bench.queue([lost], chan=False)
+    fetch_fault = bench.memory.fail_read(bench.ring_address(bench.prod),
+                                         bench.ring_address(bench.prod) + 63, resp=DECERR)
+    bench.status.append(image.StatusRecord(slot=0, status=image.STATUS_FETCH_FAILED,
+                                           groups=0, code=ERR_AXI,
+                                           ring_index=bench.prod, resp=DECERR))
+    bench.errors.append((ERR_AXI, 0, GROUP_FETCH_FAILED))
+    jobs = [bench.job(31, 1, 3, layers)]
+    bench.queue(jobs)
+    bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await bench.wait_status(2)
+    assert fetch_fault.hits, "the ring entry of slot 30 was never read"
+    first = await env.read("ERR_FIRST")
+    assert first == (ERR_AXI | GROUP_FETCH_FAILED << 16 | 1 << 31), \
+        f"ERR_FIRST {first:#x} after the fetch failure"
+    await bench.check()
+
+    await env.write("ERR_STATUS", 0xFFF)
+    await env.write("ERR_COUNT", 0)
+    await env.write("IRQ_STATUS", 0xF)
+    bench.errors = []
+
+    # Slot 32 fails on a write inside the record of group 1, slot 33 goes on
+    jobs = [bench.job(32, 0, 3, layers)]
+    address, data = bench.image.records[(32, 1)]
+    write_fault = bench.memory.fail_write(address, address + 63, resp=DECERR)
+    for group in (1, 2, 3):
+        start, record = bench.image.records.pop((32, group))
+        bench.undefined.update(range(start, start + len(record), 64))
+    record = bench.expect_ok(jobs)
+    record.status, record.groups = image.STATUS_WRITE_FAILED, 1
+    record.code, record.resp = ERR_AXI, DECERR
+    bench.errors.append((ERR_AXI, 32, 1))
+    bench.queue(jobs)
+    later = [bench.job(33, 0, 2, layers)]
+    bench.queue(later)
+    bench.expect_ok(later)
+    await bench.fill_ring()
+    await bench.wait_status(4)
+    assert write_fault.hits, "the record of slot 32 group 1 was never written"
+    assert int(dut.irq.value), "irq low after an AXI error"
     await env.core_cycles(300)
     await bench.check()
 
@@ -437,7 +498,8 @@ async def throughput_nulls(dut):
 # pytest
 # ----------------------------------------------------------------------------
 
-LAYOUT_CASES = ["many_slots", "axi_errors", "core_reset", "bus_reset", "stop_port"]
+LAYOUT_CASES = ["many_slots", "axi_errors", "axi_decode_errors", "core_reset", "bus_reset",
+                "stop_port"]
 
 KNOWN_ISSUES = {}
 
