@@ -83,8 +83,11 @@ def run(toplevel, test_module, sources, preset="full", params=None,
     bind = build_dir / "ivm_assert_bind.sv"
     if arm:
         srcs += [str(ROOT / "dv" / "common" / "ivm_assert_ctl.sv"), str(bind)]
+    cover_bind = build_dir / "ivm_cover_bind.sv"
     if COVERAGE:
         srcs += cover_sources(srcs)
+        if arm:
+            srcs += [str(COVER_DIR / "ivm_cover_zero.sv"), str(cover_bind)]
     build_args = [
         "--assert",
         "-Wno-fatal",
@@ -101,6 +104,8 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         build_args += ["--trace-fst", "--trace-structs"]
     if COVERAGE:
         build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+        if arm:
+            build_args.append(str(COVER_DIR / "ivm_cover_zero.cpp"))
     runner = get_runner("verilator")
 
     # Test files that share a build may run in parallel workers
@@ -110,6 +115,9 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         if arm:
             bind.write_text(f"bind {toplevel} ivm_assert_ctl u_assert_ctl "
                             f"(.clk(clk), .arm({arm}));\n")
+        if COVERAGE and arm:
+            cover_bind.write_text(f"bind {toplevel} ivm_cover_zero u_cover_zero "
+                                  f"(.clk(clk), .arm({arm}));\n")
         runner.build(
             sources=srcs,
             hdl_toplevel=toplevel,
