@@ -90,7 +90,7 @@ def read_exclusions(path):
             continue
         fields = [field.strip() for field in text.split("|")]
         kind = fields[0]
-        expected = {"line": 4, "point": 3, "file": 3}.get(kind)
+        expected = {"line": 4, "function": 4, "point": 3, "file": 3}.get(kind)
         if expected is None or len(fields) != expected or not all(fields):
             raise ReportError(f"{path}:{number}: cannot parse '{text}'")
         entries.append({"kind": kind, "fields": fields[1:-1], "reason": fields[-1],
@@ -121,17 +121,32 @@ def point_name(keys, sources):
     return f"{source.name}: {text}"
 
 
+def function_lines(sources, path, name):
+    """Lines of a function, from its header to its endfunction."""
+    text = sources.lines(str(path))
+    header = re.compile(rf"\bfunction\b.*\b{re.escape(name)}\s*\(")
+    for start, line in enumerate(text, 1):
+        if header.search(line):
+            for end in range(start, len(text) + 1):
+                if text[end - 1].strip().startswith("endfunction"):
+                    return range(start, end + 1)
+    raise ReportError(f"no function {name} in {path.name}")
+
+
 class Sources:
     def __init__(self):
         self.cache = {}
 
-    def line(self, name, number):
+    def lines(self, name):
         if name not in self.cache:
             path = pathlib.Path(name)
             if not path.is_file():
                 raise ReportError(f"source {name} is missing")
             self.cache[name] = path.read_text().splitlines()
-        return self.cache[name][number - 1]
+        return self.cache[name]
+
+    def line(self, name, number):
+        return self.lines(name)[number - 1]
 
 
 # ----------------------------------------------------------------------------
@@ -180,6 +195,11 @@ def main():
         line_rules = [entry for entry in exclusions
                       if entry["kind"] == "line" and entry["fields"][0] == path.name]
 
+        function_rules = [entry for entry in exclusions
+                          if entry["kind"] == "function" and entry["fields"][0] == path.name]
+        bodies = [(entry, function_lines(sources, path, entry["fields"][1]))
+                  for entry in function_rules]
+
         unhit = sorted(line for line, count in lines.items() if count == 0)
         excluded = set()
         for line in unhit:
@@ -187,10 +207,15 @@ def main():
             reason = ""
             for entry in line_rules:
                 if entry["fields"][1] in text:
-                    entry["used"] = True
-                    excluded.add(line)
                     reason = entry["reason"]
                     break
+            for entry, body in bodies:
+                if not reason and line in body:
+                    reason = entry["reason"]
+                    break
+            if reason:
+                entry["used"] = True
+                excluded.add(line)
             unhit_report.append(f"{path.name}:{line}: {text}" +
                                 (f"  [excluded: {reason}]" if reason else ""))
 

@@ -309,6 +309,35 @@ async def normalization_by_hand(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
+async def exponent_range_ends(dut):
+    """A full-scale row at row_exp 31 and rows of magnitude one at row_exp -32, so
+    the group exponent lands on each end of its range."""
+    bench = await setup(dut)
+    cases = [(7, 0b1, {8: 31}, {8: [32767, -5, 0, 100]}),
+             (8, 0b11, {8: -32, 9: -32}, {8: [1, 0, -1, 0], 9: [0, 1, 0, 0]})]
+    for group, own_mask, exponents, values in cases:
+        bench.reads.clear()
+        data = {row: zero_row(bench) for row in exponents}
+        for row, components in values.items():
+            data[row][0][:len(components)] = components
+        await bench.push_task(slot=4, group=group, own_mask=own_mask)
+        bench.send(bench.group_beats(4, group, 0, own_mask, exponents, data))
+        await ClockCycles(dut.clk, 40)
+
+        group_exp, expected = normalize({row: (exponents[row], sum(data[row], []))
+                                         for row in exponents})
+        assert bench.groups[-1]["group"] == group, f"group {group} not handed over"
+        assert bench.groups[-1]["group_exp"] == group_exp, \
+            f"group {group}: group_exp {bench.groups[-1]['group_exp']}, expected {group_exp}"
+        assert len(bench.reads) == len(exponents) * bench.beats_per_row
+        for _, row, beat, components in bench.reads:
+            assert components == expected[row][32 * beat:32 * (beat + 1)], \
+                f"group {group} row {row} beat {beat}"
+    assert [g["group_exp"] for g in bench.groups] == [31, -46]
+    assert bench.errors == []
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def lost_groups_mute_only_themselves(dut):
     """Groups 30 and 31 merged by a missing tlast mute 30 and 31 only."""
     bench = await setup(dut)
