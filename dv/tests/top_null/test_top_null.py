@@ -287,6 +287,38 @@ async def extreme_exponents(dut):
                       plan.weights.ul_exp)
 
 
+@cocotb.test()
+async def pass_sweep(dut):
+    """Every null count, 0 to 8, at every pass count of the apply array, and
+    every layer count once, over two slots checked against the model."""
+    rng = np.random.default_rng(69)
+    env = await nb.start_env(dut, seed=69, num_groups=1)
+    columns = env.cfg["NUM_COLUMN"]
+    passes = -(-env.num_layer // columns)
+    counts = []
+    for pass_count in range(1, passes + 1):
+        choices = list(range((pass_count - 1) * columns + 1,
+                             min(pass_count * columns, env.num_layer) + 1))
+        counts += [(choices[nulls % len(choices)], nulls) for nulls in range(9)]
+    if len(counts) % 2:
+        counts.append((env.num_layer, 8))
+    groups = len(counts) // 2
+    await env.write("GROUP_ACTIVE", groups)
+    tap = nb.WriteTap(dut)
+
+    for slot, chunk in ((12, counts[:groups]), (13, counts[groups:])):
+        plans = [nb.plan_group(rng, group, own_masks(rng, env, layers),
+                               nb.random_mask(rng, nulls, 8), env.num_ant,
+                               label=f"K={layers} L={nulls}")
+                 for group, (layers, nulls) in enumerate(chunk)]
+        for name in ("CNT_RANK_DROP", "CNT_LAYER_COLLAPSE", "CNT_PIVOT_FLOOR"):
+            await env.write(name, 0)
+        await run_and_check(dut, env, tap, rng, slot, plans, groups)
+        for plan, (layers, nulls) in zip(plans, chunk):
+            assert plan.weights.rank == nulls, \
+                f"{plan.label}: model kept {plan.weights.rank} neighbor rows"
+
+
 @cocotb.test(skip=preset() != "full")
 async def engine_rate(dut):
     """68 groups of 16 layers and 8 nulls: cycles per group in steady state and
@@ -313,7 +345,7 @@ async def engine_rate(dut):
 # ----------------------------------------------------------------------------
 
 CASES = ["null_depth", "empty_null_set", "collinear_neighbor", "rank_deficient_full_load",
-         "dependent_neighbors", "extreme_exponents", "engine_rate"]
+         "dependent_neighbors", "extreme_exponents", "pass_sweep", "engine_rate"]
 
 KNOWN_ISSUES = {}
 
