@@ -139,7 +139,7 @@ class WeightTap:
     def __init__(self, dut, placed):
         self.dut = dut
         self.unit = next(child for child in dut if hasattr(child, "ws_rd_rsp_i"))
-        self.store = next(child for child in dut if hasattr(child, "ws_ram_read"))
+        self.store = dut.u_core.u_weight_store
         self.placed = placed
         self.clear()
         cocotb.start_soon(self._monitor())
