@@ -16,6 +16,7 @@ INFO_TYPES = ("line", "branch", "toggle")
 DAT_HEADER = "# SystemC::Coverage-3"
 DAT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 COVER_LABEL = re.compile(r"(\w+):\s*cover property")
+COMB_BLOCK = re.compile(r"^\s*always_comb\b")
 COVER_PREFIX = re.compile(r"^cover property \(@\(posedge \w+\) (disable iff \(!\w+\) )?")
 
 
@@ -59,10 +60,12 @@ def read_info(path):
 
 
 def read_points(path):
-    """User and covergroup points of the merged data file."""
+    """User and covergroup points, and the line spans of block points, of the
+    merged data file."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     points = []
+    blocks = []
     with path.open() as handle:
         header = handle.readline().rstrip("\n")
         if header != DAT_HEADER:
@@ -79,7 +82,18 @@ def read_points(path):
                 keys[key] = value
             if keys.get("t") in ("user", "covergroup"):
                 points.append((keys, int(match.group(2))))
-    return points
+            elif keys.get("t") == "line" and keys.get("o") == "block":
+                blocks.append((keys["f"], int(keys["l"]), span_lines(keys.get("S", keys["l"]))))
+    return points, blocks
+
+
+def span_lines(span):
+    """Lines of a span such as 58-70 or 135,137-138."""
+    lines = []
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        lines += range(int(first), int(last or first) + 1)
+    return lines
 
 
 def read_exclusions(path):
@@ -111,10 +125,7 @@ def point_name(keys, sources):
         return f"{source.stem}.{keys['o']}"
 
     # Unlabeled cover statements of the RTL are named by their expression
-    lines = []
-    for span in keys.get("S", keys["l"]).split(","):
-        first, _, last = span.partition("-")
-        lines += range(int(first), int(last or first) + 1)
+    lines = span_lines(keys.get("S", keys["l"]))
     text = " ".join(sources.line(keys["f"], line).strip()
                     for line in range(min(lines), max(lines) + 1))
     text = COVER_PREFIX.sub("", " ".join(text.split())).removesuffix(");")
@@ -163,7 +174,7 @@ def main():
     args = parser.parse_args()
 
     info = {kind: read_info(args.info / f"{kind}.info") for kind in INFO_TYPES}
-    points = read_points(args.info / "merged.dat")
+    points, blocks = read_points(args.info / "merged.dat")
     exclusions = read_exclusions(args.exclusions)
     sources = Sources()
     failures = []
@@ -172,6 +183,14 @@ def main():
     rtl_files = sorted(args.rtl.resolve().glob("*.sv"))
     if not rtl_files:
         raise ReportError(f"no RTL files in {args.rtl}")
+    # Verilator moves the unconditional statements of an always_comb block
+    # into its initial evaluation, so their block point counts only before the
+    # first reset, where the counters are zeroed. These lines are not counted.
+    settle = {}
+    for name, line, span in blocks:
+        if COMB_BLOCK.match(sources.line(name, line)):
+            settle.setdefault(pathlib.Path(name).resolve(), set()).update(span)
+
     by_name = {}
     for kind in INFO_TYPES:
         for name, record in info[kind].items():
@@ -180,7 +199,11 @@ def main():
     # Lines and toggles per file
     out.append("Line and toggle coverage per RTL file")
     out.append("")
-    out.append(f"{'File':<28} {'Lines':>11} {'Line %':>7} {'Counted %':>9} "
+    out.append("Lines are those with a line or branch point, less the Comb lines: unconditional")
+    out.append("statements of an always_comb block, which Verilator counts only at the initial")
+    out.append("evaluation. Counted % leaves out the unhit lines of the exclusion list.")
+    out.append("")
+    out.append(f"{'File':<28} {'Lines':>11} {'Comb':>5} {'Line %':>7} {'Counted %':>9} "
                f"{'Toggles':>13} {'Toggle %':>8}  Status")
     unhit_report = []
     totals = [0, 0, 0, 0]
@@ -199,6 +222,10 @@ def main():
                           if entry["kind"] == "function" and entry["fields"][0] == path.name]
         bodies = [(entry, function_lines(sources, path, entry["fields"][1]))
                   for entry in function_rules]
+
+        comb = {line for line in settle.get(path, ()) if lines.get(line) == 0}
+        for line in comb:
+            del lines[line]
 
         unhit = sorted(line for line, count in lines.items() if count == 0)
         excluded = set()
@@ -239,10 +266,10 @@ def main():
             failures.append(f"{path.name} at {counted_percent:.1f}% of counted lines")
         else:
             status = "pass"
-        out.append(f"{path.name:<28} {hit:>5}/{len(lines):<5} {line_percent:>7.1f} "
+        out.append(f"{path.name:<28} {hit:>5}/{len(lines):<5} {len(comb):>5} {line_percent:>7.1f} "
                    f"{counted_percent:>9.1f} {toggle_hit:>6}/{len(toggles):<6} "
                    f"{toggle_percent:>8.1f}  {status}")
-    out.append(f"{'All files':<28} {totals[0]:>5}/{totals[1]:<5} "
+    out.append(f"{'All files':<28} {totals[0]:>5}/{totals[1]:<5} {'':>5} "
                f"{100.0 * totals[0] / max(totals[1], 1):>7.1f} {'':>9} "
                f"{totals[2]:>6}/{totals[3]:<6} {100.0 * totals[2] / max(totals[3], 1):>8.1f}")
 

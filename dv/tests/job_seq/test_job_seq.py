@@ -459,6 +459,30 @@ async def skipped_slot_abandoned(dut):
 
 
 @cocotb.test()
+async def late_slot_withdraws_task(dut):
+    """The ingest takes no task, so the first task of slot n waits in dispatch
+    when n is declared late. It is withdrawn with the slot, and n + 1 is
+    written and served on time."""
+    bench = await make_bench(dut, task_ready=0.0)
+    n = 60
+    await bench.push(desc(n, 0, 7, eos=True, dl=1, ul=1))
+    await bench.cycles(40)
+    decision = (await play(bench, [(DL, n)], settle_each=False))[0]
+    assert decision.late and decision.zero
+
+    bench.task_ready_rate = 0.9
+    await bench.settle()
+    assert bench.model.slot(n).bank is None, "bank of the late slot still held"
+    await bench.push(desc(n + 1, 0, 7, eos=True, dl=1, ul=1))
+    await bench.settle()
+    decisions = await play(bench, [(UL, n), (DL, n + 1), (UL, n + 1)])
+    assert decisions[0].zero
+    for decision in decisions[1:]:
+        assert_served(decision, n + 1)
+    await bench.finish()
+
+
+@cocotb.test()
 async def normal_swap(dut):
     bench = await make_bench(dut)
 
@@ -675,7 +699,7 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "slot_without_symbols", "stale_and_excess_symbols", "zero_count_symbol_after_release",
          "zero_count_older_slot", "record_window", "skipped_slot_abandoned", "normal_swap",
          "late_slot_holds_fallback", "idle_uplink_ages_out", "descriptor_gap_ages_out",
-         "reset_mid_traffic"]
+         "reset_mid_traffic", "late_slot_withdraws_task"]
 
 KNOWN_ISSUES = {}
 
