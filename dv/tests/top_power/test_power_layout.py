@@ -12,6 +12,10 @@ def test_top_power_layout():
     run_preset("layout", ["weight_store_selects"])
 
 
+def test_top_power_layout_counters():
+    run_preset("layout", ["counter_clear"])
+
+
 @pytest.mark.xfail(strict=True, reason="the layout preset has two columns, so 4 layers take two "
                    "passes: column gate enable duty 12.9% downlink, 13.2% uplink and 13.2% "
                    "in TDD operation, above the 12% requirement (Interface Specification, "

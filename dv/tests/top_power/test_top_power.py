@@ -196,6 +196,49 @@ async def force_on_traffic(dut):
 
 
 # ----------------------------------------------------------------------------
+# Counter clear
+# ----------------------------------------------------------------------------
+
+PM_COLUMN = [0x0C0 + 4 * column for column in range(8)]
+PM_UNIT   = [0x0E0 + 4 * unit for unit in range(7)]
+
+
+async def power_counters(env):
+    return [await env.read("PM_WINDOW")] + [await env.read(offset)
+                                            for offset in PM_COLUMN + PM_UNIT]
+
+
+@cocotb.test()
+async def counter_clear(dut):
+    """PM_CLEAR after a slot counted without freeze, once while frozen and once
+    while counting: the window and every enable counter read zero after the
+    clear, and the window counts on from zero once the freeze is lifted."""
+    signals, columns = enable_nets(dut)
+    bench = PowerBench(dut, seed=74, num_groups=NUM_GROUPS, scheduled=SCHEDULED,
+                       layers=LAYERS, signals=signals, traced=columns + ["unit"])
+    env = bench.env
+    await bench.start()
+    await env.write("PM_CTRL", 0)
+    await bench.load_slot(41, dl_symbols=1, ul_symbols=1)
+    await bench.stream(41, downlink=1, uplink=1)
+    await env.write("PM_CTRL", PM_FREEZE)
+    counted = await power_counters(env)
+    assert counted[0] > 0, "PM_WINDOW did not count without freeze"
+    assert any(counted[1:]), f"no enable counted during a slot: {counted}"
+
+    await env.write("PM_CLEAR", 0)
+    cleared = await power_counters(env)
+    assert cleared == [0] * len(cleared), f"counters after PM_CLEAR while frozen: {cleared}"
+
+    await env.write("PM_CTRL", 0)
+    await env.core_cycles(200)
+    await env.write("PM_CLEAR", 0)
+    await env.write("PM_CTRL", PM_FREEZE)
+    window = await env.read("PM_WINDOW")
+    assert 0 < window < 200, f"PM_WINDOW {window} after a clear while counting"
+
+
+# ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
 
