@@ -104,7 +104,7 @@ def read_exclusions(path):
             continue
         fields = [field.strip() for field in text.split("|")]
         kind = fields[0]
-        expected = {"line": 4, "function": 4, "point": 3, "file": 3}.get(kind)
+        expected = {"line": 4, "function": 4, "default": 3, "point": 3, "file": 3}.get(kind)
         if expected is None or len(fields) != expected or not all(fields):
             raise ReportError(f"{path}:{number}: cannot parse '{text}'")
         entries.append({"kind": kind, "fields": fields[1:-1], "reason": fields[-1],
@@ -142,6 +142,24 @@ def function_lines(sources, path, name):
                 if text[end - 1].strip().startswith("endfunction"):
                     return range(start, end + 1)
     raise ReportError(f"no function {name} in {path.name}")
+
+
+def default_lines(sources, path):
+    """Lines of the default items of every case statement of a file."""
+    text = sources.lines(str(path))
+    lines = set()
+    for start, line in enumerate(text, 1):
+        if not line.strip().startswith("default"):
+            continue
+        lines.add(start)
+        if line.rstrip().endswith("begin"):
+            indent = len(line) - len(line.lstrip())
+            for end in range(start + 1, len(text) + 1):
+                lines.add(end)
+                body = text[end - 1]
+                if body.strip().startswith("end") and len(body) - len(body.lstrip()) == indent:
+                    break
+    return lines
 
 
 class Sources:
@@ -222,6 +240,8 @@ def main():
                           if entry["kind"] == "function" and entry["fields"][0] == path.name]
         bodies = [(entry, function_lines(sources, path, entry["fields"][1]))
                   for entry in function_rules]
+        bodies += [(entry, default_lines(sources, path)) for entry in exclusions
+                   if entry["kind"] == "default" and entry["fields"][0] == path.name]
 
         comb = {line for line in settle.get(path, ()) if lines.get(line) == 0}
         for line in comb:
@@ -231,17 +251,12 @@ def main():
         excluded = set()
         for line in unhit:
             text = sources.line(str(path), line).strip()
-            reason = ""
-            for entry in line_rules:
-                if entry["fields"][1] in text:
-                    reason = entry["reason"]
-                    break
-            for entry, body in bodies:
-                if not reason and line in body:
-                    reason = entry["reason"]
-                    break
-            if reason:
-                entry["used"] = True
+            matched = next((entry for entry in line_rules if entry["fields"][1] in text), None)
+            if matched is None:
+                matched = next((entry for entry, body in bodies if line in body), None)
+            reason = matched["reason"] if matched else ""
+            if matched:
+                matched["used"] = True
                 excluded.add(line)
             unhit_report.append(f"{path.name}:{line}: {text}" +
                                 (f"  [excluded: {reason}]" if reason else ""))
