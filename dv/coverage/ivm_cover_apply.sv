@@ -62,8 +62,25 @@ module ivm_cover_apply
   // Reset with both streams inside a symbol
   // --------------------------------------------------------------------------
 
-  // Sampled without disable iff, because the reset itself is the event
-  reset_both_streams_open: cover property (@(posedge clk) (open == 2'b11) ##1 !rst_n);
+  // Sampled without disable iff, because the reset itself is the event. The
+  // first reset is left out, as random initial state can show both open.
+  logic seen_reset;
+  logic armed;
+
+  initial begin
+    seen_reset = 1'b0;
+    armed      = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_reset <= 1'b1;
+    end else if (seen_reset) begin
+      armed <= 1'b1;
+    end
+  end
+
+  reset_both_streams_open: cover property (@(posedge clk) armed && (open == 2'b11) ##1 !rst_n);
 
 endmodule
 
