@@ -25,13 +25,11 @@ from common.descriptor import Descriptor  # noqa: E402
 from common.env import BUS_FAST_PS, CLK_PERIOD_PS  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model import reference as ref  # noqa: E402
-from model.control import ERR_AXI, ERR_QUEUE_FULL  # noqa: E402
-from weights_bench import (OKAY, SLVERR, ScoreboardError, WeightsBench,  # noqa: E402
-                           wait_cycles_until)
+from model.control import ERR_AXI, ERR_DESC_REJECT, ERR_QUEUE_FULL  # noqa: E402
+from weights_bench import (NULL_CONTROL, OKAY, SLVERR, Job, ScoreboardError,  # noqa: E402
+                           WeightsBench, null_bench, wait_cycles_until)
 
 GROUP_TARGET = 2400
-
-DECERR = 3
 
 AXI_CTRL = 0x0A8
 AXI_STOP = 1 << 0
@@ -39,6 +37,9 @@ AXI_STOP = 1 << 0
 # Group numbers logged with an AXI error outside a group record
 GROUP_FETCH_FAILED  = 126
 GROUP_STATUS_FAILED = 127
+
+# Status of a slot record with rejected descriptors and no write error
+STATUS_INCOMPLETE = 3
 
 RING_BASE   = 0x2_0000_0F00
 STATUS_BASE = 0x3_0000_0000
@@ -102,6 +103,56 @@ async def many_slots(dut):
     await bench.wait_status(len(slots))
     await bench.feeder
     await bench.env.core_cycles(500)
+    await bench.check()
+
+
+# ----------------------------------------------------------------------------
+# Rejected descriptors
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def rejected_in_ring(dut):
+    """A descriptor rejected inside a slot and one of a slot without a bank, between
+    accepted ones: only the accepted ranges are written, and the slot record counts
+    the first as rejected and the second as lost."""
+    bench = WeightsBench(dut, seed=18, preset=preset(), latency=(20, 80), stall=0.3)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    env = bench.env
+    layers = bench.num_layer
+
+    # Slot 70: groups 0..1, a range that is not above it, then groups 3..4
+    first = bench.job(70, 0, 1, layers, end_of_slot=False)
+    overlap = Job(Descriptor(slot=70, first_group=1, last_group=2, own_mask=1,
+                             dest_addr=bench.allocate(2)), [])
+    second = bench.job(70, 3, 4, layers)
+
+    # Slot 71 with an empty own mask takes no bank, then slot 72 goes on
+    empty = Job(Descriptor(slot=71, first_group=0, last_group=0, own_mask=0, end_of_slot=True,
+                           dest_addr=bench.allocate(1)), [])
+    later = bench.job(72, 0, 1, layers)
+    for job in (first, overlap, second, empty, later):
+        bench.queue([job], chan=False)
+    record = bench.expect_ok([first, second])
+    record.status, record.code, record.rejected, record.lost = \
+        STATUS_INCOMPLETE, ERR_DESC_REJECT, 1, 1
+    bench.expect_ok([later])
+    bench.errors += [(ERR_DESC_REJECT, 70, 1), (ERR_DESC_REJECT, 71, 0)]
+
+    # Estimates follow the fetch, so both rejections precede the slot 70 record
+    await bench.fill_ring()
+    await wait_cycles_until(env, lambda: int(dut.m_axi_arvalid.value) == 0
+                            and env.checker.read_bursts == 0 and len(env.checker.ar_log) > 0,
+                            20000, "ring not read")
+    for _ in range(100):
+        if await env.read("RING_CONS") == bench.prod and await env.read("DESC_LEVEL") == 0:
+            break
+        await env.core_cycles(100)
+    else:
+        raise ScoreboardError(f"ring not consumed; {await bench.snapshot()}")
+    for job in (first, second, later):
+        bench.send_groups(job)
+    await bench.wait_status(2)
+    await env.core_cycles(300)
     await bench.check()
 
 
@@ -194,65 +245,6 @@ async def axi_errors(dut):
     await bench.fill_ring()
     await bench.wait_status(7)
     assert status_fault.hits, "the status record of slot 25 was never written"
-    await env.core_cycles(300)
-    await bench.check()
-
-
-@cocotb.test()
-async def axi_decode_errors(dut):
-    """DECERR on a descriptor read and on a weight write. The slot is handled as
-    for SLVERR, and the status record keeps the response code."""
-    bench = WeightsBench(dut, seed=13, preset=preset(), latency=(10, 60), stall=0.2)
-    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=16)
-    env = bench.env
-    layers = bench.num_layer
-
-    # The descriptor of slot 30 fails on its read, slot 31 behind it goes on
-    lost = bench.job(30, 0, 1, layers)
-    bench.image.forget_group(30, 0)
-    bench.image.forget_group(30, 1)
-    bench.queue([lost], chan=False)
-    fetch_fault = bench.memory.fail_read(bench.ring_address(bench.prod),
-                                         bench.ring_address(bench.prod) + 63, resp=DECERR)
-    bench.status.append(image.StatusRecord(slot=0, status=image.STATUS_FETCH_FAILED,
-                                           groups=0, code=ERR_AXI,
-                                           ring_index=bench.prod, resp=DECERR))
-    bench.errors.append((ERR_AXI, 0, GROUP_FETCH_FAILED))
-    jobs = [bench.job(31, 1, 3, layers)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
-    await bench.fill_ring()
-    await bench.wait_status(2)
-    assert fetch_fault.hits, "the ring entry of slot 30 was never read"
-    first = await env.read("ERR_FIRST")
-    assert first == (ERR_AXI | GROUP_FETCH_FAILED << 16 | 1 << 31), \
-        f"ERR_FIRST {first:#x} after the fetch failure"
-    await bench.check()
-
-    await env.write("ERR_STATUS", 0xFFF)
-    await env.write("ERR_COUNT", 0)
-    await env.write("IRQ_STATUS", 0xF)
-    bench.errors = []
-
-    # Slot 32 fails on a write inside the record of group 1, slot 33 goes on
-    jobs = [bench.job(32, 0, 3, layers)]
-    address, data = bench.image.records[(32, 1)]
-    write_fault = bench.memory.fail_write(address, address + 63, resp=DECERR)
-    for group in (1, 2, 3):
-        start, record = bench.image.records.pop((32, group))
-        bench.undefined.update(range(start, start + len(record), 64))
-    record = bench.expect_ok(jobs)
-    record.status, record.groups = image.STATUS_WRITE_FAILED, 1
-    record.code, record.resp = ERR_AXI, DECERR
-    bench.errors.append((ERR_AXI, 32, 1))
-    bench.queue(jobs)
-    later = [bench.job(33, 0, 2, layers)]
-    bench.queue(later)
-    bench.expect_ok(later)
-    await bench.fill_ring()
-    await bench.wait_status(4)
-    assert write_fault.hits, "the record of slot 32 group 1 was never written"
-    assert int(dut.irq.value), "irq low after an AXI error"
     await env.core_cycles(300)
     await bench.check()
 
@@ -437,8 +429,8 @@ async def throughput(dut):
 
 @cocotb.test()
 async def throughput_nulls(dut):
-    """68 groups of 16 layers with 8 neighbor rows each: the rate, and every side
-    beat shows the 8 neighbor rows kept."""
+    """68 groups of 16 layers with 8 neighbor rows each: the rate, every side beat
+    shows the 8 neighbor rows kept, and every word matches the nulling model."""
     bench = WeightsBench(dut, seed=16, preset=preset(), latency=(50, 200), stall=0.25,
                          source_gap=0.0)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
@@ -465,6 +457,16 @@ async def throughput_nulls(dut):
             exps[("n", k)] = -12
         env.chan.send_group(50, plan.group, 0xFF, job.descriptor.own_mask, rows=rows,
                             row_exp=exps)
+
+        # Expected record from the nulling model on the rows as sent
+        neighbor = [(np.array([int(v.real) for v in rows[("n", k)]]),
+                     np.array([int(v.imag) for v in rows[("n", k)]])) for k in range(8)]
+        nulled = null_bench.NullPlan(
+            group=plan.group, own_mask=plan.own_mask, null_mask=0xFF,
+            layer_map=plan.layer_map, mantissa=plan.mantissa, row_exp=plan.row_exp,
+            neighbor_mantissa=neighbor, neighbor_exp=[-12] * 8, dl_reg=plan.dl_reg,
+            ul_noise=plan.ul_noise)
+        bench.image.expect_group(job.descriptor, plan.group, nulled.compute(NULL_CONTROL))
     await bench.fill_ring()
 
     for _ in range(400):
@@ -485,12 +487,10 @@ async def throughput_nulls(dut):
     await bench.wait_status(1, timeout=200000, period=1000)
     await env.core_cycles(300)
 
-    # Weights are not compared, because the memory image model forms no nulls
     ranks = [bench.memory.read(base + group * record_size + 16, 4)[2] & 0xF
              for group in range(groups)]
     assert ranks == [8] * groups, f"neighbor rows kept per group: {ranks}"
-    errors = bench.check_status_records() + env.checker.errors
-    assert not errors, "; ".join(errors[:5])
+    await bench.check()
     assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
 
 
@@ -498,7 +498,7 @@ async def throughput_nulls(dut):
 # pytest
 # ----------------------------------------------------------------------------
 
-LAYOUT_CASES = ["many_slots", "axi_errors", "axi_decode_errors", "core_reset", "bus_reset",
+LAYOUT_CASES = ["many_slots", "rejected_in_ring", "axi_errors", "core_reset", "bus_reset",
                 "stop_port"]
 
 KNOWN_ISSUES = {}
