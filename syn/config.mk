@@ -22,7 +22,10 @@ export DESIGN_NAME       = $(UNIT)
 export DESIGN_NICKNAME   = $(UNIT)
 export FLOW_VARIANT      = $(PRESET)
 
-export VERILOG_FILES     = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*$$' $(FILELIST)))
+# A slice of a repeated array, timed on its own, has a wrapper in syn/slices
+SLICE_FILE       := $(wildcard $(SYN_DIR)/slices/$(UNIT).sv)
+
+export VERILOG_FILES     = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*$$' $(FILELIST))) $(SLICE_FILE)
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
 export VERILOG_TOP_PARAMS   = CFG $(CFG_$(PRESET))
 export VERILOG_DEFINES   = -D IVM_ASAP7_MACROS -D SYNTHESIS
@@ -66,3 +69,20 @@ export ADDITIONAL_LEFS   = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS   = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# The last-gasp repair pass is skipped to keep a unit within its hour
+export SKIP_LAST_GASP     = 1
+
+# Macro-bearing units leave room for the macros and their halos
+ifneq ($(filter ivm_weight_store ivm_chan_ingest ivm_chol ivm_proj,$(UNIT)),)
+export CORE_UTILIZATION   = 30
+endif

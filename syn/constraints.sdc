@@ -30,6 +30,25 @@ if {[llength $column_clock_ports] > 0} {
   create_clock -name column_clk -period $clk_period $column_clock_ports
 }
 
+# Gated clocks
+# Each integrated clock gate drives a clock generated from clk with the same
+# edges, so paths between clk and a gated clock are timed as synchronous and
+# the gate enable is checked against the clock gate's own setup and hold.
+set gate_index 0
+foreach gate [get_cells -hierarchical -quiet -filter "ref_name == ICGx1_ASAP7_75t_R" *] {
+  set gate_source {}
+  set gate_output {}
+  foreach pin [get_pins -quiet -of_objects $gate] {
+    switch [get_property $pin lib_pin_name] {
+      CLK  { set gate_source $pin }
+      GCLK { set gate_output $pin }
+    }
+  }
+  create_generated_clock -name gated_clk_$gate_index -source $gate_source \
+    -master_clock clk -divide_by 1 -add $gate_output
+  incr gate_index
+}
+
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
@@ -46,6 +65,7 @@ set bus_out_max       3000
 set bus_out_min       -20
 
 set clock_ports       {clk s_axil_aclk}
+set reset_ports       {rst_n s_axil_aresetn}
 set core_inputs       {}
 set bus_inputs        {}
 set core_outputs      {}
@@ -53,7 +73,8 @@ set bus_outputs       {}
 
 foreach port [get_ports -quiet *] {
   set name [get_full_name $port]
-  if {[lsearch -exact $clock_ports $name] >= 0 || [string match column_clk_i* $name]} {
+  if {[lsearch -exact $clock_ports $name] >= 0 || [string match column_clk_i* $name]
+      || [lsearch -exact $reset_ports $name] >= 0} {
     continue
   }
   set on_bus [string match s_axil_* $name]
@@ -85,8 +106,32 @@ if {[llength $bus_outputs] > 0} {
 # Resets
 # ----------------------------------------------------------------------------
 
-# Reset inputs are asserted asynchronously and released through ivm_reset_sync
-set_false_path -from [get_ports -quiet {rst_n s_axil_aresetn}]
+# Resets are asserted asynchronously and released through ivm_reset_sync. In
+# a top, rst_n and s_axil_aresetn reach only the reset synchronizers, whose
+# stages take them asynchronously by design, so they are false paths. The
+# release from the last stage to every flop is then timed as recovery and
+# removal on clk. A unit synthesized alone takes the synchronized release on
+# rst_n, so that port gets the core port delays and its release is timed the
+# same way.
+set top_reset_sync [get_cells -hierarchical -quiet *u_core_reset_sync.stage_q*]
+foreach name $reset_ports {
+  set port [get_ports -quiet $name]
+  if {[llength $port] == 0} {
+    continue
+  }
+  if {$name == "rst_n" && [llength $top_reset_sync] == 0} {
+    set_input_delay -clock clk -max $core_in_max $port
+    set_input_delay -clock clk -min $core_in_min $port
+  } else {
+    # A raw reset still gets port delays, and its paths are then cut
+    set reset_clock [expr {$name == "rst_n" ? "clk" : "s_axil_aclk"}]
+    if {[llength [get_clocks -quiet $reset_clock]] > 0} {
+      set_input_delay -clock $reset_clock -max [expr {$name == "rst_n" ? $core_in_max : $bus_in_max}] $port
+      set_input_delay -clock $reset_clock -min [expr {$name == "rst_n" ? $core_in_min : $bus_in_min}] $port
+    }
+    set_false_path -from $port
+  }
+}
 
 # A reset synchronizer takes its own reset asynchronously by design
 set reset_sync_pins [get_pins -hierarchical -quiet {*reset_sync.stage_q*/RESETN}]
