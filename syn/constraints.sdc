@@ -49,6 +49,24 @@ foreach gate [get_cells -hierarchical -quiet -filter "ref_name == ICGx1_ASAP7_75
   incr gate_index
 }
 
+# Clock tree estimate
+# Port delays are referred to virtual clocks whose source latency stands for
+# the clock tree of the far flop. Without it the placed clock tree delays
+# every capture by its insertion delay and each port path fails hold by that
+# much. Before the clock tree exists the on-chip clocks carry the same
+# estimate as ideal latency, which the flow replaces with the propagated one.
+set tree_latency      250
+
+set on_chip_clocks [all_clocks]
+set_clock_latency $tree_latency $on_chip_clocks
+
+create_clock -name clk_io -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks clk_io]
+if {[llength [get_clocks -quiet s_axil_aclk]] > 0} {
+  create_clock -name s_axil_io -period $bus_period
+  set_clock_latency -source $tree_latency [get_clocks s_axil_io]
+}
+
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
@@ -86,20 +104,20 @@ foreach port [get_ports -quiet *] {
 }
 
 if {[llength $core_inputs] > 0} {
-  set_input_delay  -clock clk -max $core_in_max  $core_inputs
-  set_input_delay  -clock clk -min $core_in_min  $core_inputs
+  set_input_delay  -clock clk_io -max $core_in_max  $core_inputs
+  set_input_delay  -clock clk_io -min $core_in_min  $core_inputs
 }
 if {[llength $core_outputs] > 0} {
-  set_output_delay -clock clk -max $core_out_max $core_outputs
-  set_output_delay -clock clk -min $core_out_min $core_outputs
+  set_output_delay -clock clk_io -max $core_out_max $core_outputs
+  set_output_delay -clock clk_io -min $core_out_min $core_outputs
 }
 if {[llength $bus_inputs] > 0} {
-  set_input_delay  -clock s_axil_aclk -max $bus_in_max  $bus_inputs
-  set_input_delay  -clock s_axil_aclk -min $bus_in_min  $bus_inputs
+  set_input_delay  -clock s_axil_io -max $bus_in_max  $bus_inputs
+  set_input_delay  -clock s_axil_io -min $bus_in_min  $bus_inputs
 }
 if {[llength $bus_outputs] > 0} {
-  set_output_delay -clock s_axil_aclk -max $bus_out_max $bus_outputs
-  set_output_delay -clock s_axil_aclk -min $bus_out_min $bus_outputs
+  set_output_delay -clock s_axil_io -max $bus_out_max $bus_outputs
+  set_output_delay -clock s_axil_io -min $bus_out_min $bus_outputs
 }
 
 # ----------------------------------------------------------------------------
@@ -120,11 +138,11 @@ foreach name $reset_ports {
     continue
   }
   if {$name == "rst_n" && [llength $top_reset_sync] == 0} {
-    set_input_delay -clock clk -max $core_in_max $port
-    set_input_delay -clock clk -min $core_in_min $port
+    set_input_delay -clock clk_io -max $core_in_max $port
+    set_input_delay -clock clk_io -min $core_in_min $port
   } else {
     # A raw reset still gets port delays, and its paths are then cut
-    set reset_clock [expr {$name == "rst_n" ? "clk" : "s_axil_aclk"}]
+    set reset_clock [expr {$name == "rst_n" ? "clk_io" : "s_axil_io"}]
     if {[llength [get_clocks -quiet $reset_clock]] > 0} {
       set_input_delay -clock $reset_clock -max [expr {$name == "rst_n" ? $core_in_max : $bus_in_max}] $port
       set_input_delay -clock $reset_clock -min [expr {$name == "rst_n" ? $core_in_min : $bus_in_min}] $port
