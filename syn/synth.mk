@@ -15,10 +15,19 @@ SYN_UNITS   := ivm_axil_cdc ivm_regs ivm_job_seq ivm_chan_ingest ivm_weight_stor
                ivm_apply_array ivm_vec_engine ivm_gram ivm_load ivm_solve ivm_weight_engine \
                ivm_axi_master ivm_top_weights
 
+# Every unit that fits in memory at the full preset, and the repeated slices
+# of the two arrays: one apply column with its uplink tree, the downlink
+# output trees over all columns, and the vector engine slice of syn/slices
+SYN_FULL_UNITS := ivm_axil_cdc ivm_regs ivm_job_seq ivm_chan_ingest ivm_power_mgr \
+                  ivm_weight_store ivm_orth ivm_proj ivm_gram ivm_load ivm_chol ivm_solve \
+                  ivm_rsqrt ivm_axi_master ivm_apply_front ivm_apply_loader ivm_apply_issue \
+                  ivm_apply_scale ivm_apply_sinr ivm_apply_dl_out ivm_apply_ul_out \
+                  ivm_apply_column ivm_vec_slice
+
 # ABC hangs when TERM is unset and TMPDIR is long
 SYN_ENV     := TMPDIR=$(SYN_WORK)/tmp TERM=xterm
 
-.PHONY: synth synth-units
+.PHONY: synth synth-units synth-full-units
 
 synth:
 	@$(MAKE) --no-print-directory synth-ivm_top PRESET=$(SYN_PRESET)
@@ -27,6 +36,11 @@ synth:
 synth-units:
 	@for unit in $(SYN_UNITS); do \
 	  $(MAKE) --no-print-directory synth-$$unit PRESET=$(UNIT_PRESET) || exit 1; \
+	done
+
+synth-full-units:
+	@for unit in $(SYN_FULL_UNITS); do \
+	  $(MAKE) --no-print-directory synth-$$unit PRESET=FULL || exit 1; \
 	done
 
 # ----------------------------------------------------------------------------

@@ -33,6 +33,15 @@ source $platform_dir/setRC.tcl
 
 set cell_count [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
 
+# Cell area from the LEF outlines, macros included
+set block [ord::get_db_block]
+set dbu   [[$block getDataBase] getDbuPerMicron]
+set area  0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+
 # ----------------------------------------------------------------------------
 # Drive strength
 # ----------------------------------------------------------------------------
@@ -87,7 +96,7 @@ if {[llength $reg_paths] > 0} {
 set summary [open $report_dir/summary.txt w]
 puts $summary [format "%-20s cells %8d  wns %9.1f ps  tns %12.1f ps  failing %6d" \
   $design $cell_count [expr {min($worst, 0.0)}] $total $endpoints]
-puts $summary [format "%-20s worst setup slack %9.1f ps" $design $worst]
+puts $summary [format "%-20s worst setup slack %9.1f ps  area %10.1f um2" $design $worst $area]
 puts $summary [format "%-20s %s" $design $reg_line]
 close $summary
 puts [exec cat $report_dir/summary.txt]
