@@ -50,21 +50,27 @@ foreach gate [get_cells -hierarchical -quiet -filter "ref_name == ICGx1_ASAP7_75
 }
 
 # Clock tree estimate
-# Port delays are referred to virtual clocks whose source latency stands for
-# the clock tree of the far flop. Without it the placed clock tree delays
-# every capture by its insertion delay and each port path fails hold by that
-# much. Before the clock tree exists the on-chip clocks carry the same
-# estimate as ideal latency, which the flow replaces with the propagated one.
+# Inputs are referred to virtual clocks whose source latency stands for the
+# clock tree of the far launching flop. Without it the placed clock tree
+# delays every capture by its insertion delay and each input fails hold by
+# that much. Outputs are referred to virtual clocks without latency, which
+# takes the far capturing flop at the clock root. This costs the outputs our
+# own insertion delay in setup and keeps the hold check of a unit with a short
+# tree from demanding the estimate. Before the clock tree exists the on-chip
+# clocks carry the estimate as ideal latency, which the flow replaces with the
+# propagated one.
 set tree_latency      250
 
 set on_chip_clocks [all_clocks]
 set_clock_latency $tree_latency $on_chip_clocks
 
-create_clock -name clk_io -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks clk_io]
+create_clock -name clk_in -period $clk_period
+create_clock -name clk_out -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks clk_in]
 if {[llength [get_clocks -quiet s_axil_aclk]] > 0} {
-  create_clock -name s_axil_io -period $bus_period
-  set_clock_latency -source $tree_latency [get_clocks s_axil_io]
+  create_clock -name s_axil_in -period $bus_period
+  create_clock -name s_axil_out -period $bus_period
+  set_clock_latency -source $tree_latency [get_clocks s_axil_in]
 }
 
 # ----------------------------------------------------------------------------
@@ -104,20 +110,20 @@ foreach port [get_ports -quiet *] {
 }
 
 if {[llength $core_inputs] > 0} {
-  set_input_delay  -clock clk_io -max $core_in_max  $core_inputs
-  set_input_delay  -clock clk_io -min $core_in_min  $core_inputs
+  set_input_delay  -clock clk_in -max $core_in_max  $core_inputs
+  set_input_delay  -clock clk_in -min $core_in_min  $core_inputs
 }
 if {[llength $core_outputs] > 0} {
-  set_output_delay -clock clk_io -max $core_out_max $core_outputs
-  set_output_delay -clock clk_io -min $core_out_min $core_outputs
+  set_output_delay -clock clk_out -max $core_out_max $core_outputs
+  set_output_delay -clock clk_out -min $core_out_min $core_outputs
 }
 if {[llength $bus_inputs] > 0} {
-  set_input_delay  -clock s_axil_io -max $bus_in_max  $bus_inputs
-  set_input_delay  -clock s_axil_io -min $bus_in_min  $bus_inputs
+  set_input_delay  -clock s_axil_in -max $bus_in_max  $bus_inputs
+  set_input_delay  -clock s_axil_in -min $bus_in_min  $bus_inputs
 }
 if {[llength $bus_outputs] > 0} {
-  set_output_delay -clock s_axil_io -max $bus_out_max $bus_outputs
-  set_output_delay -clock s_axil_io -min $bus_out_min $bus_outputs
+  set_output_delay -clock s_axil_out -max $bus_out_max $bus_outputs
+  set_output_delay -clock s_axil_out -min $bus_out_min $bus_outputs
 }
 
 # ----------------------------------------------------------------------------
@@ -138,11 +144,11 @@ foreach name $reset_ports {
     continue
   }
   if {$name == "rst_n" && [llength $top_reset_sync] == 0} {
-    set_input_delay -clock clk_io -max $core_in_max $port
-    set_input_delay -clock clk_io -min $core_in_min $port
+    set_input_delay -clock clk_in -max $core_in_max $port
+    set_input_delay -clock clk_in -min $core_in_min $port
   } else {
     # A raw reset still gets port delays, and its paths are then cut
-    set reset_clock [expr {$name == "rst_n" ? "clk_io" : "s_axil_io"}]
+    set reset_clock [expr {$name == "rst_n" ? "clk_in" : "s_axil_in"}]
     if {[llength [get_clocks -quiet $reset_clock]] > 0} {
       set_input_delay -clock $reset_clock -max [expr {$name == "rst_n" ? $core_in_max : $bus_in_max}] $port
       set_input_delay -clock $reset_clock -min [expr {$name == "rst_n" ? $core_in_min : $bus_in_min}] $port
