@@ -8,7 +8,8 @@ PNR_PRESET  ?= LAYOUT
 PNR_CORES   ?= 4
 PNR_PIECES  := syn/pnr_pieces.csv
 PNR_UNITS   ?= $(shell awk -F, '$$2 == "yes" {print $$1}' $(PNR_PIECES))
-PNR_ENV     := TMPDIR=$(PNR_WORK)/tmp TERM=xterm
+PNR_TMP     ?= /tmp/ivm_pnr
+PNR_ENV     := TMPDIR=$(PNR_TMP) TERM=xterm
 PNR_FLOW     = $(PNR_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
                PRESET=$(PNR_PRESET)
@@ -33,7 +34,7 @@ pnr-report:
 
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(PNR_WORK)/tmp
+	@mkdir -p $(PNR_TMP)
 	$(PNR_FLOW) UNIT=$* finish
 	$(PNR_FLOW) UNIT=$* RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) \
 	  RUN_LOG_NAME_STEM=6_corners run > /dev/null

@@ -25,7 +25,8 @@ SYN_FULL_UNITS := ivm_axil_cdc ivm_regs ivm_job_seq ivm_chan_ingest ivm_power_mg
                   ivm_apply_column ivm_vec_slice
 
 # ABC hangs when TERM is unset and TMPDIR is long
-SYN_ENV     := TMPDIR=$(SYN_WORK)/tmp TERM=xterm
+SYN_TMP     ?= /tmp/ivm_syn
+SYN_ENV     := TMPDIR=$(SYN_TMP) TERM=xterm
 
 .PHONY: synth synth-units synth-full-units
 
@@ -50,7 +51,7 @@ synth-full-units:
 synth-%: RUN_PRESET = $(or $(PRESET),$(SYN_PRESET))
 synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYN_WORK)/tmp
+	@mkdir -p $(SYN_TMP)
 	$(SYN_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
 	  UNIT=$* PRESET=$(RUN_PRESET) synth
