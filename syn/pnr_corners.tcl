@@ -25,7 +25,7 @@ set cells 0
 set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical_only $master] >= 0} {
+  if {[lsearch -exact $physical_only [$master getName]] >= 0} {
     continue
   }
   incr cells
