@@ -100,6 +100,7 @@ def plan_group(rng, group, own_mask, layer_map, num_ant, rms=4096.0, row_exp=Non
 
 
 def compute_weights(plan, pivot_floor, dl_power_limit):
+    # Own rows only, where the ingest has a single block
     rows, group_exp = num.normalize_group(plan.mantissa, plan.row_exp)
     plan.weights = num.engine_group(plan.own_mask, plan.layer_map, plan.dl_reg, plan.ul_noise,
                                     dict(zip(plan.users, rows)), group_exp, pivot_floor,

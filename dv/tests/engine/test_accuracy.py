@@ -149,14 +149,14 @@ def plan_point(point, group):
 
 
 def group_case(plan, index):
-    """The ingest normalizes the own and neighbor rows of a group together."""
+    """The rows as the ingest hands them over, neighbor and own rows as two blocks."""
     nulls = len(plan.neighbor_mantissa)
-    rows, group_exp = num.normalize_group(plan.mantissa + plan.neighbor_mantissa,
-                                          plan.row_exp + [ROW_EXP] * nulls)
+    rows, group_exp = num.normalize_group(plan.neighbor_mantissa + plan.mantissa,
+                                          [ROW_EXP] * nulls + plan.row_exp, neighbors=nulls)
     return GroupCase(slot=9 + index // 68, group=index % 68, bank=0, own_mask=plan.own_mask,
                      dl_reg=plan.dl_reg, ul_noise=plan.ul_noise, group_exp=group_exp,
-                     rows=dict(zip(plan.users, rows[:NUM_LAYER])), layer_map=plan.layer_map,
-                     neighbors=dict(enumerate(rows[NUM_LAYER:])))
+                     rows=dict(zip(plan.users, rows[nulls:])), layer_map=plan.layer_map,
+                     neighbors=dict(enumerate(rows[:nulls])))
 
 
 # ----------------------------------------------------------------------------

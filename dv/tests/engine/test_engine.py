@@ -423,14 +423,20 @@ def test_engine_full():
 def test_normalization_example():
     """Example of the Ivinghoe-MIMO Interface Specification, section 5.6."""
     zeros = np.zeros(4, dtype=np.int64)
-    rows = [(np.array([1000, 1004, -1004, -1005]), zeros), (np.array([300, -301, 0, 0]), zeros),
-            (np.array([-32768, 5, 0, 0]), zeros)]
-    normalized, group_exp = num.normalize_group(rows, [-3, 2, 0])
+    neighbor = [(np.array([1000, 1004, -1004, -1005]), zeros)]
+    own = [(np.array([300, -301, 0, 0]), zeros), (np.array([-32768, 5, 0, 0]), zeros)]
+    normalized, group_exp = num.normalize_group(neighbor + own, [-3, 2, 0], neighbors=1)
     assert group_exp == 0
-    assert normalized[0][0].tolist() == [125, 126, -125, -126]
+    assert num.group_exponent(neighbor, [-3], num.NEIGHBOR_TARGET_MSB) == -7
+    assert normalized[0][0].tolist() == [16000, 16064, -16064, -16080]
     assert normalized[1][0].tolist() == [1200, -1204, 0, 0]
     assert normalized[2][0].tolist() == [-32767, 5, 0, 0]
+    assert all(not np.any(im) for _, im in normalized)
+
+    # Empty blocks
     assert num.normalize_group([(zeros, zeros)], [7])[1] == 7
+    assert num.normalize_group([(zeros, zeros)], [7], neighbors=1)[1] == 0
+    assert num.group_exponent([(zeros, zeros)], [5], num.NEIGHBOR_TARGET_MSB) == 5
 
 
 def test_sinr_code():

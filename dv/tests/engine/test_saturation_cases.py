@@ -91,13 +91,14 @@ class Channel:
         self.own = bench.true_channel(own, [ROW_EXP] * len(own))
         self.neighbor = bench.true_channel(neighbors, [ROW_EXP] * len(neighbors)) \
             if neighbors else np.zeros((0, NUM_ANT), dtype=complex)
-        rows, group_exp = num.normalize_group(own + neighbors,
-                                              [ROW_EXP] * (len(own) + len(neighbors)))
+        rows, group_exp = num.normalize_group(neighbors + own,
+                                              [ROW_EXP] * (len(neighbors) + len(own)),
+                                              neighbors=len(neighbors))
         self.case = GroupCase(slot=3, group=index, bank=index % 2,
                               own_mask=(1 << self.num_layer) - 1, dl_reg=self.dl_reg,
                               ul_noise=self.ul_noise, group_exp=group_exp,
-                              rows=dict(enumerate(rows[:self.num_layer])),
-                              neighbors=dict(enumerate(rows[self.num_layer:])), label=name)
+                              rows=dict(enumerate(rows[len(neighbors):])),
+                              neighbors=dict(enumerate(rows[:len(neighbors)])), label=name)
 
     def reference(self, dl_power_limit):
         """Float64 downlink and uplink weights of the projected own rows."""

@@ -266,6 +266,8 @@ def make_case(rng, index, own_mask, num_ant, row_exp=None, muted=False, zero_use
     """Group as the ingest hands it over, from a plan of s_chan rows."""
     plan = bench.plan_group(rng, index, own_mask, rng.permutation(16).tolist(), num_ant,
                             row_exp=row_exp, zero_users=zero_users)
+
+    # Own rows only, where the ingest has a single block
     rows, group_exp = num.normalize_group(plan.mantissa, plan.row_exp)
     return GroupCase(slot=7, group=index % 68, bank=index % 2, own_mask=own_mask,
                      dl_reg=plan.dl_reg, ul_noise=plan.ul_noise,
