@@ -15,10 +15,20 @@ SYN_UNITS   := ivm_axil_cdc ivm_regs ivm_job_seq ivm_chan_ingest ivm_weight_stor
                ivm_apply_array ivm_vec_engine ivm_gram ivm_load ivm_solve ivm_weight_engine \
                ivm_axi_master ivm_top_weights
 
-# ABC hangs when TERM is unset and TMPDIR is long
-SYN_ENV     := TMPDIR=$(SYN_WORK)/tmp TERM=xterm
+# Every unit that fits in memory at the full preset, and the repeated slices
+# of the two arrays: one apply column with its uplink tree, the downlink
+# output trees over all columns, and the vector engine slice of syn/slices
+SYN_FULL_UNITS := ivm_axil_cdc ivm_regs ivm_job_seq ivm_chan_ingest ivm_power_mgr \
+                  ivm_weight_store ivm_orth ivm_proj ivm_gram ivm_load ivm_chol ivm_solve \
+                  ivm_rsqrt ivm_axi_master ivm_apply_front ivm_apply_loader ivm_apply_issue \
+                  ivm_apply_scale ivm_apply_sinr ivm_apply_dl_out ivm_apply_ul_out \
+                  ivm_apply_column ivm_vec_slice
 
-.PHONY: synth synth-units
+# ABC hangs when TERM is unset and TMPDIR is long
+SYN_TMP     ?= /tmp/ivm_syn
+SYN_ENV     := TMPDIR=$(SYN_TMP) TERM=xterm
+
+.PHONY: synth synth-units synth-full-units
 
 synth:
 	@$(MAKE) --no-print-directory synth-ivm_top PRESET=$(SYN_PRESET)
@@ -29,6 +39,11 @@ synth-units:
 	  $(MAKE) --no-print-directory synth-$$unit PRESET=$(UNIT_PRESET) || exit 1; \
 	done
 
+synth-full-units:
+	@for unit in $(SYN_FULL_UNITS); do \
+	  $(MAKE) --no-print-directory synth-$$unit PRESET=FULL || exit 1; \
+	done
+
 # ----------------------------------------------------------------------------
 # One design: the flow's synth step, then OpenSTA at the slow corner
 # ----------------------------------------------------------------------------
@@ -36,7 +51,7 @@ synth-units:
 synth-%: RUN_PRESET = $(or $(PRESET),$(SYN_PRESET))
 synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYN_WORK)/tmp
+	@mkdir -p $(SYN_TMP)
 	$(SYN_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
 	  UNIT=$* PRESET=$(RUN_PRESET) synth

@@ -459,6 +459,30 @@ async def skipped_slot_abandoned(dut):
 
 
 @cocotb.test()
+async def late_slot_withdraws_task(dut):
+    """The ingest takes no task, so the first task of slot n waits in dispatch
+    when n is declared late. It is withdrawn with the slot, and n + 1 is
+    written and served on time."""
+    bench = await make_bench(dut, task_ready=0.0)
+    n = 60
+    await bench.push(desc(n, 0, 7, eos=True, dl=1, ul=1))
+    await bench.cycles(40)
+    decision = (await play(bench, [(DL, n)], settle_each=False))[0]
+    assert decision.late and decision.zero
+
+    bench.task_ready_rate = 0.9
+    await bench.settle()
+    assert bench.model.slot(n).bank is None, "bank of the late slot still held"
+    await bench.push(desc(n + 1, 0, 7, eos=True, dl=1, ul=1))
+    await bench.settle()
+    decisions = await play(bench, [(UL, n), (DL, n + 1), (UL, n + 1)])
+    assert decisions[0].zero
+    for decision in decisions[1:]:
+        assert_served(decision, n + 1)
+    await bench.finish()
+
+
+@cocotb.test()
 async def normal_swap(dut):
     bench = await make_bench(dut)
 
@@ -514,6 +538,43 @@ async def late_slot_holds_fallback(dut):
     assert_served((await play(bench, [(UL, 2)]))[0], 1)
     await bench.settle()
     assert bench.model.slot(4).bank == bank_a
+    await bench.finish()
+
+
+@cocotb.test()
+async def far_jump_before_late_slot(dut):
+    """The downlink passes late slot n+1, whose bank A is released, and then
+    jumps 64 slots back to n-62. Late slot n+1 is dropped with the newest slot,
+    so reaching it again declares it late anew."""
+    bench = await make_bench(dut, seed=9)
+    n = 20
+
+    # the uplink carries nothing, so only the downlink holds the banks
+    await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=0))
+    await bench.settle()
+    assert_served((await play(bench, [(DL, n)]))[0], n)
+    bank_a = bench.model.slot(n).bank
+
+    bench.hold(n + 1)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=0))
+    await bench.settle()
+    decision = (await play(bench, [(DL, n + 1)]))[0]
+    assert decision.late and decision.bank == bank_a
+    bench.release(n + 1)
+
+    # slot n+2 swaps in and bank A is free again
+    await bench.push(desc(n + 2, 0, 3, eos=True, dl=1, ul=0))
+    await bench.settle()
+    assert_served((await play(bench, [(DL, n + 2)]))[0], n + 2)
+    await bench.settle()
+    bank_b = bench.model.slot(n + 2).bank
+    assert bench.model.banks[bank_a].state != COMPLETE
+
+    # back to n-62, then forward to n+1 again
+    decisions = await play(bench, [(DL, n - 62), (DL, n + 1)])
+    assert decisions[0].late
+    assert decisions[1].late, "late slot n+1 must be declared again"
+    assert decisions[1].bank == bank_b
     await bench.finish()
 
 
@@ -674,8 +735,8 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "late_slot_then_on_time", "late_slot_bookkeeping", "fallback_after_downlink_only_slot",
          "slot_without_symbols", "stale_and_excess_symbols", "zero_count_symbol_after_release",
          "zero_count_older_slot", "record_window", "skipped_slot_abandoned", "normal_swap",
-         "late_slot_holds_fallback", "idle_uplink_ages_out", "descriptor_gap_ages_out",
-         "reset_mid_traffic"]
+         "late_slot_holds_fallback", "far_jump_before_late_slot", "idle_uplink_ages_out",
+         "descriptor_gap_ages_out", "reset_mid_traffic", "late_slot_withdraws_task"]
 
 KNOWN_ISSUES = {}
 
