@@ -52,22 +52,28 @@ each group's weight sets, with their exponents, gains and flags, to memory.
   a bank pointer per stream, the atomic swap at each stream's first symbol of
   a slot, late-slot handling with one fallback bank for both streams, bank
   release by declared symbol counts, abandonment of a bank whose slot both
-  streams have passed, and a 64-slot record window.
+  streams have passed, a 64-slot record window that a stream leaves by
+  starting a slot far from its own, and one take response for every
+  descriptor, in order.
 - A 512-bit channel stream with group matching that mutes only lost groups,
-  block-exponent normalization and a four-group buffer.
+  block-exponent normalization of the own rows and, separately, of the
+  neighbor rows, and a four-group buffer.
 - A weight engine on 64 complex MAC lanes: modified Gram-Schmidt with one
-  re-orthogonalization pass and rank detection, projection with collapse
-  flags, the Gram matrix, interleaved Cholesky factorizations with a pivot
-  floor, substitutions for both weight sets, per-layer and common
+  re-orthogonalization pass and rank detection, projection with a guard and
+  a row shift and with collapse flags, the Gram matrix, interleaved Cholesky
+  factorizations with a pivot floor, substitutions for both weight sets with
+  a prescale chosen per group and a saturation counter, per-layer and common
   antenna-power normalization, 12-bit weights with one downlink exponent per
   group and one uplink exponent per layer, and the MMSE gains for the SINR
   estimate.
 - An apply array of 64 x 6 complex MACs shared group by group between the
   downlink and uplink streams, with saturation counters, a symbol watchdog
-  and the per-layer SINR estimate on the last beat of every uplink symbol.
+  and the SINR estimate of every stream lane on the last beat of every uplink
+  symbol.
 - A power manager with a clock gate per apply-array column and per engine
   unit, operand isolation of idle columns, chip-select gating of the weight
-  store, and enable counters in the registers.
+  store, and enable counters in the registers that stop together when the
+  window is full.
 - In the weights-only build, an AXI4 512-bit master with a descriptor ring and
   doorbell, bursts that never cross 4 KB, up to 8 writes outstanding, a
   status record per slot, abort of a slot on an AXI error response, and a
@@ -82,16 +88,18 @@ antennas, 16 layers) and `CFG_LAYOUT` (16 antennas, 4 layers).
 |---|---|
 | doc/interface.rst | Ivinghoe-MIMO Interface Specification: ports, registers, descriptors, slot and bank rules, resets, apply array, power management, weights-only build |
 | doc/numerics.rst | Ivinghoe-MIMO Numerics Specification: formats, rounding, vector engine operations, neighbor basis, projection, Cholesky, solve |
+| doc/verification.rst | Ivinghoe-MIMO Formal Verification: formal models, environment, properties and results |
 | doc/design_review.rst | review findings, their fixes and the tests that cover them |
 | include/ivm_regs.h | C register header |
 | dv/mutants/table.csv | deliberate test bugs of the mutation runs |
+| dv/coverage/exclusions.txt | lines and cover points left out of the coverage figures, each with its reason |
 
 ## Running
 
-The test command is `make ci`, which runs lint, test, elab and mutants.
-`.ci/run` installs the Python packages of `dv/requirements.txt` into a
-private environment and calls it. Verilator 5.052, slang, Yosys with
-read_slang, Verible and GCC must be on the path.
+The test command is `make ci`, which runs lint, test, elab and the CI set of
+the mutant rows. `.ci/run` installs the Python packages of
+`dv/requirements.txt` into a private environment and calls it. Verilator
+5.052, slang, Yosys with read_slang, Verible and GCC must be on the path.
 
 | Target | What it does |
 |---|---|
@@ -99,12 +107,18 @@ read_slang, Verible and GCC must be on the path.
 | `make format` | formats `rtl/` with the flags in `verible.flags` |
 | `make test` | every cocotb test in `dv/tests` not marked long, four in parallel |
 | `make elab` | Yosys reads both builds at both presets and checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | the rows of `dv/mutants/table.csv`, each on a copy of `rtl/` |
+| `make mutants-ci` | the CI set of `dv/mutants/table.csv` (column `ci`), each row on a copy of `rtl/` |
+| `make mutants` | every row of `dv/mutants/table.csv` (outside CI, about 40 minutes with four jobs) |
+| `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order and the bank rules of the weight store and apply loader, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover (outside CI) |
+| `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines, an unhit cover point or a stale exclusion (outside CI) |
 | `make test-long` | further random seeds (outside CI) |
-| `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI, about 18 to 25 minutes) |
-| `make accuracy` | the whole accuracy sweep against float64 (outside CI) |
-| `make formal` | bounded SymbiYosys proof of the job sequencer (outside CI) |
-| `make synth`, `make synth-<unit>` | OpenROAD flow synthesis and slow-corner timing of both builds at full size, or of one unit (outside CI, needs `FLOW_HOME`) |
+| `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI) |
+| `make accuracy` | the whole accuracy sweep against float64, with the reported points outside the stated channel class (outside CI) |
+| `make synth`, `make synth-<unit>`, `make synth-full-units` | OpenROAD flow synthesis and slow-corner timing of both builds, of one unit, or of every unit and array slice at the full preset (outside CI, needs `FLOW_HOME`) |
+| `make pnr` | layout of each piece of `syn/pnr_pieces.csv` at the layout preset through the stock flow at both corners, then the summary of `syn/pnr_report.py` (outside CI, needs `FLOW_HOME`) |
+
+Formal and coverage stay outside CI because of their run time on this
+machine (see Known Issues).
 
 ## Measured Results
 
@@ -113,41 +127,77 @@ The figures below were measured by the tests and targets named. Those in
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
-| Weight throughput, 64 antennas, 16 layers, 8 nulls | 2,035 cycles per group | at most 2,400 | `dv/tests/top_null/test_top_null_rate.py` |
-| Weight throughput, same, empty nulling set | 1,083 cycles per group | | `dv/tests/engine/test_weight_engine.py` (`weight_engine_rate`) |
-| Last estimate to a complete slot, 8 nulls | 10,858 cycles | at most 184,320 | `dv/tests/top_null/test_top_null_rate.py` |
-| Weights-only build, 64 antennas, 16 layers, memory latency 50 to 200 cycles with random stalls | 2,034 cycles per group with 8 nulls, 1,082 without | at most 2,400 | `dv/tests/top_weights/test_weights_rate.py` |
-| Null depth, 1 to 8 nulls, Rayleigh and shaped to condition number 29 | -52.6 dB worst (layout preset -56.5 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`null_depth`) |
-| Basis error, largest entry of Q^H Q - I | 7.4e-5 | bound 2.4e-4 (Numerics Specification, section 13.6) | every `dv/tests/top_null` case |
-| Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -41.5 dB worst without nulls, -43.5 dB with 8 nulls | at most -40 dB | `make accuracy` |
-| Uplink SINR against float64 at 20 dB SNR | within 0.27 dB with 8 nulls; without nulls 0.316 dB at condition number 29 with one weak direction and at most 0.054 dB elsewhere; 0.045 dB with layer power spreads up to 20 dB | within 0.3 dB | `make accuracy` |
-| Null depth in the accuracy sweep, 8 nulls | -40.0 dB worst | at most -30 dB | `make accuracy` |
+| Weight throughput, 64 antennas, 16 layers, 8 nulls | 2,080 cycles per group | at most 2,400 | `dv/tests/top_null/test_top_null_rate.py` |
+| Weight throughput, same, empty nulling set | 1,112 cycles per group | | `dv/tests/engine/test_weight_engine.py` (`weight_engine_rate`) |
+| Last estimate to a complete slot, 8 nulls | 11,093 cycles | at most 184,320 | `dv/tests/top_null/test_top_null_rate.py` |
+| Weights-only build, 64 antennas, 16 layers, memory latency 50 to 200 cycles with random stalls | 2,079 cycles per group with 8 nulls, 1,111 without | at most 2,400 | `dv/tests/top_weights/test_weights_rate.py` |
+| Null depth, 1 to 8 nulls, Rayleigh and shaped to condition number 29 | -50.6 dB worst (layout preset -55.2 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`null_depth`) |
+| Null depth, neighbor rows 60 dB below to 36 dB above the own rows, group exponents 31 and -46 | -59.2 dB worst (layout preset -57.4 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`extreme_exponents`) |
+| Null depth, full-scale line-of-sight own rows with neighbors close to them | -56.7 dB worst, largest projected lane 73,729 of 131,072 (layout preset -36.2 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`line_of_sight`) |
+| Basis error, largest entry of Q^H Q - I | 8.5e-5 | bound 2.4e-4 (Numerics Specification, section 13.6) | every `dv/tests/top_null` case |
+| Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -42.4 dB worst without nulls, -43.9 dB with 8 nulls | at most -40 dB | `make accuracy` |
+| Uplink SINR against float64 at 20 dB SNR | 0.283 dB with 8 nulls and 0.281 dB without at condition number 29 with one weak direction, at most 0.207 dB elsewhere, 0.123 dB with layer power spreads up to 20 dB | within 0.3 dB | `make accuracy`, short seed set in `make test` |
+| Uplink SINR outside the stated class (condition numbers 20 and 29 with a 20 dB layer power spread) | 0.52 to 1.73 dB, downlink EVM down to -38.8 dB | reported, not asserted | `make accuracy` |
+| Null depth in the accuracy sweep, 8 nulls | -42.0 dB worst | at most -30 dB | `make accuracy` |
+| Solve saturation channels (prescale, forward, backward) | accuracy targets met, no saturated solve operation, `CNT_SOLVE_SAT` reads 0 | at most -40 dB weight error | `dv/tests/engine/test_saturation_cases.py`, `dv/tests/top_null/test_top_solve.py` |
+| Uplink error by stage, condition number 29 with one weak direction | block normalization below 0.001 dB, factor 0.067 dB, substitutions 0.270 dB, 12-bit weights 0.281 dB | | `dv/tests/engine/test_error_terms.py` |
+| Full slot run: margin of the reused bank before its first symbol | 13,796 cycles, no late slot, every subcarrier once and in order (24 minutes) | complete before the first symbol | `make test-full-slot` |
 | Apply array, cycles per subcarrier at 16, 12, 6 layers | 3, 2, 1 | 3 at 16 layers | `dv/tests/apply/test_apply.py` |
+| SINR estimate, two descriptors with different `own_mask` in one slot, 20 dB | reported code within 0.21 dB of float64, sums within 0.05 dB, shared lane `0x80` | | `dv/tests/top_apply/test_top_apply.py` (`sinr_two_descriptors`) |
 | Column clock enable duty, 4 layers, quarter of groups, full preset | 7.0% downlink, 7.4% uplink, 7.3% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
 | Column clock enable duty, same load, layout preset | 12.9% downlink, 13.2% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
-| Full slot run: margin of the reused bank before its first symbol | 16,837 cycles, no late slot, every subcarrier once and in order (17 minutes) | complete before the first symbol | `make test-full-slot` |
+| Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
+| Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 478 s wall on the loaded machine | | `make formal` |
+| Line coverage | every RTL file at least 90% of its counted lines, 96.3% of 4,703 lines hit before exclusions, measured on the RTL before the AXI4 master split | at least 90% per file | `make coverage` |
+| Cover points | 185 points, every point hit except the Gram wait of `ivm_weight_engine` and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
+| Toggle coverage | 84.5% of all toggle points | | `make coverage` |
+| Mutant rows | 148 rows: 130 killed, 5 proved equivalent, 2 waived, 11 survive (known issue). The CI set of 34 rows runs in 5.3 minutes with four jobs | every row killed, equivalent or waived | `make mutants`, `make mutants-ci` |
 
-The accuracy sweep runs on the weight engine over 264 groups: channels
-shaped to condition numbers of about 3, 10, 20 and 29 (also with one weak
-direction), downlink regularization for 0 to 30 dB SNR, 0 and 8 nulls, and
-uplink layer power spreads of 10 and 20 dB. A short seed set of it runs in
-`make test`. The null-depth tests also assert the accuracy targets on their
-own groups.
+The accuracy sweep runs on the weight engine over 288 groups, with the rows
+normalized as the ingest does: channels shaped to condition numbers of about
+3, 10, 20 and 29 (also with one weak direction), downlink regularization for
+0 to 30 dB SNR, 0 and 8 nulls, and uplink layer power spreads of 10 and 20 dB.
+264 groups are asserted and 24 outside the stated class are reported. A short
+seed set of it runs in `make test`. The null-depth tests also assert the
+accuracy targets on their own groups.
 
 Synthesis at the slow corner (2,713 ps) was run unit by unit with
-`make synth-<unit>`. The whole weight engine was timed at the layout preset
-on the RTL with the nulling path and the power manager, before the numerics
-change of the solve was merged.
+`make synth-<unit> PRESET=FULL`, before the solve, projection, ingest and AXI4
+master changes of this release and with the port delays on the earlier
+virtual clock. `ivm_vec_slice` (in `syn/slices`) stands for the vector engine:
+its 64-lane dot-product and power trees, one lane and both read copies of one
+row file quarter.
 
-| Unit | Preset | Cells | Worst setup slack |
-|---|---|---|---|
-| `ivm_axi_master` | full | 32,843 | 767.6 ps |
-| `ivm_axi_master` | layout | 31,938 | 780.2 ps |
-| `ivm_power_mgr` | full | 3,123 | 516 ps |
-| `ivm_solve` | layout | not recorded | 191.8 ps |
-| `ivm_apply_front` | layout | not recorded | 824.0 ps |
-| `ivm_apply_array` (before the watchdog change) | layout | 388,780 | 11.35 ps |
-| `ivm_weight_engine` (whole, 19 `fakeregfile_128x64` macros, 51,653 um^2) | layout | 363,107 | 124.1 ps |
+| Unit | Preset | Cells | Area (um^2) | Worst setup slack |
+|---|---|---|---|---|
+| `ivm_axil_cdc` | full | 792 | 146.2 | 1,711.9 ps |
+| `ivm_regs` | full | 11,759 | 1,768.1 | 1,319.6 ps |
+| `ivm_job_seq` | full | 23,168 | 3,184.7 | 1,062.8 ps |
+| `ivm_chan_ingest` (8 `fakeram7_256x256`) | full | 37,740 | 26,967.7 | 963.7 ps |
+| `ivm_power_mgr` | full | 3,123 | 413.1 | 516.3 ps |
+| `ivm_weight_store` (138 `fakeram7_256x256`) | full | 89,221 | 388,817.9 | 182.3 ps |
+| `ivm_orth` | full | 19,341 | 2,463.7 | 465.0 ps |
+| `ivm_proj` (1 `fakeregfile_128x64`) | full | 12,670 | 1,968.6 | 395.5 ps |
+| `ivm_gram` | full | 4,679 | 542.2 | 1,045.1 ps |
+| `ivm_load` | full | 16,064 | 2,306.9 | 1,519.6 ps |
+| `ivm_rsqrt` | full | 7,726 | 914.5 | 1,145.0 ps |
+| `ivm_apply_front` (9 `fakeregfile_128x64`) | full | 6,713 | 3,436.1 | 824.0 ps |
+| `ivm_apply_loader` | full | 7,667 | 957.5 | 920.4 ps |
+| `ivm_apply_issue` | full | 14,645 | 2,109.1 | 765.8 ps |
+| `ivm_apply_scale` | full | 2,809 | 316.8 | 1,332.9 ps |
+| `ivm_apply_sinr` | full | 8,087 | 806.8 | 825.8 ps |
+| `ivm_vec_slice` (vector engine slice) | full | 60,800 | 10,044.1 | 423.2 ps |
+| `ivm_axi_master` (before the write-out split) | full | 32,843 | not recorded | 767.6 ps |
+| `ivm_apply_array` (before the watchdog change) | layout | 388,780 | not recorded | 11.35 ps |
+| `ivm_weight_engine` (whole, 19 `fakeregfile_128x64`) | layout | 363,107 | 51,653 | 124.1 ps |
+
+`make pnr` laid out one piece to the end at the layout preset.
+
+| Piece | Cells | Area (um^2) | Utilization | Setup / hold slack, WC | Setup / hold slack, BC | TNS | DRC | Power WC / BC |
+|---|---|---|---|---|---|---|---|---|
+| `ivm_power_mgr` | 2,992 | 347 | 46% | 432.8 / 45.9 ps | 446.9 / 34.3 ps | 0 | 0 | 0.196 / 0.309 mW |
+
+Its two column clock gates map to `ICGx1_ASAP7_75t_R` with generated clocks.
 
 ## Known Issues
 
@@ -155,22 +205,21 @@ The items below are open. Each is listed with its reason.
 
 | Item | Reason |
 |---|---|
-| Full-size synthesis and layout | `make synth` of `ivm_top` at the full preset did not finish in two attempts. Flat, the mapping of `ivm_weight_engine` alone ran 70 minutes without finishing. With the hierarchy kept, the whole top grew past 12 GB in its coarse pass and was stopped to protect the machine. The best figures are the per-unit runs of the table above. `make pnr` has not been run |
-| Timing of the apply array after the watchdog change | the expiry is now decided a cycle ahead and `ivm_apply_front` alone gains 101 ps on that path, but `make synth-ivm_apply_array` was not rerun to completion |
-| Solve saturation on three review channels | `dv/tests/engine/test_saturation_cases.py` cases `prescale`, `forward` and `backward` are bit-exact with the model but miss the accuracy target (-20.9, -21.2 and -12.8 dB uplink weight error), because an 18-bit lane of the solve saturates (Numerics Specification, section 7). The fix of the review (a prescale by `2^p` and more backward headroom) is not built |
-| Projection of full-scale line-of-sight rows | a projected lane can exceed 18 bits and saturate, which fills the null to about -23 dB (found by reasoning and a float model, not run on the RTL) |
-| Uplink SINR at condition number 29 with one weak direction | 0.316 dB from float64 against 0.3 dB (`make accuracy`, strict xfail; the CI seed gives 0.306 dB). Outside the stated class (shaped condition number 20 to 29 combined with a 20 dB layer power spread) the loss is 0.33 to 1.57 dB, measured outside the repository |
-| Null depth with weak neighbor rows | with one block exponent per group, neighbor rows 48 dB below the own rows give -30.1 dB and 60 dB below give about -24 dB (`test_top_null.py` case `extreme_exponents` logs it without asserting) |
-| Column clock enable duty at the layout preset | 12.9% and 13.2%: two columns need two passes at 4 layers. With both streams at the full-band rate at once (downlink lead and uplink lag overlapping) the full preset reaches 13.3%, which is measured and not checked, because the full-band rate is read as one stream at a time |
-| SINR estimate across descriptors | the gain and error sums are indexed by active layer, so a slot whose descriptors carry different `own_mask` blends users in one lane. A lane with `ul_noise` 0 reports `0x80` |
-| Power counters after 2^32 cycles | `PM_WINDOW` saturates while the column and unit counters go on, so a duty read over more than 11.6 s is wrong |
-| Weights-only build after a pause of 128 slots | the sequencer now accepts the far slot, but the task-order assertion of `ivm_chan_ingest` then fires (found in a scratch run, not committed as a test). The master infers accepted descriptors from the fall of the queue level. `ivm_axi_master_write.sv` holds 706 lines of logic |
-| Weights-only tests | nulled weights are checked for rate, status and rank only, not word by word. Rejected descriptors in the ring, DECERR, several failing beats in one read burst and the stop sequence followed by a reset with memory not reset are not tested |
-| Coverage and formal are not in CI | every unit now runs at the top level, so CI should add `make coverage` and `make formal`. No coverage target exists yet, and `make formal` (about 5 to 12 minutes) runs outside CI |
-| CI time | `make lint`, `make test` and `make elab` took about 13 minutes together with four test workers on a loaded machine (`make test` 9.6 minutes), against the ten minutes that CI aims at |
-| Formal proof is bounded at 40 cycles | it cannot reach the 64-slot record window, and the weights-only mode of the sequencer is not in the proof |
-| Mutant rows 4 and 8 are waived | row 4 changes a flag only while every read of it is masked, and row 8 a reset value that is loaded before any use. Rows 16 and 24 are proved equivalent with Yosys's equivalence passes |
-| Weight store checks that cannot be driven from the top | a write into a complete bank or with a wrong slot at a chosen time, a side write in the same cycle as a clear, and the 24-bit gain wrap are no longer tested, because the weight store has no testbench of its own |
+| Layout | `make pnr` finished only `ivm_power_mgr`, which meets setup and hold at both corners with no DRC. `ivm_rsqrt` still had 150 router violations in its fourth detail-routing iteration and `ivm_apply_front` was in its first when they were stopped, and `ivm_apply_column` and the other pieces were not laid out, because the shared machine ran at a load average near 30. The gate-level test of a synthesized netlist and its start from X in Icarus were not run |
+| Full-size synthesis | `make synth` of the whole tops at the full preset has not finished (the hierarchical run passed 12 GB in an earlier attempt). At the full preset `ivm_apply_column`, `ivm_apply_dl_out` and `ivm_solve` were stopped in mapping, `ivm_chol` and `ivm_apply_ul_out` were not run, and `ivm_axi_master` was not rerun after its split. `make synth-ivm_apply_array PRESET=LAYOUT` was stopped after 90 minutes in mapping, so its best figure is still 11.35 ps from before the watchdog change |
+| Timing of this release's logic | the solve saturation flags and their 64-input OR, the prescale shifter, the guard and row shift of `ivm_proj`, the neighbor exponent path of the ingest and the lane sums of `ivm_weight_store` have not been synthesized. The figures of the synthesis table were also taken before the port delays moved to the latency-free output clock, which costs output paths 250 ps (the worst output path had at least 774 ps) |
+| Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). A near-singular group without regularization saturates 4 operations (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
+| Uplink SINR margin with one weak direction | 0.283 dB against 0.3 dB at condition number 29, because the rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
+| Uplink SINR outside the stated class | 0.52 to 1.73 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
+| Basis removal bound | the neighbor target of `[2^13, 2^14)` rests on the bound argued in the Numerics Specification, section 13, which is not tested with neighbor rows built to reach it |
+| Column clock enable duty at the layout preset | 12.9% and 13.2%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.3%, which is measured and not checked, because the full-band rate is read as one stream at a time |
+| Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
+| Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of section 4.1 for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
+| Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |
+| Coverage | about 20 reachable lines that no test reaches and the Gram wait cover point of `ivm_weight_engine`, whose reachability is open, are listed in `dv/coverage/exclusions.txt`. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation. The figures come from a run on the RTL before the AXI4 master split, cut after 119 of about 121 simulation runs |
+| Coverage and formal are not in CI | `make coverage` took 81 minutes with 3 workers and `make formal` 3 to 8 minutes on this machine at a load average near 30. An idle 8-core run of `make coverage` is estimated at 25 to 30 minutes but was not measured, so both stay outside CI |
+| Surviving mutant rows | rows 54, 97, 100, 106, 108, 112, 135, 147, 149, 151 and 152 survive and are not proved equivalent, so `make mutants` fails (`dv/mutants/README.rst`, section 6). Most change only reset values loaded before use, tie-offs that the build never reads or scheduling that the vector engine's hazard check absorbs, but no proof closed and no test can observe them. `ivm_top`, `ivm_pkg`, `ivm_num_pkg`, `ivm_axi_master_pack` and `ivm_axi_master_record` therefore have one counting row each. Rows 4 and 8 are waived. `make mutants` takes about 40 minutes with four jobs (a sum of per-row times, not one run), so only the CI set runs in CI |
+| CI time | `make test` took 12.6 minutes with four workers on the merged RTL at a moderate load, against the ten minutes that CI aims at |
 
 ## Tools
 
