@@ -214,11 +214,11 @@ The items below are open. Each is listed with its reason.
 | Basis removal bound | the neighbor target of `[2^13, 2^14)` rests on the bound argued in the Numerics Specification, section 13, which is not tested with neighbor rows built to reach it |
 | Column clock enable duty at the layout preset | 12.9% and 13.2%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.3%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
-| Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of section 4.1 for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
+| Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |
 | Coverage | about 20 reachable lines that no test reaches and the Gram wait cover point of `ivm_weight_engine`, whose reachability is open, are listed in `dv/coverage/exclusions.txt`. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation. The figures come from a run on the RTL before the AXI4 master split, cut after 119 of about 121 simulation runs |
 | Coverage and formal are not in CI | `make coverage` took 81 minutes with 3 workers and `make formal` 3 to 8 minutes on this machine at a load average near 30. An idle 8-core run of `make coverage` is estimated at 25 to 30 minutes but was not measured, so both stay outside CI |
-| Surviving mutant rows | rows 54, 97, 100, 106, 108, 112, 135, 147, 149, 151 and 152 survive and are not proved equivalent, so `make mutants` fails (`dv/mutants/README.rst`, section 6). Most change only reset values loaded before use, tie-offs that the build never reads or scheduling that the vector engine's hazard check absorbs, but no proof closed and no test can observe them. `ivm_top`, `ivm_pkg`, `ivm_num_pkg`, `ivm_axi_master_pack` and `ivm_axi_master_record` therefore have one counting row each. Rows 4 and 8 are waived. `make mutants` takes about 40 minutes with four jobs (a sum of per-row times, not one run), so only the CI set runs in CI |
+| Surviving mutant rows | rows 54, 97, 100, 106, 108, 112, 135, 147, 149, 151 and 152 survive and are not proved equivalent, so `make mutants` fails (Mutation Table, section 6). Most change only reset values loaded before use, tie-offs that the build never reads or scheduling that the vector engine's hazard check absorbs, but no proof closed and no test can observe them. `ivm_top`, `ivm_pkg`, `ivm_num_pkg`, `ivm_axi_master_pack` and `ivm_axi_master_record` therefore have one counting row each. Rows 4 and 8 are waived. `make mutants` takes about 40 minutes with four jobs (a sum of per-row times, not one run), so only the CI set runs in CI |
 | CI time | `make test` took 12.6 minutes with four workers on the merged RTL at a moderate load, against the ten minutes that CI aims at |
 
 ## Tools
