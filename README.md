@@ -147,7 +147,7 @@ The figures below were measured by the tests and targets named. Those in
 | Column clock enable duty, 4 layers, quarter of groups, full preset | 7.0% downlink, 7.4% uplink, 7.3% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
 | Column clock enable duty, same load, layout preset | 12.9% downlink, 13.2% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
-| Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 478 s wall on the loaded machine | | `make formal` |
+| Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 81 s wall at a light load (478 s at a load average near 30) | | `make formal` |
 | Line coverage | every RTL file at least 90% of its counted lines, 96.3% of 4,703 lines hit before exclusions, measured on the RTL before the AXI4 master split | at least 90% per file | `make coverage` |
 | Cover points | 185 points, every point hit except the Gram wait of `ivm_weight_engine` and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 84.5% of all toggle points | | `make coverage` |
