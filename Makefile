@@ -22,7 +22,7 @@ RTL_SOURCES  = $(wildcard rtl/*.sv)
 
 all: ci
 
-ci: lint test elab mutants-ci
+ci: lint test elab mutants-ci formal coverage
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each preset of each shipped build

@@ -96,10 +96,11 @@ antennas, 16 layers) and `CFG_LAYOUT` (16 antennas, 4 layers).
 
 ## Running
 
-The test command is `make ci`, which runs lint, test, elab and the CI set of
-the mutant rows. `.ci/run` installs the Python packages of
+The test command is `make ci`, which runs lint, test, elab, the CI set of the
+mutant rows, formal and coverage. `.ci/run` installs the Python packages of
 `dv/requirements.txt` into a private environment and calls it. Verilator
-5.052, slang, Yosys with read_slang, Verible and GCC must be on the path.
+5.052 with `verilator_coverage`, slang, Yosys with read_slang, SymbiYosys with
+its solvers, Verible and GCC must be on the path.
 
 | Target | What it does |
 |---|---|
@@ -109,16 +110,13 @@ the mutant rows. `.ci/run` installs the Python packages of
 | `make elab` | Yosys reads both builds at both presets and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants-ci` | the CI set of `dv/mutants/table.csv` (column `ci`), each row on a copy of `rtl/` |
 | `make mutants` | every row of `dv/mutants/table.csv` (outside CI, about 40 minutes with four jobs) |
-| `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order and the bank rules of the weight store and apply loader, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover (outside CI) |
-| `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines, an unhit cover point or a stale exclusion (outside CI) |
+| `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order and the bank rules of the weight store and apply loader, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
+| `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines, an unhit cover point or a stale exclusion |
 | `make test-long` | further random seeds (outside CI) |
 | `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI) |
 | `make accuracy` | the whole accuracy sweep against float64, with the reported points outside the stated channel class (outside CI) |
 | `make synth`, `make synth-<unit>`, `make synth-full-units` | OpenROAD flow synthesis and slow-corner timing of both builds, of one unit, or of every unit and array slice at the full preset (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | layout of each piece of `syn/pnr_pieces.csv` at the layout preset through the stock flow at both corners, then the summary of `syn/pnr_report.py` (outside CI, needs `FLOW_HOME`) |
-
-Formal and coverage stay outside CI because of their run time on this
-machine (see Known Issues).
 
 ## Measured Results
 
@@ -148,10 +146,10 @@ The figures below were measured by the tests and targets named. Those in
 | Column clock enable duty, same load, layout preset | 12.9% downlink, 13.2% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
 | Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 81 s wall at a light load (478 s at a load average near 30) | | `make formal` |
-| Line coverage | every RTL file at least 90% of its counted lines, 96.3% of 4,703 lines hit before exclusions, measured on the RTL before the AXI4 master split | at least 90% per file | `make coverage` |
+| Line coverage | every RTL file at least 90% of its counted lines, 96.6% of 4,913 lines hit before exclusions | at least 90% per file | `make coverage` |
 | Cover points | 185 points, every point hit except the Gram wait of `ivm_weight_engine` and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
-| Toggle coverage | 84.5% of all toggle points | | `make coverage` |
-| CI run | `.ci/run` on a clean clone with an empty home directory: 12.5 minutes on this 8-core machine at a light load, of which `make test` 7.3 minutes with four workers and the CI set of mutant rows 3.9 minutes | | `.ci/run` |
+| Toggle coverage | 85.4% of all toggle points | | `make coverage` |
+| CI run time at a light load on this 8-core machine | lint, test, elab and the CI set of mutant rows 12.5 minutes in `.ci/run` on a clean clone (`make test` 7.3 minutes with four workers, mutants 3.9 minutes), `make coverage` 14.7 minutes, `make formal` 1.4 minutes | about 30 minutes | `.ci/run`, `make coverage`, `make formal` |
 | Mutant rows | 148 rows: 130 killed, 5 proved equivalent, 2 waived, 11 survive (known issue). The CI set of 34 rows runs in 5.3 minutes with four jobs | every row killed, equivalent or waived | `make mutants`, `make mutants-ci` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
@@ -217,8 +215,7 @@ The items below are open. Each is listed with its reason.
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |
-| Coverage | about 20 reachable lines that no test reaches and the Gram wait cover point of `ivm_weight_engine`, whose reachability is open, are listed in `dv/coverage/exclusions.txt`. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation. The figures come from a run on the RTL before the AXI4 master split, cut after 119 of about 121 simulation runs |
-| Coverage and formal are not in CI | `make coverage` took 81 minutes with 3 workers and `make formal` 3 to 8 minutes on this machine at a load average near 30. An idle 8-core run of `make coverage` is estimated at 25 to 30 minutes but was not measured, so both stay outside CI |
+| Coverage | about 20 reachable lines that no test reaches and the Gram wait cover point of `ivm_weight_engine`, whose reachability is open, are listed in `dv/coverage/exclusions.txt`. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
 | Surviving mutant rows | rows 54, 97, 100, 106, 108, 112, 135, 147, 149, 151 and 152 survive and are not proved equivalent, so `make mutants` fails (Mutation Table, section 6). Most change only reset values loaded before use, tie-offs that the build never reads or scheduling that the vector engine's hazard check absorbs, but no proof closed and no test can observe them. `ivm_top`, `ivm_pkg`, `ivm_num_pkg`, `ivm_axi_master_pack` and `ivm_axi_master_record` therefore have one counting row each. Rows 4 and 8 are waived. `make mutants` takes about 40 minutes with four jobs (a sum of per-row times, not one run), so only the CI set runs in CI |
 
 ## Tools
