@@ -149,7 +149,7 @@ The figures below were measured by the tests and targets named. Those in
 | Line coverage | every RTL file at least 90% of its counted lines, 96.6% of 4,913 lines hit before exclusions | at least 90% per file | `make coverage` |
 | Cover points | 185 points, every point hit except the Gram wait of `ivm_weight_engine` and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 85.4% of all toggle points | | `make coverage` |
-| CI run time at a light load on this 8-core machine | lint, test, elab and the CI set of mutant rows 12.5 minutes in `.ci/run` on a clean clone (`make test` 7.3 minutes with four workers, mutants 3.9 minutes), `make coverage` 14.7 minutes, `make formal` 1.4 minutes | about 30 minutes | `.ci/run`, `make coverage`, `make formal` |
+| CI run time on this 8-core machine at a light load | 27.4 minutes for the whole of `.ci/run` on a clean clone, of which `make test` 5.7 minutes, the CI set of mutant rows 3.4 minutes, `make formal` 1.4 minutes and `make coverage` about 16 minutes | about 30 minutes | `.ci/run` |
 | Mutant rows | 148 rows: 130 killed, 5 proved equivalent, 2 waived, 11 survive (known issue). The CI set of 34 rows runs in 5.3 minutes with four jobs | every row killed, equivalent or waived | `make mutants`, `make mutants-ci` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
