@@ -17,7 +17,7 @@ for path in (DV, HERE):
 
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
-from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
+from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
 from cocotb.utils import get_sim_time  # noqa: E402
 
 from common import runner  # noqa: E402
@@ -260,20 +260,14 @@ async def core_reset(dut):
     bench = WeightsBench(dut, seed=13, preset=preset(), latency=(60, 120), stall=0.3)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=8)
     env = bench.env
-    dut_clk = dut.clk
     jobs = [bench.job(30, 0, 5, bench.num_layer)]
     bench.queue(jobs)
     await bench.fill_ring()
     await wait_cycles_until(env, lambda: env.checker.write_bursts >= 2, 200000,
                             "no two write bursts outstanding")
 
-    # Reset the core alone, mid-slot, on a random phase of the clock
-    await Timer(int(env.rng.randint(1, 2700)), unit="ps")
-    dut.rst_n.value = 0
-    env.chan_source.clear()
-    await env.core_cycles(6)
-    await FallingEdge(dut_clk)
-    dut.rst_n.value = 1
+    # Reset the core alone, mid-slot
+    await bench.core_reset()
     accepted = cocotb.start_soon(read_accepted(dut))
     read = cocotb.start_soon(env.read_resp("RING_CONS"))
     handshakes = env.checker.handshakes
@@ -283,25 +277,12 @@ async def core_reset(dut):
     assert delay <= ready_bound(env), f"read taken {delay} ps after the core reset"
     dut._log.info("first read taken %d ps after the core reset, bound %d ps", delay,
                   ready_bound(env))
-    for name in ("CTRL", "RING_SIZE", "RING_BASE_HI", "STATUS_COUNT", "AXI_STATUS",
-                 "DESC_LEVEL", "ERR_STATUS", "IRQ_STATUS"):
-        seen = await env.read(name)
-        assert seen == 0, f"{name} {seen:#x} after the core reset"
-    await env.core_cycles(200)
-    assert env.checker.handshakes == handshakes, "m_axi active before the ring was set up"
 
-    # Start again on a fresh ring with the records of slot 30 forgotten
-    bench.image.records.clear()
-    bench.pending.clear()
-    await bench.setup(RING_BASE + 0x1000, ring_size=4, status_base=STATUS_BASE + 0x1000,
-                      status_size=2)
-    jobs = [bench.job(31, 0, 3, bench.num_layer)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
-    await bench.fill_ring()
-    await bench.wait_status(1)
-    await env.core_cycles(300)
-    await bench.check()
+    # Slot 30 is forgotten, slot 31 goes through a fresh ring
+    await bench.restart_after_core_reset(
+        31, ("CTRL", "RING_SIZE", "RING_BASE_HI", "STATUS_COUNT", "AXI_STATUS", "DESC_LEVEL",
+             "ERR_STATUS", "IRQ_STATUS"),
+        handshakes, RING_BASE + 0x1000, STATUS_BASE + 0x1000)
 
 
 @cocotb.test()

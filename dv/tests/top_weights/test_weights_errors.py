@@ -356,14 +356,9 @@ async def stop_then_reset(dut):
     errors = bench.check_status_records() + checker.errors
     assert not wrong and not errors, f"records {wrong} differ from the model; {errors[:3]}"
 
-    # Core reset on a random clock phase, memory left as it is
+    # Core reset with memory left as it is
     handshakes = checker.handshakes
-    await Timer(int(env.rng.randint(1, 2700)), unit="ps")
-    dut.rst_n.value = 0
-    env.chan_source.clear()
-    await env.core_cycles(6)
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
+    await bench.core_reset()
     for name in ("RING_CONS", "STATUS_COUNT", "AXI_STATUS", "AXI_CTRL", "CTRL"):
         seen = await env.read(name)
         assert seen == 0, f"{name} {seen:#x} after the core reset"
@@ -444,12 +439,7 @@ async def core_reset_fetch(dut):
     await wait_cycles_until(env, lambda: checker.read_bursts >= 1, 20000,
                             "no read burst outstanding")
 
-    await Timer(int(env.rng.randint(1, 2700)), unit="ps")
-    dut.rst_n.value = 0
-    env.chan_source.clear()
-    await env.core_cycles(6)
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
+    await bench.core_reset()
     handshakes = checker.handshakes
     accepted = cocotb.start_soon(handshake_after(dut, "aw"))
     resp = await env.write_resp("RING_BASE_LO", (RING_BASE + 0x1000) & 0xFFFFFFFF)
@@ -458,23 +448,9 @@ async def core_reset_fetch(dut):
     assert delay <= ready_bound(env), f"write taken {delay} ps after the core reset"
     seen = await env.read("RING_BASE_LO")
     assert seen == (RING_BASE + 0x1000) & 0xFFFFFFC0, f"RING_BASE_LO {seen:#x}"
-    for name in ("RING_CONS", "RING_SIZE", "STATUS_COUNT", "AXI_STATUS", "DESC_LEVEL"):
-        seen = await env.read(name)
-        assert seen == 0, f"{name} {seen:#x} after the core reset"
-    await env.core_cycles(200)
-    assert checker.handshakes == handshakes, "m_axi active before the ring was set up"
-
-    bench.image.records.clear()
-    bench.pending.clear()
-    await bench.setup(RING_BASE + 0x1000, ring_size=4, status_base=STATUS_BASE + 0x1000,
-                      status_size=2)
-    jobs = [bench.job(36, 0, 3, bench.num_layer)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
-    await bench.fill_ring()
-    await bench.wait_status(1)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.restart_after_core_reset(
+        36, ("RING_CONS", "RING_SIZE", "STATUS_COUNT", "AXI_STATUS", "DESC_LEVEL"),
+        handshakes, RING_BASE + 0x1000, STATUS_BASE + 0x1000)
 
 
 @cocotb.test()

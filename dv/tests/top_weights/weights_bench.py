@@ -10,7 +10,7 @@ from collections import deque
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 TESTS = pathlib.Path(__file__).resolve().parents[1]
 for path in (TESTS / "engine", TESTS / "top_null"):
@@ -441,6 +441,46 @@ class WeightsBench:
         parts.append(f"{env.chan_source.sent} s_chan beats taken, "
                      f"{len(env.chan_source.queue)} waiting")
         return ", ".join(parts)
+
+    # ---- core reset --------------------------------------------------------
+
+    async def core_reset(self, cycles=6):
+        """rst_n alone on a random phase of the clock, released on a falling edge.
+        The channel beats not yet sent are dropped."""
+        env = self.env
+        await Timer(int(env.rng.randint(1, 2700)), unit="ps")
+        self.dut.rst_n.value = 0
+        env.chan_source.clear()
+        await env.core_cycles(cycles)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    async def restart_after_core_reset(self, slot, cleared, handshakes, ring_base,
+                                       status_base):
+        """Registers that the core reset clears, m_axi idle until the ring is set
+        up again, then one slot through a fresh ring and status area.
+        ``handshakes`` is the m_axi handshake count at the release."""
+        env = self.env
+        for name in cleared:
+            seen = await env.read(name)
+            if seen != 0:
+                raise ScoreboardError(f"{name} {seen:#x} after the core reset")
+        await env.core_cycles(200)
+        if env.checker.handshakes != handshakes:
+            raise ScoreboardError("m_axi active before the ring was set up")
+
+        # Records of the slots cut by the reset are forgotten
+        self.image.records.clear()
+        self.pending.clear()
+        self.status, self.slot_jobs, self.errors = [], [], []
+        await self.setup(ring_base, ring_size=4, status_base=status_base, status_size=2)
+        jobs = [self.job(slot, 0, 3, self.num_layer)]
+        self.queue(jobs)
+        self.expect_ok(jobs)
+        await self.fill_ring()
+        await self.wait_status(1)
+        await env.core_cycles(300)
+        await self.check()
 
     # ---- checks ------------------------------------------------------------
 
