@@ -37,6 +37,8 @@ class NullResult:
     lane_power: int = 0
     row_shift: int = 0
     lane_peak: int = 0
+    basis_peak: int = 0
+    saturated: int = 0
 
     @property
     def exp_shift(self):
@@ -89,10 +91,12 @@ def scale_to_unit(engine, row, power):
 
 def orthonormalize(engine, rows, rank_threshold):
     """Modified Gram-Schmidt with one re-orthogonalization pass, in place.
-    Returns the kept positions in ascending order, P_j and d_j."""
+    Returns the kept positions in ascending order, P_j, d_j and the largest
+    part that a removal formed before it saturated."""
     original = [engine.dot(row, row)[0] for row in rows]
     first_diagonal = []
     kept = []
+    peak = 0
 
     # First pass with the rank test
     for j, row in enumerate(rows):
@@ -102,7 +106,7 @@ def orthonormalize(engine, rows, rank_threshold):
             continue
         scale_to_unit(engine, row, d)
         for later in rows[j + 1:]:
-            remove(engine, later, row, engine.dot(later, row))
+            peak = max(peak, remove(engine, later, row, engine.dot(later, row)))
         kept.append(j)
 
     # Second pass over the kept rows
@@ -110,8 +114,8 @@ def orthonormalize(engine, rows, rank_threshold):
         row = rows[j]
         scale_to_unit(engine, row, engine.dot(row, row)[0])
         for i in kept[position + 1:]:
-            remove(engine, rows[i], row, engine.dot(rows[i], row))
-    return kept, original, first_diagonal
+            peak = max(peak, remove(engine, rows[i], row, engine.dot(rows[i], row)))
+    return kept, original, first_diagonal, peak
 
 
 def project(engine, own_rows, basis_rows, collapse_ratio):
@@ -162,7 +166,8 @@ def null_group(own_re, own_im, neighbor_rows, rank_threshold, collapse_ratio):
     for k, row in enumerate(own_rows):
         engine.load_row(row, own_re[k], own_im[k])
 
-    kept, original, first_diagonal = orthonormalize(engine, basis_rows, int(rank_threshold))
+    kept, original, first_diagonal, basis_peak = orthonormalize(engine, basis_rows,
+                                                                int(rank_threshold))
     kept_rows = [basis_rows[j] for j in kept]
     power, projected, flagged, shifts = project(engine, own_rows, kept_rows,
                                                 int(collapse_ratio))
@@ -172,7 +177,8 @@ def null_group(own_re, own_im, neighbor_rows, rank_threshold, collapse_ratio):
         first_diagonal=first_diagonal,
         basis_re=np.array([engine.re[row] for row in kept_rows]).reshape(len(kept), num_ant),
         basis_im=np.array([engine.im[row] for row in kept_rows]).reshape(len(kept), num_ant),
-        own_power=power, projected_power=projected, flagged=flagged, **shifts)
+        own_power=power, projected_power=projected, flagged=flagged, basis_peak=basis_peak,
+        saturated=engine.saturated, **shifts)
     rows_re = np.array([engine.re[row] for row in own_rows])
     rows_im = np.array([engine.im[row] for row in own_rows])
     return rows_re, rows_im, result

@@ -32,6 +32,8 @@ IRQ_SLOT_READY  = 1 << 1
 
 NULL_DEPTH_DB   = -30.0
 LANE_LIMIT      = 1 << 17
+NEIGHBOR_TOP    = (1 << 14) - 1
+CLASS_COND      = 30.0
 EVM_TARGET_DB   = -40.0
 SINR_TARGET_DB  = 0.3
 GROUP_TARGET    = 2400
@@ -219,6 +221,75 @@ def line_of_sight(rng, num_ant, layers, nulls, kind):
         else:
             neighbor.append(steering_row(num_ant, angles[k] + 0.02 * (j + 1)))
     return own, np.array(neighbor)
+
+
+# ----------------------------------------------------------------------------
+# Neighbor rows at the edges of the basis argument
+# ----------------------------------------------------------------------------
+
+def neighbor_integers(row):
+    """A neighbor row scaled to the top of the neighbor block and rounded. With
+    every row at one row_exp the ingest passes these integers on unchanged."""
+    row = np.asarray(row, dtype=complex)
+    row = row / np.max(np.abs(np.concatenate([row.real, row.imag]))) * NEIGHBOR_TOP
+    return np.round(row.real).astype(np.int64), np.round(row.imag).astype(np.int64)
+
+
+def spike_pairs(rng, num_ant, nulls):
+    """Pairs of a spike neighbor and the row that it was made from, in that
+    order, so that the first pass removes the spike from a full-scale row
+    whose other lanes all sit at the top of the block. Each removal then
+    lands at the largest lane that one projection allows."""
+    rows = []
+    for pair in range((nulls + 1) // 2):
+        lane = (7 * pair + 3) % num_ant
+        row = NEIGHBOR_TOP * (rng.choice([-1, 1], num_ant) + 1j * rng.choice([-1, 1], num_ant))
+        row[lane] = NEIGHBOR_TOP
+        rows += [neighbor_integers(spike_neighbor(row, lane)), neighbor_integers(row)]
+    return rows[:nulls]
+
+
+def threshold_rows(rng, num_ant, nulls, margin=1.2, chain=False):
+    """Full-scale neighbor rows in which every second row (every row but the
+    first with ``chain``) is a mix of the rows before it plus a new direction
+    of ``margin`` times the power that RANK_THRESHOLD (reset value) just keeps.
+    The mixes take removal coefficients near their largest. In pairs the
+    neighbor rows keep a condition number near 2 / sqrt(margin 2^-8), while a
+    chain compounds the dependence."""
+    directions = ref.random_unitary(rng, num_ant)[:nulls]
+    fresh = np.sqrt(margin * 2.0 ** -8)
+    rows = []
+    for j in range(nulls):
+        if j == 0 or not chain and j % 2 == 0:
+            rows.append(neighbor_integers(directions[j]))
+            continue
+        mix = ref.rayleigh(rng, 1, j)[0] @ directions[:j] if chain else directions[j - 1]
+        mix = mix / np.linalg.norm(mix) * np.sqrt(1.0 - fresh ** 2)
+        rows.append(neighbor_integers(mix + fresh * directions[j]))
+    return rows
+
+
+def weak_rows(rng, num_ant, nulls):
+    """One full-scale row equal on every lane, then rows of 0 and 1 on half of
+    the lanes, 87 to 90 dB below it in the same block. The component of a weak
+    row along the flat row is half a unit per lane, so its removal rounds to
+    nothing and the first pass leaves the two at 45 degrees."""
+    rows = [(np.full(num_ant, NEIGHBOR_TOP, dtype=np.int64),
+             np.full(num_ant, NEIGHBOR_TOP, dtype=np.int64))]
+    for _ in range(nulls - 1):
+        half = np.zeros(num_ant, dtype=np.int64)
+        half[rng.permutation(num_ant)[:num_ant // 2]] = 1
+        kind = int(rng.integers(3))
+        imag = half.copy() if kind == 0 else 1 - half if kind == 1 else 0 * half
+        rows.append((half, imag))
+    return rows
+
+
+def stacked_condition(plan):
+    """Condition number of the own and neighbor rows stacked, each at unit
+    norm, as the channels of the accuracy class are drawn."""
+    rows = np.concatenate([plan.channel, plan.neighbor])
+    return ref.condition_number(rows / np.linalg.norm(rows, axis=1, keepdims=True))
 
 
 def descriptors(slot, plans, num_dl_symbols, num_ul_symbols):

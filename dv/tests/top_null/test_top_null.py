@@ -372,6 +372,91 @@ async def pass_sweep(dut):
                 f"{plan.label}: model kept {plan.weights.rank} neighbor rows"
 
 
+def check_basis_lanes(log, plans):
+    """No lane of the basis or of the projection saturates in the model, whose
+    writes the design must match bit for bit, and every direction is kept."""
+    errors = []
+    for plan in plans:
+        nulled = plan.weights.result.detail["nulling"]
+        margin = min(d * 2 ** 16 / (nb.Control.rank_threshold * power) for d, power
+                     in zip(nulled.first_diagonal[1:], nulled.original_power[1:]))
+        log.info("%s: rank %d, smallest first-pass diagonal %.2f times the rank threshold, "
+                 "largest basis lane %d, largest projected lane %d, stacked condition "
+                 "number %.1f", plan.label, plan.weights.rank, margin, nulled.basis_peak,
+                 nulled.lane_peak, nb.stacked_condition(plan))
+        if nulled.saturated or max(nulled.basis_peak, nulled.lane_peak) >= nb.LANE_LIMIT:
+            errors.append(f"{plan.label}: {nulled.saturated} saturated basis or projection "
+                          f"operations, largest lanes {nulled.basis_peak} and "
+                          f"{nulled.lane_peak}")
+        if plan.weights.rank != len(plan.neighbors):
+            errors.append(f"{plan.label}: model kept {plan.weights.rank} of "
+                          f"{len(plan.neighbors)} neighbor rows")
+    nb.report(log, errors)
+
+
+async def check_solve_saturation(env, plans):
+    want = sum(plan.weights.solve_sat for plan in plans)
+    seen = await env.read("CNT_SOLVE_SAT")
+    assert seen == want, f"CNT_SOLVE_SAT reads {seen}, model {want}"
+
+
+def edge_plans(rng, env, builders):
+    """One group of every layer and eight nulls for each neighbor builder."""
+    plans = []
+    for group, (label, build) in enumerate(builders):
+        plan = nb.plan_group(rng, group, (1 << env.num_layer) - 1, 0xFF, env.num_ant,
+                             label=f"K={env.num_layer} L=8 {label}")
+        plan.neighbor_mantissa[:] = build(rng, env.num_ant, 8)
+        plans.append(plan)
+    return plans
+
+
+def in_class(plans):
+    return {plan.group for plan in plans if nb.stacked_condition(plan) < nb.CLASS_COND}
+
+
+@cocotb.test()
+async def basis_edges(dut):
+    """Neighbor rows at the limits of the basis argument: spike neighbors
+    removed from full-scale rows, which drive a first-pass lane to the
+    largest that one projection allows, and full-scale rows whose new
+    direction lies just above the rank threshold, in pairs and in a chain.
+    Every direction must be kept, no lane may saturate and every null must
+    be 30 dB deep. The accuracy is asserted where the stacked rows lie in
+    the class of the Numerics Specification, section 12."""
+    rng = np.random.default_rng(70)
+    env = await nb.start_env(dut, seed=70, num_groups=3)
+    tap = nb.WriteTap(dut)
+    plans = edge_plans(rng, env, (
+        ("spike pairs", nb.spike_pairs),
+        ("threshold pairs", nb.threshold_rows),
+        ("threshold chain", lambda rng, num_ant, nulls: nb.threshold_rows(rng, num_ant, nulls,
+                                                                        chain=True))))
+    for plan in plans:
+        plan.compute(env.control)
+    check_basis_lanes(dut._log, plans)
+    await run_and_check(dut, env, tap, rng, 14, plans, 3, accuracy_groups=in_class(plans))
+    await check_solve_saturation(env, plans)
+
+
+@cocotb.test()
+async def weak_neighbor_rows(dut):
+    """One full-scale neighbor row equal on every lane and seven rows of 0
+    and 1 in the same block, 87 to 90 dB below it. The first pass cannot
+    remove the flat row from the weak ones, so only the second pass makes
+    the basis orthogonal. The basis bound, the nulls and, where the stacked
+    rows lie in the class, the accuracy are asserted."""
+    rng = np.random.default_rng(71)
+    env = await nb.start_env(dut, seed=71, num_groups=2)
+    tap = nb.WriteTap(dut)
+    plans = edge_plans(rng, env, (("weak rows", nb.weak_rows), ("weak rows", nb.weak_rows)))
+    for plan in plans:
+        plan.compute(env.control)
+    check_basis_lanes(dut._log, plans)
+    await run_and_check(dut, env, tap, rng, 15, plans, 2, accuracy_groups=in_class(plans))
+    await check_solve_saturation(env, plans)
+
+
 @cocotb.test(skip=preset() != "full")
 async def engine_rate(dut):
     """68 groups of 16 layers and 8 nulls: cycles per group in steady state and
@@ -399,9 +484,20 @@ async def engine_rate(dut):
 
 CASES = ["null_depth", "empty_null_set", "collinear_neighbor", "rank_deficient_full_load",
          "dependent_neighbors", "extreme_exponents", "line_of_sight", "pass_sweep",
-         "engine_rate"]
+         "basis_edges", "weak_neighbor_rows", "engine_rate"]
 
-KNOWN_ISSUES = {}
+# Neighbor rows of a few units in a full-scale block keep directions that the
+# first pass barely reduces, and the basis then strays from their span
+KNOWN_ISSUES = {
+    ("full", "weak_neighbor_rows"):
+        "weak neighbor rows beside a flat full-scale row give |Q^H Q - I| of 3.8e-4, above "
+        "the 2^-12 bound of the Numerics Specification, section 13.6, and a downlink "
+        "weight error of -19.6 dB against float64",
+    ("layout", "weak_neighbor_rows"):
+        "weak neighbor rows beside a flat full-scale row leave the basis off their span, "
+        "so the weights miss float64 by -5.9 dB and the uplink SINR by 2.0 dB "
+        "(Numerics Specification, section 12)",
+}
 
 
 def run_case(preset_name, case):
