@@ -134,7 +134,7 @@ The figures below were measured by the tests and targets named. Those in
 | Null depth, full-scale line-of-sight own rows with neighbors close to them | -56.7 dB worst, largest projected lane 73,729 of 131,072 (layout preset -36.2 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`line_of_sight`) |
 | Basis error, largest entry of Q^H Q - I | 8.7e-5, and 3.8e-4 with weak neighbor rows beside a flat full-scale row (known issue) | bound 2.4e-4 (Numerics Specification, section 13.6) | every `dv/tests/top_null` case |
 | Largest lane of a basis removal, spike neighbors removed from full-scale rows, 8 nulls | 100,499 (layout preset 53,803), no saturated operation | below 2^17 (Numerics Specification, section 13.1) | `dv/tests/top_null/test_top_null.py` (`basis_edges`) |
-| Null depth, full-scale neighbor rows 1.2 times above the rank threshold, in pairs and in a chain, 8 nulls | -50.0 dB worst (layout preset -56.8 dB), every direction kept | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`basis_edges`) |
+| Null depth, full-scale neighbor rows 1.2 times above the rank threshold, in pairs and in a chain, 8 nulls | -50.8 dB worst (layout preset -56.8 dB), every direction kept | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`basis_edges`) |
 | Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -42.4 dB worst without nulls, -43.9 dB with 8 nulls | at most -40 dB | `make accuracy` |
 | Uplink SINR against float64 at 20 dB SNR | 0.283 dB with 8 nulls and 0.281 dB without at condition number 29 with one weak direction, at most 0.207 dB elsewhere, 0.123 dB with layer power spreads up to 20 dB | within 0.3 dB | `make accuracy`, short seed set in `make test` |
 | Uplink SINR outside the stated class (condition numbers 20 and 29 with a 20 dB layer power spread) | 0.52 to 1.73 dB, downlink EVM down to -38.8 dB | reported, not asserted | `make accuracy` |
