@@ -14,8 +14,9 @@ if str(DV) not in sys.path:
 
 import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
+from cocotb.utils import get_sim_time  # noqa: E402
 
-from common.env import BUS_FAST_PS, OKAY  # noqa: E402
+from common.env import BUS_FAST_PS, CLK_PERIOD_PS, OKAY  # noqa: E402
 from model.control import DL, UL  # noqa: E402
 from top_bench import TopBench  # noqa: E402
 
@@ -34,6 +35,49 @@ async def watch_quiet(bench, cycles):
         for name in ("s_chan_tready", "s_layer_tready", "s_ant_tready",
                      "m_layer_tvalid", "m_ant_tvalid"):
             assert int(getattr(dut, name).value) == 0, f"{name} active during core reset"
+
+
+async def taken_after(dut, kind):
+    """Picoseconds until the register port takes a read ("ar") or a write ("aw"),
+    which must be presented from the first bus edge on."""
+    start = get_sim_time("ps")
+    valid = getattr(dut, f"s_axil_{kind}valid")
+    ready = getattr(dut, f"s_axil_{kind}ready")
+    await RisingEdge(dut.s_axil_aclk)
+    await FallingEdge(dut.s_axil_aclk)
+    assert int(valid.value), f"{kind}valid low after the first bus edge"
+    while not (int(valid.value) and int(ready.value)):
+        await FallingEdge(dut.s_axil_aclk)
+    await RisingEdge(dut.s_axil_aclk)
+    return get_sim_time("ps") - start
+
+
+def ready_bound(env):
+    """The ready rises within 12 core cycles plus 4 bus cycles of the release,
+    and the access is taken at the next bus edge."""
+    return 12 * CLK_PERIOD_PS + 5 * env.bus_period_ps
+
+
+async def reset_in_traffic(bench, slot, stray_slot):
+    """rst_n alone while both streams and the channel stream carry beats."""
+    env = bench.env
+    env.layer_source.send(bench._layer_beats(slot))
+    env.ant_source.send(bench._ant_beats(slot))
+    bench.send_group(bench.plan(stray_slot, 1, 1), 0, expect=False)
+    await env.core_cycles(bench.rng.randint(30, 90))
+    await env.reset_core(cycles=6, offset_ps=bench.rng.randint(1, 2700))
+
+
+async def drain_after_reset(bench, stray_slot):
+    env = bench.env
+    bench.core_reset_model()
+    if not env.chan_source.idle:
+        bench.ingest.arrive(stray_slot, 0)
+    await env.layer_source.wait_idle()
+    await env.ant_source.wait_idle()
+    await env.core_cycles(200)
+    env.layer_sink.clear()
+    env.ant_sink.clear()
 
 
 @cocotb.test()
@@ -87,6 +131,57 @@ async def core_reset_mid_traffic(dut):
 
 
 @cocotb.test()
+async def core_reset_first_access(dut):
+    """rst_n alone in mid-traffic, twice. A read and then a write are presented
+    in the first bus cycle after the release. Each waits for the ready, is
+    answered OKAY and sees the core at its reset state, and the block then
+    serves a new slot."""
+    bench = TopBench(dut, seed=33, group_active=4)
+    await bench.start()
+    env = bench.env
+    plan = bench.plan(80, 4, 4)
+    await ready_slot(bench, plan)
+    await bench.symbol(DL, 80)
+
+    # Read first
+    await reset_in_traffic(bench, 80, 81)
+    taken = cocotb.start_soon(taken_after(dut, "ar"))
+    value, resp = await env.read_resp("GROUP_ACTIVE")
+    delay = await taken
+    assert resp == OKAY and value == 68, f"GROUP_ACTIVE {value} resp {resp} after the core reset"
+    assert delay <= ready_bound(env), f"read taken {delay} ps after the core reset"
+    dut._log.info("first read taken %d ps after the core reset, bound %d ps", delay,
+                  ready_bound(env))
+    await drain_after_reset(bench, 81)
+    assert await env.read("CTRL") == 0
+    await bench.configure()
+    plan = bench.plan(82, 1, 1)
+    await ready_slot(bench, plan)
+    decision = await bench.symbol(DL, 82)
+    assert decision.serving_slot == 82
+
+    # Write first, which must hold once the reset has ended
+    await reset_in_traffic(bench, 82, 83)
+    taken = cocotb.start_soon(taken_after(dut, "aw"))
+    resp = await env.write_resp("GROUP_ACTIVE", bench.group_active)
+    delay = await taken
+    assert resp == OKAY, f"GROUP_ACTIVE write answered {resp} after the core reset"
+    assert delay <= ready_bound(env), f"write taken {delay} ps after the core reset"
+    dut._log.info("first write taken %d ps after the core reset, bound %d ps", delay,
+                  ready_bound(env))
+    await drain_after_reset(bench, 83)
+    assert await env.read("GROUP_ACTIVE") == bench.group_active
+    assert await env.read("CTRL") == 0
+    await bench.configure()
+    plan = bench.plan(84, 1, 1)
+    await ready_slot(bench, plan)
+    for direction in (DL, UL):
+        decision = await bench.symbol(direction, 84)
+        assert decision.serving_slot == 84
+    await bench.check_error_registers()
+
+
+@cocotb.test()
 async def bus_reset_mid_traffic(dut):
     bench = TopBench(dut, seed=32, group_active=4, bus_period_ps=BUS_FAST_PS)
     await bench.start()
@@ -115,7 +210,7 @@ async def bus_reset_mid_traffic(dut):
     await bench.check_error_registers()
 
 
-CASES = ["core_reset_mid_traffic", "bus_reset_mid_traffic"]
+CASES = ["core_reset_mid_traffic", "core_reset_first_access", "bus_reset_mid_traffic"]
 
 KNOWN_ISSUES = {}
 
