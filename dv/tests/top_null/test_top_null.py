@@ -372,18 +372,24 @@ async def pass_sweep(dut):
                 f"{plan.label}: model kept {plan.weights.rank} neighbor rows"
 
 
+def threshold_margin(plan):
+    """Smallest first-pass d_j of the later rows, in units of the power that the
+    rank threshold just keeps."""
+    nulled = plan.weights.result.detail["nulling"]
+    return min(d * 2 ** 16 / (nb.Control.rank_threshold * power) for d, power
+               in zip(nulled.first_diagonal[1:], nulled.original_power[1:]))
+
+
 def check_basis_lanes(log, plans):
     """No lane of the basis or of the projection saturates in the model, whose
     writes the design must match bit for bit, and every direction is kept."""
     errors = []
     for plan in plans:
         nulled = plan.weights.result.detail["nulling"]
-        margin = min(d * 2 ** 16 / (nb.Control.rank_threshold * power) for d, power
-                     in zip(nulled.first_diagonal[1:], nulled.original_power[1:]))
         log.info("%s: rank %d, smallest first-pass diagonal %.2f times the rank threshold, "
                  "largest basis lane %d, largest projected lane %d, stacked condition "
-                 "number %.1f", plan.label, plan.weights.rank, margin, nulled.basis_peak,
-                 nulled.lane_peak, nb.stacked_condition(plan))
+                 "number %.1f", plan.label, plan.weights.rank, threshold_margin(plan),
+                 nulled.basis_peak, nulled.lane_peak, nb.stacked_condition(plan))
         if nulled.saturated or max(nulled.basis_peak, nulled.lane_peak) >= nb.LANE_LIMIT:
             errors.append(f"{plan.label}: {nulled.saturated} saturated basis or projection "
                           f"operations, largest lanes {nulled.basis_peak} and "
@@ -435,6 +441,9 @@ async def basis_edges(dut):
     for plan in plans:
         plan.compute(env.control)
     check_basis_lanes(dut._log, plans)
+    for plan in plans[1:]:
+        assert 1.0 < threshold_margin(plan) < 1.3, \
+            f"{plan.label}: rows not just above the rank threshold"
     await run_and_check(dut, env, tap, rng, 14, plans, 3, accuracy_groups=in_class(plans))
     await check_solve_saturation(env, plans)
 
