@@ -212,7 +212,7 @@ The items below are open. Each is listed with its reason.
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). A near-singular group without regularization saturates 4 operations (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Uplink SINR margin with one weak direction | 0.283 dB against 0.3 dB at condition number 29, because the rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
 | Uplink SINR outside the stated class | 0.52 to 1.73 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
-| Weak neighbor rows in a full-scale block | rows of 0 and 1, 87 to 90 dB below a flat full-scale row of the same block, are kept by the rank test, but their removal rounds to nothing in the first pass. The basis then reaches a Q^H Q - I of 3.8e-4 at the full preset, above the bound of 2.4e-4 (Numerics Specification, section 13.6), and at the layout preset strays from their span. The nulls stay below -46 dB, but the weights miss float64 by -19.6 dB at the full preset and by -5.9 dB with 2.0 dB of uplink SINR at the layout preset, although the stacked rows have a condition number below 23 (`test_top_null.py` case `weak_neighbor_rows`). The lane bound of section 13.1 holds on rows built to reach it (`basis_edges`) |
+| Weak neighbor rows in a full-scale block | rows of 0 and 1, 87 to 90 dB below a flat full-scale row of the same block, are kept by the rank test, but their removal rounds to nothing in the first pass. The basis then reaches a Q^H Q - I of 3.8e-4 at the full preset, above the bound of 2.4e-4 (Numerics Specification, section 13.6), and at both presets strays from the span of the rows. The nulls stay below -46 dB, but the weights miss float64 by -19.6 dB at the full preset and by -5.9 dB with 2.0 dB of uplink SINR at the layout preset, although the stacked rows have a condition number below 23 (`test_top_null.py` case `weak_neighbor_rows`). The lane bound of section 13.1 holds on rows built to reach it (`basis_edges`) |
 | Column clock enable duty at the layout preset | 12.9% and 13.2%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.3%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
