@@ -250,9 +250,10 @@ def spike_pairs(rng, num_ant, nulls):
 
 
 def threshold_rows(rng, num_ant, nulls, margin=1.2, chain=False):
-    """Full-scale neighbor rows in which every second row (every row but the
-    first with ``chain``) is a mix of the rows before it plus a new direction
-    of ``margin`` times the power that RANK_THRESHOLD (reset value) just keeps.
+    """Full-scale neighbor rows in which every second row is the row before it
+    plus a new direction of ``margin`` times the power that RANK_THRESHOLD
+    (reset value) just keeps. With ``chain`` every row after the first is a
+    random mix of all the rows before it plus such a direction.
     The mixes take removal coefficients near their largest. In pairs the
     neighbor rows keep a condition number near 2 / sqrt(margin 2^-8), while a
     chain compounds the dependence."""
