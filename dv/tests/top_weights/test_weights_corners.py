@@ -149,8 +149,8 @@ async def ring_held_limit(dut):
     cons = await settled_cons(bench)
     assert cons == MAX_HELD + 1, f"RING_CONS {cons} with the records held, expected {MAX_HELD + 1}"
     assert entries_read(bench) == cons, f"{entries_read(bench)} entries read, RING_CONS {cons}"
-    short = [length + 1 for _, _, length in bench.env.checker.ar_log if length < 3]
-    assert short, "no read burst was cut short"
+    assert any(length < 3 for _, _, length in bench.env.checker.ar_log), \
+        "no read burst was cut short"
 
     hold_channels([write.aw_channel, write.w_channel], False)
     bench.computed(jobs[0].slot)

@@ -146,9 +146,9 @@ The figures below were measured by the tests and targets named. Those in
 | Column clock enable duty, same load, layout preset | 12.9% downlink, 13.2% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
 | Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 81 s wall at a light load (478 s at a load average near 30) | | `make formal` |
-| Line coverage | every RTL file at least 90% of its counted lines, 96.6% of 4,913 lines hit before exclusions | at least 90% per file | `make coverage` |
-| Cover points | 185 points, every point hit except the Gram wait of `ivm_weight_engine` and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
-| Toggle coverage | 85.4% of all toggle points | | `make coverage` |
+| Line coverage | every RTL file at least 90% of its counted lines, 96.8% of 4,913 lines hit before exclusions | at least 90% per file | `make coverage` |
+| Cover points | 186 points, every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
+| Toggle coverage | 85.6% of all toggle points | | `make coverage` |
 | CI run time on this 8-core machine at a light load | 27.4 minutes for the whole of `.ci/run` on a clean clone, of which `make test` 5.7 minutes, the CI set of mutant rows 3.4 minutes, `make formal` 1.4 minutes and `make coverage` about 16 minutes | about 30 minutes | `.ci/run` |
 | Mutant rows | 148 rows: 130 killed, 5 proved equivalent, 2 waived, 11 survive (known issue). The CI set of 34 rows runs in 5.3 minutes with four jobs | every row killed, equivalent or waived | `make mutants`, `make mutants-ci` |
 
@@ -215,7 +215,7 @@ The items below are open. Each is listed with its reason.
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |
-| Coverage | about 20 reachable lines that no test reaches and the Gram wait cover point of `ivm_weight_engine`, whose reachability is open, are listed in `dv/coverage/exclusions.txt`. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
+| Coverage | Verilator 5.052 never counts the branch of an if statement in a function that ends in return, so nine clamp lines of `ivm_chol`, `ivm_gram`, `ivm_solve_post` and `ivm_vec_lane` read 0 whatever the stimulus. They are excluded in `dv/coverage/exclusions.txt` with the test that runs each, and the weight clamp at -2048 is run by no test. Five lines of `ivm_apply_buffer`, `ivm_apply_front` and `ivm_weight_engine` and the Gram wait cover point cannot be reached by any input and are excluded with the argument. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
 | Surviving mutant rows | rows 54, 97, 100, 106, 108, 112, 135, 147, 149, 151 and 152 survive and are not proved equivalent, so `make mutants` fails (Mutation Table, section 6). Most change only reset values loaded before use, tie-offs that the build never reads or scheduling that the vector engine's hazard check absorbs, but no proof closed and no test can observe them. `ivm_top`, `ivm_pkg`, `ivm_num_pkg`, `ivm_axi_master_pack` and `ivm_axi_master_record` therefore have one counting row each. Rows 4 and 8 are waived. `make mutants` takes about 40 minutes with four jobs (a sum of per-row times, not one run), so only the CI set runs in CI |
 
 ## Tools
