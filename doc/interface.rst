@@ -1732,7 +1732,10 @@ corrected.
 
 The master holds at most 32 descriptors, counting those in the queue. A
 descriptor is held from the cycle in which its read data is taken until the
-write-out of its last group has started, or until it is found rejected.
+write-out of its last group has started. The write-out takes the held
+descriptors in fetch order, and a rejected descriptor is released when the
+write-out reaches it, so it counts toward the 32 while an earlier descriptor
+waits for its groups.
 Fetching pauses while 32 are held. The write-out of a group waits only for
 the engine to compute it, never for a later descriptor or a status record,
 so a slot of any number of descriptors passes through the 32 without a hang.
