@@ -581,9 +581,9 @@ is listed among the known issues of the README.
 7. Verification Closure Findings
 ================================
 
-The top-level tests of slot jumps and the induction proofs of the job
-sequencer found the cases below. Each was worked through against the
-Interface Specification before the design or the text was changed.
+The top-level tests of slot jumps and of the neighbor basis and the induction
+proofs of the job sequencer found the cases below. Each was worked through
+against the Interface Specification before the design or the text was changed.
 
 .. list-table:: Verification closure findings
    :header-rows: 1
@@ -635,3 +635,14 @@ Interface Specification before the design or the text was changed.
        formal environment states that rule (Ivinghoe-MIMO Formal Verification,
        section 2).
      - ``make formal``, tasks ``prove_inline`` and ``prove_late``.
+   * - 5
+     - One flat full-scale neighbor row beside seven rows of 0 and 1 about
+       90 dB below it. The shared neighbor exponent leaves the weak rows at
+       0 and 1, the rank test keeps them because it compares each row with
+       its own power, and their first-pass removals round to nothing. The
+       basis error reaches 3.8e-4 against the bound of 2.4e-4.
+     - medium
+     - Each neighbor row is normalized with its own shift at ingest
+       (Interface Specification, section 5.6). The own rows keep their
+       common group exponent.
+     - ``test_top_null.py`` case ``weak_neighbor_rows`` on both presets.

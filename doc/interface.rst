@@ -781,15 +781,17 @@ leave as zeros.
 5.5 Exponent normalization
 --------------------------
 
-The rows of a group are normalized in two blocks. The own rows form one block,
-whose exponent is the group exponent that is kept with the weights, and the
-neighbor rows form the other. Within a block every row is aligned to the
-largest ``row_exp`` of the block, and the block is then shifted so that its
-largest component magnitude lies in [2^14, 2^15) for the own rows and in
-[2^13, 2^14) for the neighbor rows. The neighbor exponent is used only inside
-the ingest, because the neighbor basis does not depend on the scale of the
-neighbor rows. Neighbor rows far below or far above the own rows therefore
-keep their full precision. The exact arithmetic is given in section 5.6.
+The own rows of a group are normalized as one block. Every own row is aligned
+to the largest ``row_exp`` of the block, and the block is then shifted so that
+its largest component magnitude lies in [2^14, 2^15). The exponent of the
+block is the group exponent that is kept with the weights. Each neighbor row
+is normalized on its own, with a shift that brings its largest component
+magnitude into [2^13, 2^14]. The neighbor shifts are used only inside the
+ingest, because neither the span of the neighbor basis nor its rank test
+depends on the scale of a neighbor row (Numerics Specification, section 13).
+A weak neighbor row therefore keeps its full precision beside a strong one,
+and neighbor rows far below or far above the own rows do as well. The exact
+arithmetic is given in section 5.6.
 
 5.6 Normalization arithmetic
 ----------------------------
@@ -797,57 +799,83 @@ keep their full precision. The exact arithmetic is given in section 5.6.
 A component of a row beat is a 16-bit signed mantissa ``m``, and with the
 ``row_exp`` of its row (``e``) it stands for ``m x 2^e``. The ingest stores
 the mantissas as they arrive and normalizes them when the weight engine reads
-the row, so both block exponents are fixed before the group is handed over.
-The rules are the following.
+the row, so the group exponent and the shift of every neighbor row are fixed
+before the group is handed over. The rules are the following.
 
 1. A component of -32768 is replaced by -32767 on arrival.
 2. Every nonzero component has the key ``floor(log2 |m|) + e``. The group
-   exponent is ``G = K - 14``, where ``K`` is the largest key of the own rows,
-   and the neighbor exponent is ``GN = KN - 13``, where ``KN`` is the largest
-   key of the neighbor rows. When every component of a block is zero, its
-   exponent is the largest ``row_exp`` of the block, and a block without rows
-   has exponent 0.
-3. With ``s = e - G`` for an own row and ``s = e - GN`` for a neighbor row, a
-   component is read as ``n = m x 2^s`` when ``s`` is zero or positive, and
-   as ``n = floor((m + 2^(-s-1)) / 2^(-s))`` when ``s`` is negative (rounding
-   half up).
+   exponent is ``G = K - 14``, where ``K`` is the largest key of the own rows.
+   When every own component is zero, ``G`` is the largest ``row_exp`` of the
+   own rows, and a group without own rows has ``G = 0``.
+3. Neighbor row ``j`` has the exponent ``GN_j = KN_j - 13``, where ``KN_j``
+   is the largest key of that row alone. With ``M_j`` the largest component
+   magnitude of the row (real and imaginary parts of every antenna, after
+   rule 1), ``KN_j = e_j + bitlen(M_j) - 1``, where ``bitlen(M)`` is the
+   number of bits of ``M``. An all-zero neighbor row has ``GN_j = e_j``.
+4. With ``s = e - G`` for an own row and ``s = e_j - GN_j`` for neighbor row
+   ``j``, a component is read as ``n = m x 2^s`` when ``s`` is zero or
+   positive, and as ``n = floor((m + 2^(-s-1)) / 2^(-s))`` when ``s`` is
+   negative (rounding half up).
+
+Every component of a row carries the same ``row_exp``, so the shift of
+neighbor row ``j`` is ``s_j = 14 - bitlen(M_j)`` whatever its ``row_exp``,
+and 0 for an all-zero row. It lies between -1 and 13, and a neighbor row is
+rounded only when ``M_j`` is 2^14 or more. ``GN_j`` is not passed on.
 
 The true value of a normalized own component is ``n x 2^G``, and ``G`` is
 carried in ``group_exp`` of the group. The alignment to the largest
 ``row_exp`` and the shift of the block are applied as one shift, so a
 component is rounded at most once. The component that sets ``K`` is shifted
 exactly and lands in [2^14, 2^15), and every other own magnitude stays below
-2^15. The component that sets ``KN`` lands in [2^13, 2^14), and every other
-neighbor magnitude stays below 2^14. No result saturates. ``G`` lies between
--46 and 31, and ``GN`` between -45 and 32. A muted group carries
-``group_exp`` zero.
+2^15. The largest component of a nonzero neighbor row lands in [2^13, 2^14].
+The value 2^14 is reached only by a component of 32767, which rounds up when
+it is halved, and no other component of the row is larger. No result
+saturates. ``G`` lies between -46 and 31. A muted group carries ``group_exp``
+zero.
 
-The example below lists selected components of one group with three rows.
+The example below lists selected components of one group with five rows.
 All other components of the group are zero.
 
-.. list-table:: Normalization example, ``G = 0`` and ``GN = -7``
+.. list-table:: Normalization example, ``G = 0``
    :header-rows: 1
 
    * - Row
      - ``row_exp``
      - ``m``
+     - ``s``
      - ``n``
    * - neighbor 0
      - -3
      - 1000, 1004, -1004, -1005
+     - 4
      - 16000, 16064, -16064, -16080
+   * - neighbor 2
+     - -3
+     - 1, -1
+     - 13
+     - 8192, -8192
+   * - neighbor 5
+     - 7
+     - 32767, -32768, 3
+     - -1
+     - 16384, -16383, 2
    * - own 0
      - 2
      - 300, -301
+     - 2
      - 1200, -1204
    * - own 2
      - 0
      - -32768, 5
+     - 0
      - -32767, 5
 
 The largest own key is 14, from own row 2 (``|m| = 32767`` at exponent 0), so
-``G = 0``. The neighbor key is 6, from neighbor 0 (``|m| = 1005`` at exponent
--3), so ``GN = -7`` and the neighbor row is shifted up by 4.
+``G = 0`` and own row 0 is shifted up by 2. Each neighbor row takes its own
+shift. Neighbor 0 has ``M_0 = 1005`` and is shifted up by 4, neighbor 2 has
+``M_2 = 1`` and is shifted up by 13, and neighbor 5 has ``M_5 = 32767`` and is
+halved with rounding. A block exponent shared by the three neighbor rows would
+leave neighbor 2 as zero.
 
 6. Resets
 =========

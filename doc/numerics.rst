@@ -98,14 +98,17 @@ The ingest normalizes every group as specified in the Ivinghoe-MIMO
 Interface Specification (sections 5.5 and 5.6), so that the own channel in the
 units of ``s_chan`` (a sample times ``2^row_exp``) equals ``h x 2^E``. ``h`` is
 the normalized integer, with every magnitude below ``2^15``, and ``E`` is
-``group_exp``. The neighbor rows are normalized as a block of their own, with
-every magnitude below ``2^14``. Their exponent is not passed on, because the
-basis of section 13 is scaled to a unit norm whatever the scale of the
-neighbor rows. The load phase places
-each component sign-extended into an 18-bit lane, and own user ``u`` of the
-group goes to row ``ROW_OWN0 + u`` or ``ROW_OWN1 + u``, selected by the copy
-bit of the job. Rows are sparse by user index. The working rows of layer
-``k`` are ``ROW_DL + k`` and ``ROW_UL + k``, dense by layer index.
+``group_exp``. Each neighbor row is normalized on its own, with its largest
+magnitude in ``[2^13, 2^14]``. The neighbor shifts are not passed on. The
+basis of section 13 is scaled to a unit norm, its span does not change when a
+neighbor row is scaled, and the rank test of section 13.3 compares each row
+with its own power, so the scale of a neighbor row shows only in the rounding.
+
+The load phase places each component sign-extended into an 18-bit lane, and
+own user ``u`` of the group goes to row ``ROW_OWN0 + u`` or ``ROW_OWN1 + u``,
+selected by the copy bit of the job. Rows are sparse by user index. The
+working rows of layer ``k`` are ``ROW_DL + k`` and ``ROW_UL + k``, dense by
+layer index.
 
 3. Vector Engine Operations
 ===========================
@@ -693,15 +696,15 @@ its own instance of the reciprocal square root of section 5.
 
 ``L`` is the number of set bits of ``null_mask``, and neighbor ``j`` (0 to
 ``L - 1``) is the ``j``-th set bit ``n_j`` in ascending order. Its channel is
-normalized with the other neighbor rows of the group (section 2) and loaded
-sign-extended into row ``ROW_BASIS + n_j``, which is called ``r_j`` below.
+normalized on its own (section 2) and loaded sign-extended into row
+``ROW_BASIS + n_j``, which is called ``r_j`` below.
 The basis row ``q_j`` replaces ``r_j`` in the same row.
 
 Any removal of section 13.2 is part of an orthogonal projection, which can
 leave lane ``l`` of a row ``r`` at up to ``(|r[l]| + ||r||) / 2`` in
-magnitude. Neighbor rows below ``2^14`` have ``||r|| < 2^17.5`` at
-``N = 64``, so the removals of this section stay below ``2^16.7``, up to the
-rounding of the earlier removals, and do not saturate.
+magnitude. Neighbor rows with parts of at most ``2^14`` have
+``||r|| <= 2^17.5`` at ``N = 64``, so the removals of this section stay below
+``2^16.7``, up to the rounding of the earlier removals, and do not saturate.
 
 The values of this section and section 14 have the formats listed below.
 
