@@ -166,13 +166,14 @@ def normalize_block(rows, row_exps, target):
 def normalize_group(rows, row_exps, neighbors=0):
     """Rows as the engine reads them from the buffer, and the group exponent.
 
-    The first ``neighbors`` rows are neighbor rows. They are normalized as a
-    block of their own, whose exponent the basis does not need, and the group
-    exponent is that of the own rows.
+    The first ``neighbors`` rows are neighbor rows. Each is normalized alone,
+    with an exponent that the basis does not need, and the group exponent is
+    that of the own rows as one block.
     """
     rows, row_exps = list(rows), list(row_exps)
-    neighbor_rows, _ = normalize_block(rows[:neighbors], row_exps[:neighbors],
-                                       NEIGHBOR_TARGET_MSB)
+    neighbor_rows = []
+    for row, exponent in zip(rows[:neighbors], row_exps[:neighbors]):
+        neighbor_rows += normalize_block([row], [exponent], NEIGHBOR_TARGET_MSB)[0]
     own_rows, group_exp = normalize_block(rows[neighbors:], row_exps[neighbors:],
                                           OWN_TARGET_MSB)
     return neighbor_rows + own_rows, group_exp

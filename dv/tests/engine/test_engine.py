@@ -423,20 +423,41 @@ def test_engine_full():
 def test_normalization_example():
     """Example of the Ivinghoe-MIMO Interface Specification, section 5.6."""
     zeros = np.zeros(4, dtype=np.int64)
-    neighbor = [(np.array([1000, 1004, -1004, -1005]), zeros)]
+    neighbors = [(np.array([1000, 1004, -1004, -1005]), zeros),
+                 (np.array([1, -1, 0, 0]), zeros),
+                 (np.array([32767, -32768, 3, 0]), zeros)]
     own = [(np.array([300, -301, 0, 0]), zeros), (np.array([-32768, 5, 0, 0]), zeros)]
-    normalized, group_exp = num.normalize_group(neighbor + own, [-3, 2, 0], neighbors=1)
+    normalized, group_exp = num.normalize_group(neighbors + own, [-3, -3, 7, 2, 0],
+                                                neighbors=3)
     assert group_exp == 0
-    assert num.group_exponent(neighbor, [-3], num.NEIGHBOR_TARGET_MSB) == -7
     assert normalized[0][0].tolist() == [16000, 16064, -16064, -16080]
-    assert normalized[1][0].tolist() == [1200, -1204, 0, 0]
-    assert normalized[2][0].tolist() == [-32767, 5, 0, 0]
+    assert normalized[1][0].tolist() == [8192, -8192, 0, 0]
+    assert normalized[2][0].tolist() == [16384, -16383, 2, 0]
+    assert normalized[3][0].tolist() == [1200, -1204, 0, 0]
+    assert normalized[4][0].tolist() == [-32767, 5, 0, 0]
     assert all(not np.any(im) for _, im in normalized)
 
-    # Empty blocks
+    # Neighbor exponents GN_j = KN_j - 13, one per row
+    for row, exponent, want in zip(neighbors, [-3, -3, 7], [-7, -16, 8]):
+        assert num.group_exponent([row], [exponent], num.NEIGHBOR_TARGET_MSB) == want
+
+    # A shared neighbor exponent would have rounded neighbor 2 to zero
+    shared, _ = num.normalize_block(neighbors, [-3, -3, 7], num.NEIGHBOR_TARGET_MSB)
+    assert not np.any(shared[1][0])
+
+    # The shift of a neighbor row does not depend on its row_exp
+    for exponent in (-32, 0, 31):
+        alone, _ = num.normalize_group(neighbors[1:2], [exponent], neighbors=1)
+        assert alone[0][0].tolist() == [8192, -8192, 0, 0]
+
+    # Empty blocks and all-zero rows
     assert num.normalize_group([(zeros, zeros)], [7])[1] == 7
     assert num.normalize_group([(zeros, zeros)], [7], neighbors=1)[1] == 0
     assert num.group_exponent([(zeros, zeros)], [5], num.NEIGHBOR_TARGET_MSB) == 5
+    mixed, group_exp = num.normalize_group([(zeros, zeros)] + neighbors[1:2] + own,
+                                           [5, -3, 2, 0], neighbors=2)
+    assert group_exp == 0 and not np.any(mixed[0][0])
+    assert mixed[1][0].tolist() == [8192, -8192, 0, 0]
 
 
 def test_sinr_code():

@@ -8,6 +8,7 @@ import pathlib
 import random
 import sys
 
+import numpy as np
 import pytest
 
 import cocotb
@@ -19,6 +20,7 @@ if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 
 from common import packed, runner  # noqa: E402
+from model import numerics as num  # noqa: E402
 
 SOURCES = [
     "ivm_pkg.sv",
@@ -64,30 +66,16 @@ def unpack_beat(word):
 # Reference normalization
 # ----------------------------------------------------------------------------
 
-def block_exponent(rows, target):
-    keys = [abs(v).bit_length() - 1 + exp
-            for exp, values in rows.values() for v in values if v != 0]
-    if keys:
-        return max(keys) - target
-    return max((exp for exp, _ in rows.values()), default=0)
-
-
 def normalize(rows):
-    """rows: {buffer row: (row_exp, [components])}. Returns (group_exp, rows out).
-    Neighbor rows (buffer rows below 8) form a block with its own exponent and
-    its largest magnitude one bit below that of the own rows."""
-    limited = {row: (exp, [max(v, -32767) for v in values])
-               for row, (exp, values) in rows.items()}
-    group_exp = block_exponent({r: v for r, v in limited.items() if r >= 8}, 14)
-    null_exp = block_exponent({r: v for r, v in limited.items() if r < 8}, 13)
-    out = {}
-    for row, (exp, values) in limited.items():
-        shift = exp - (null_exp if row < 8 else group_exp)
-        if shift >= 0:
-            out[row] = [v << shift for v in values]
-        else:
-            out[row] = [(v + (1 << (-shift - 1))) >> -shift for v in values]
-    return group_exp, out
+    """rows: {buffer row: (row_exp, [components])}. Returns (group_exp, rows out)
+    from the model. Buffer rows below 8 are neighbor rows."""
+    order = sorted(rows)
+    neighbors = sum(row < 8 for row in order)
+    lanes = [(np.array(rows[row][1], dtype=np.int64), np.zeros(0, dtype=np.int64))
+             for row in order]
+    normalized, group_exp = num.normalize_group(lanes, [rows[row][0] for row in order],
+                                                neighbors=neighbors)
+    return group_exp, {row: re.tolist() for row, (re, _) in zip(order, normalized)}
 
 
 # ----------------------------------------------------------------------------
@@ -270,28 +258,34 @@ def one_row(bench, value):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def normalization_by_hand(dut):
-    """Three rows at different exponents, worked by hand, then an all-zero group."""
+    """The example rows of the normalization rules worked by hand, then an
+    all-zero group."""
     bench = await setup(dut)
-    exponents = {0: -3, 8: 2, 10: 0}
+    exponents = {0: -3, 2: -3, 5: 7, 8: 2, 10: 0}
     data = {row: zero_row(bench) for row in exponents}
     data[0][0][0] = 1000
     data[0][0][2] = 1004
     data[0][0][3] = -1004
     data[0][0][4] = -1005
+    data[2][0][0] = 1
+    data[2][0][1] = -1
+    data[5][0][0] = 32767
+    data[5][0][1] = -32768
+    data[5][0][2] = 3
     data[8][0][0] = 300
     data[8][0][3] = -301
     data[10][0][0] = -32768
     data[10][0][6] = 5
-    await bench.push_task(slot=3, group=5, own_mask=0b101, null_mask=0b1)
-    bench.send(bench.group_beats(3, 5, 0b1, 0b101, exponents, data))
-    await ClockCycles(dut.clk, 40)
+    await bench.push_task(slot=3, group=5, own_mask=0b101, null_mask=0b100101)
+    bench.send(bench.group_beats(3, 5, 0b100101, 0b101, exponents, data))
+    await ClockCycles(dut.clk, 80)
 
     assert len(bench.groups) == 1
     group = bench.groups[0]
     assert (group["slot"], group["group"], group["muted"]) == (3, 5, 0)
-    # Largest own key is row 10: bit 14 of 32767 at exponent 0, so the group
-    # exponent is 0. The neighbor key is bit 9 at exponent -3, so the neighbor
-    # exponent is 6 - 13 = -7 and row 0 is shifted up by 4.
+
+    # Own key 14 from row 10 gives group exponent 0. Each neighbor row takes
+    # the shift 14 - bitlen of its largest magnitude: 4, 13 and -1.
     assert group["group_exp"] == 0
     values = {(row, beat): components for _, row, beat, components in bench.reads}
     assert values[(10, 0)][0] == -32767
@@ -303,6 +297,14 @@ async def normalization_by_hand(dut):
     assert values[(0, 0)][3] == -16064
     assert values[(0, 0)][4] == -16080
     assert sum(abs(v) for v in values[(0, 0)][5:]) == 0
+    assert values[(2, 0)][:2] == [8192, -8192]
+    assert values[(5, 0)][:3] == [16384, -16383, 2]
+    for row in (2, 5):
+        assert sum(abs(v) for v in values[(row, 0)][3:]) == 0
+    _, expected = normalize({row: (exponents[row], sum(data[row], [])) for row in exponents})
+    for (row, beat), components in values.items():
+        assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
+    assert len(values) == len(exponents) * bench.beats_per_row
     assert bench.errors == []
 
     # All zero: the group exponent is the largest row exponent
