@@ -230,27 +230,36 @@ module ivm_chan_ingest
     end
   end
 
-  logic                                   fin_valid;
-  logic        [          1:0]            fin_entry;
-  logic signed [    EXP_W-1:0]            fin_exp;
-  logic signed [    EXP_W-1:0]            fin_null_exp;
-  logic        [NUM_ENTRY-1:0]            entry_ready;
-  logic        [NUM_ENTRY-1:0][EXP_W-1:0] entry_exp;
+  logic                                      fin_valid;
+  logic        [             1:0]            fin_entry;
+  logic signed [       EXP_W-1:0]            fin_exp;
+  logic                                      null_valid;
+  logic        [             1:0]            null_entry;
+  logic        [      NULL_W-1:0]            null_index;
+  logic signed [NULL_SHIFT_W-1:0]            null_shift;
+  logic        [   NUM_ENTRY-1:0]            entry_ready;
+  logic        [   NUM_ENTRY-1:0][EXP_W-1:0] entry_exp;
 
   ivm_chan_ingest_exp u_exp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .beat_valid_i   (write_beat),
-      .beat_first_i   (write_first),
-      .beat_last_i    (commit),
-      .beat_neighbor_i(32'(write_row) < MAX_NULL),
-      .beat_entry_i   (write_ptr_q),
-      .beat_row_exp_i (write_row_exp),
-      .beat_data_i    (beat.data),
-      .fin_valid_o    (fin_valid),
-      .fin_entry_o    (fin_entry),
-      .fin_exp_o      (fin_exp),
-      .fin_null_exp_o (fin_null_exp)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .beat_valid_i     (write_beat),
+      .beat_first_i     (write_first),
+      .beat_last_i      (commit),
+      .beat_neighbor_i  (32'(write_row) < MAX_NULL),
+      .beat_row_start_i (write_beat_index == '0),
+      .beat_row_end_i   (32'(write_beat_index) == BEATS_PER_ROW - 1),
+      .beat_null_index_i(NULL_W'(write_row)),
+      .beat_entry_i     (write_ptr_q),
+      .beat_row_exp_i   (write_row_exp),
+      .beat_data_i      (beat.data),
+      .fin_valid_o      (fin_valid),
+      .fin_entry_o      (fin_entry),
+      .fin_exp_o        (fin_exp),
+      .null_valid_o     (null_valid),
+      .null_entry_o     (null_entry),
+      .null_index_o     (null_index),
+      .null_shift_o     (null_shift)
   );
 
   ivm_chan_ingest_buf #(
@@ -269,7 +278,10 @@ module ivm_chan_ingest
       .fin_valid_i    (fin_valid),
       .fin_entry_i    (fin_entry),
       .fin_exp_i      (fin_exp),
-      .fin_null_exp_i (fin_null_exp),
+      .null_valid_i   (null_valid),
+      .null_entry_i   (null_entry),
+      .null_index_i   (null_index),
+      .null_shift_i   (null_shift),
       .release_valid_i(release_valid),
       .release_entry_i(buf_release_i.buf_index),
       .buf_rd_req_i   (buf_rd_req_i),

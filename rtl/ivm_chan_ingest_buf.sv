@@ -10,24 +10,27 @@ module ivm_chan_ingest_buf
     parameter type      buf_rd_req_t = ivm_pkg::ivm_buf_rd_req_t,
     parameter type      buf_rd_rsp_t = ivm_pkg::ivm_buf_rd_rsp_t
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     wr_valid_i,
-    input  logic        [            1:0]            wr_entry_i,
-    input  logic        [ CHAN_ROW_W-1:0]            wr_row_i,
-    input  logic        [            1:0]            wr_beat_i,
-    input  logic signed [  ROW_EXP_W-1:0]            wr_row_exp_i,
-    input  logic        [CHAN_DATA_W-1:0]            wr_data_i,
-    input  logic                                     fin_valid_i,
-    input  logic        [            1:0]            fin_entry_i,
-    input  logic signed [      EXP_W-1:0]            fin_exp_i,
-    input  logic signed [      EXP_W-1:0]            fin_null_exp_i,
-    input  logic                                     release_valid_i,
-    input  logic        [            1:0]            release_entry_i,
-    input  buf_rd_req_t                              buf_rd_req_i,
-    output buf_rd_rsp_t                              buf_rd_rsp_o,
-    output logic        [            3:0]            ready_o,
-    output logic        [            3:0][EXP_W-1:0] group_exp_o
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      wr_valid_i,
+    input  logic        [             1:0]            wr_entry_i,
+    input  logic        [  CHAN_ROW_W-1:0]            wr_row_i,
+    input  logic        [             1:0]            wr_beat_i,
+    input  logic signed [   ROW_EXP_W-1:0]            wr_row_exp_i,
+    input  logic        [ CHAN_DATA_W-1:0]            wr_data_i,
+    input  logic                                      fin_valid_i,
+    input  logic        [             1:0]            fin_entry_i,
+    input  logic signed [       EXP_W-1:0]            fin_exp_i,
+    input  logic                                      null_valid_i,
+    input  logic        [             1:0]            null_entry_i,
+    input  logic        [      NULL_W-1:0]            null_index_i,
+    input  logic signed [NULL_SHIFT_W-1:0]            null_shift_i,
+    input  logic                                      release_valid_i,
+    input  logic        [             1:0]            release_entry_i,
+    input  buf_rd_req_t                               buf_rd_req_i,
+    output buf_rd_rsp_t                               buf_rd_rsp_o,
+    output logic        [             3:0]            ready_o,
+    output logic        [             3:0][EXP_W-1:0] group_exp_o
 );
 
   // --------------------------------------------------------------------------
@@ -62,10 +65,10 @@ module ivm_chan_ingest_buf
   // Entry side state
   // --------------------------------------------------------------------------
 
-  logic signed [ROW_EXP_W-1:0] row_exp_q  [NUM_ENTRY] [NUM_BUF_ROW];
-  logic signed [    EXP_W-1:0] group_exp_q[NUM_ENTRY];
-  logic signed [    EXP_W-1:0] null_exp_q [NUM_ENTRY];
-  logic        [NUM_ENTRY-1:0] ready_q;
+  logic signed [   ROW_EXP_W-1:0] row_exp_q   [NUM_ENTRY] [NUM_BUF_ROW];
+  logic signed [       EXP_W-1:0] group_exp_q [NUM_ENTRY];
+  logic signed [NULL_SHIFT_W-1:0] null_shift_q[NUM_ENTRY] [   MAX_NULL];
+  logic        [   NUM_ENTRY-1:0] ready_q;
 
   always_ff @(posedge clk) begin
     if (wr_valid_i) begin
@@ -73,7 +76,9 @@ module ivm_chan_ingest_buf
     end
     if (fin_valid_i) begin
       group_exp_q[fin_entry_i] <= fin_exp_i;
-      null_exp_q[fin_entry_i]  <= fin_null_exp_i;
+    end
+    if (null_valid_i) begin
+      null_shift_q[null_entry_i][null_index_i] <= null_shift_i;
     end
   end
 
@@ -136,18 +141,17 @@ module ivm_chan_ingest_buf
   // Read stage A: net shift of the row
   // --------------------------------------------------------------------------
 
-  // Neighbor rows take the exponent of their own block
+  // Own rows align to the group exponent, neighbor rows take their own shift
   row_index_t rd_row;
   logic       rd_neighbor;
-  diff_t      block_exp;
   diff_t      shift_diff;
   shift_t     shift_clamped;
+  shift_t     rd_shift;
 
   assign rd_row = rd_valid ? row_index_t'(buf_rd_req_i.row) : '0;
   assign rd_neighbor = (32'(rd_row) < MAX_NULL);
-  assign block_exp   = rd_neighbor ? diff_t'(null_exp_q[buf_rd_req_i.buf_index])
-                                   : diff_t'(group_exp_q[buf_rd_req_i.buf_index]);
-  assign shift_diff = diff_t'(row_exp_q[buf_rd_req_i.buf_index][rd_row]) - block_exp;
+  assign shift_diff = diff_t'(row_exp_q[buf_rd_req_i.buf_index][rd_row])
+                      - diff_t'(group_exp_q[buf_rd_req_i.buf_index]);
 
   always_comb begin
     if (shift_diff < diff_t'(SHIFT_MIN)) begin
@@ -158,6 +162,9 @@ module ivm_chan_ingest_buf
       shift_clamped = shift_t'(shift_diff);
     end
   end
+
+  assign rd_shift = rd_neighbor ? shift_t'(null_shift_q[buf_rd_req_i.buf_index][NULL_W'(rd_row)])
+                                : shift_clamped;
 
   logic         a_valid_q;
   logic   [1:0] a_entry_q;
@@ -174,7 +181,7 @@ module ivm_chan_ingest_buf
   always_ff @(posedge clk) begin
     if (buf_rd_req_i.valid) begin
       a_entry_q <= buf_rd_req_i.buf_index;
-      a_shift_q <= shift_clamped;
+      a_shift_q <= rd_shift;
     end
   end
 
@@ -285,6 +292,33 @@ module ivm_chan_ingest_buf
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    buf_rd_req_i.valid |-> ##BUF_READ_LATENCY buf_rd_rsp_o.valid);
+
+  // Neighbor shifts are written only while their entry is being filled, and a
+  // neighbor row is read only after its shift was written
+  logic [NUM_ENTRY-1:0][MAX_NULL-1:0] null_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      null_written_q <= '0;
+    end else begin
+      if (null_valid_i) begin
+        null_written_q[null_entry_i][null_index_i] <= 1'b1;
+      end
+      if (release_valid_i) begin
+        null_written_q[release_entry_i] <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) null_valid_i |-> !ready_q[null_entry_i]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   buf_rd_req_i.valid && rd_neighbor |->
+                   null_written_q[buf_rd_req_i.buf_index][NULL_W'(rd_row)]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   buf_rd_req_i.valid && rd_neighbor |-> (rd_shift >= shift_t'(-1))
+                   && (rd_shift <= shift_t'(SAMPLE_W - 3)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

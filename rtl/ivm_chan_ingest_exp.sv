@@ -1,24 +1,30 @@
 // ============================================================================
 // ivm_chan_ingest_exp.sv
-// Own and neighbor block exponents over channel beats
+// Group exponent and neighbor row shifts over beats
 // ============================================================================
 
 module ivm_chan_ingest_exp
   import ivm_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          beat_valid_i,
-    input  logic                          beat_first_i,
-    input  logic                          beat_last_i,
-    input  logic                          beat_neighbor_i,
-    input  logic        [            1:0] beat_entry_i,
-    input  logic signed [  ROW_EXP_W-1:0] beat_row_exp_i,
-    input  logic        [CHAN_DATA_W-1:0] beat_data_i,
-    output logic                          fin_valid_o,
-    output logic        [            1:0] fin_entry_o,
-    output logic signed [      EXP_W-1:0] fin_exp_o,
-    output logic signed [      EXP_W-1:0] fin_null_exp_o
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           beat_valid_i,
+    input  logic                           beat_first_i,
+    input  logic                           beat_last_i,
+    input  logic                           beat_neighbor_i,
+    input  logic                           beat_row_start_i,
+    input  logic                           beat_row_end_i,
+    input  logic        [      NULL_W-1:0] beat_null_index_i,
+    input  logic        [             1:0] beat_entry_i,
+    input  logic signed [   ROW_EXP_W-1:0] beat_row_exp_i,
+    input  logic        [ CHAN_DATA_W-1:0] beat_data_i,
+    output logic                           fin_valid_o,
+    output logic        [             1:0] fin_entry_o,
+    output logic signed [       EXP_W-1:0] fin_exp_o,
+    output logic                           null_valid_o,
+    output logic        [             1:0] null_entry_o,
+    output logic        [      NULL_W-1:0] null_index_o,
+    output logic signed [NULL_SHIFT_W-1:0] null_shift_o
 );
 
   // --------------------------------------------------------------------------
@@ -28,16 +34,14 @@ module ivm_chan_ingest_exp
   localparam int NUM_COMPONENT = 2 * CHAN_ANT_BEAT;
   localparam int MAG_W = SAMPLE_W - 1;
   localparam int MSB_W = $clog2(MAG_W);
-  localparam int NUM_BLOCK = 2;
-  localparam int BLOCK_OWN = 0;
-  localparam int BLOCK_NULL = 1;
 
   typedef logic signed [EXP_W-1:0] exp_t;
+  typedef logic signed [NULL_SHIFT_W-1:0] null_shift_t;
 
   // Neighbor rows land one bit lower, which keeps the removals of the
   // basis inside the 18-bit lanes
   localparam exp_t OWN_TARGET_MSB = exp_t'(SAMPLE_W - 2);
-  localparam exp_t NULL_TARGET_MSB = exp_t'(SAMPLE_W - 3);
+  localparam null_shift_t NULL_TARGET_MSB = null_shift_t'(SAMPLE_W - 3);
 
   // --------------------------------------------------------------------------
   // Stage 1: magnitude OR of the beat
@@ -61,34 +65,42 @@ module ivm_chan_ingest_exp
   logic                        s1_valid_q;
   logic                        s1_first_q;
   logic                        s1_last_q;
+  logic                        s1_row_start_q;
+  logic                        s1_row_end_q;
   logic                        s1_neighbor_q;
+  logic        [   NULL_W-1:0] s1_null_index_q;
   logic        [          1:0] s1_entry_q;
   logic signed [ROW_EXP_W-1:0] s1_row_exp_q;
   logic        [    MAG_W-1:0] s1_or_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_first_q <= 1'b0;
-      s1_last_q  <= 1'b0;
+      s1_valid_q     <= 1'b0;
+      s1_first_q     <= 1'b0;
+      s1_last_q      <= 1'b0;
+      s1_row_start_q <= 1'b0;
+      s1_row_end_q   <= 1'b0;
     end else begin
-      s1_valid_q <= beat_valid_i;
-      s1_first_q <= beat_valid_i && beat_first_i;
-      s1_last_q  <= beat_valid_i && beat_last_i;
+      s1_valid_q     <= beat_valid_i;
+      s1_first_q     <= beat_valid_i && beat_first_i;
+      s1_last_q      <= beat_valid_i && beat_last_i;
+      s1_row_start_q <= beat_valid_i && beat_row_start_i;
+      s1_row_end_q   <= beat_valid_i && beat_row_end_i;
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_valid_i) begin
-      s1_neighbor_q <= beat_neighbor_i;
-      s1_entry_q    <= beat_entry_i;
-      s1_row_exp_q  <= beat_row_exp_i;
-      s1_or_q       <= beat_or;
+      s1_neighbor_q   <= beat_neighbor_i;
+      s1_null_index_q <= beat_null_index_i;
+      s1_entry_q      <= beat_entry_i;
+      s1_row_exp_q    <= beat_row_exp_i;
+      s1_or_q         <= beat_or;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: running maxima
+  // Stage 2: running maximum of the own rows
   // --------------------------------------------------------------------------
 
   logic [MSB_W-1:0] beat_msb;
@@ -108,48 +120,45 @@ module ivm_chan_ingest_exp
   assign row_exp_wide = exp_t'(s1_row_exp_q);
   assign beat_key     = row_exp_wide + exp_t'({1'b0, beat_msb});
 
-  // Each block restarts at the first beat of a group
-  logic        [NUM_BLOCK-1:0] any_nonzero_q;
-  logic        [NUM_BLOCK-1:0] seen_q;
-  exp_t                        key_max_q        [NUM_BLOCK];
-  logic signed [ROW_EXP_W-1:0] row_exp_max_q    [NUM_BLOCK];
+  // The block restarts at the first beat of a group
+  logic                        own_nonzero_q;
+  logic                        own_seen_q;
+  exp_t                        own_key_max_q;
+  logic signed [ROW_EXP_W-1:0] own_row_exp_max_q;
   logic                        s2_last_q;
   logic        [          1:0] s2_entry_q;
 
-  logic        [NUM_BLOCK-1:0] beat_block;
-  logic        [NUM_BLOCK-1:0] any_nonzero_base;
-  logic        [NUM_BLOCK-1:0] seen_base;
+  logic                        beat_own;
+  logic                        own_nonzero_base;
+  logic                        own_seen_base;
 
-  assign beat_block[BLOCK_OWN]  = !s1_neighbor_q;
-  assign beat_block[BLOCK_NULL] = s1_neighbor_q;
-  assign any_nonzero_base       = s1_first_q ? '0 : any_nonzero_q;
-  assign seen_base              = s1_first_q ? '0 : seen_q;
+  assign beat_own         = !s1_neighbor_q;
+  assign own_nonzero_base = s1_first_q ? 1'b0 : own_nonzero_q;
+  assign own_seen_base    = s1_first_q ? 1'b0 : own_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      any_nonzero_q <= '0;
-      seen_q        <= '0;
-      key_max_q     <= '{default: '0};
-      row_exp_max_q <= '{default: '0};
-      s2_last_q     <= 1'b0;
-      s2_entry_q    <= '0;
+      own_nonzero_q     <= 1'b0;
+      own_seen_q        <= 1'b0;
+      own_key_max_q     <= '0;
+      own_row_exp_max_q <= '0;
+      s2_last_q         <= 1'b0;
+      s2_entry_q        <= '0;
     end else begin
       s2_last_q <= s1_last_q;
       if (s1_valid_q) begin
         s2_entry_q    <= s1_entry_q;
-        any_nonzero_q <= any_nonzero_base;
-        seen_q        <= seen_base;
-        for (int block = 0; block < NUM_BLOCK; block++) begin
-          if (beat_block[block]) begin
-            seen_q[block] <= 1'b1;
-            if (!seen_base[block] || (s1_row_exp_q > row_exp_max_q[block])) begin
-              row_exp_max_q[block] <= s1_row_exp_q;
-            end
-            if (s1_or_q != '0) begin
-              any_nonzero_q[block] <= 1'b1;
-              if (!any_nonzero_base[block] || (beat_key > key_max_q[block])) begin
-                key_max_q[block] <= beat_key;
-              end
+        own_nonzero_q <= own_nonzero_base;
+        own_seen_q    <= own_seen_base;
+        if (beat_own) begin
+          own_seen_q <= 1'b1;
+          if (!own_seen_base || (s1_row_exp_q > own_row_exp_max_q)) begin
+            own_row_exp_max_q <= s1_row_exp_q;
+          end
+          if (s1_or_q != '0) begin
+            own_nonzero_q <= 1'b1;
+            if (!own_nonzero_base || (beat_key > own_key_max_q)) begin
+              own_key_max_q <= beat_key;
             end
           end
         end
@@ -158,34 +167,75 @@ module ivm_chan_ingest_exp
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: block exponents
+  // Stage 2: neighbor row shifts
+  // --------------------------------------------------------------------------
+
+  // Every beat of a row has the same row exponent, so the shift of a neighbor
+  // row depends only on the top bit of its OR and the row exponent cancels
+  logic        [MAG_W-1:0] row_or_q;
+  logic        [MAG_W-1:0] row_or;
+  logic        [MSB_W-1:0] row_msb;
+  null_shift_t             row_shift;
+
+  assign row_or = (s1_row_start_q ? '0 : row_or_q) | s1_or_q;
+
+  always_comb begin
+    row_msb = '0;
+    for (int bit_index = 0; bit_index < MAG_W; bit_index++) begin
+      if (row_or[bit_index]) begin
+        row_msb = MSB_W'(bit_index);
+      end
+    end
+  end
+
+  // An all-zero row keeps its row exponent, which is a shift of zero
+  assign row_shift = (row_or == '0) ? '0 : NULL_TARGET_MSB - null_shift_t'({1'b0, row_msb});
+
+  logic                     s2_null_valid_q;
+  logic        [NULL_W-1:0] s2_null_index_q;
+  null_shift_t              s2_null_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_or_q        <= '0;
+      s2_null_valid_q <= 1'b0;
+    end else begin
+      s2_null_valid_q <= s1_row_end_q && s1_neighbor_q;
+      if (s1_valid_q && s1_neighbor_q) begin
+        row_or_q <= row_or;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_row_end_q && s1_neighbor_q) begin
+      s2_null_index_q <= s1_null_index_q;
+      s2_null_shift_q <= row_shift;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: group exponent
   // --------------------------------------------------------------------------
 
   // An all-zero block takes its largest row exponent, an empty one zero
-  function automatic exp_t block_exp(logic nonzero, logic seen, exp_t key_max,
-                                     logic signed [ROW_EXP_W-1:0] row_exp_max, exp_t target);
-    if (nonzero) begin
-      return key_max - target;
+  always_comb begin
+    if (own_nonzero_q) begin
+      fin_exp_o = own_key_max_q - OWN_TARGET_MSB;
+    end else if (own_seen_q) begin
+      fin_exp_o = exp_t'(own_row_exp_max_q);
+    end else begin
+      fin_exp_o = '0;
     end
-    return seen ? exp_t'(row_exp_max) : '0;
-  endfunction
+  end
 
-  assign fin_valid_o = s2_last_q;
-  assign fin_entry_o = s2_entry_q;
-  assign fin_exp_o = block_exp(
-      any_nonzero_q[BLOCK_OWN],
-      seen_q[BLOCK_OWN],
-      key_max_q[BLOCK_OWN],
-      row_exp_max_q[BLOCK_OWN],
-      OWN_TARGET_MSB
-  );
-  assign fin_null_exp_o = block_exp(
-      any_nonzero_q[BLOCK_NULL],
-      seen_q[BLOCK_NULL],
-      key_max_q[BLOCK_NULL],
-      row_exp_max_q[BLOCK_NULL],
-      NULL_TARGET_MSB
-  );
+  assign fin_valid_o  = s2_last_q;
+  assign fin_entry_o  = s2_entry_q;
+
+  assign null_valid_o = s2_null_valid_q;
+  assign null_entry_o = s2_entry_q;
+  assign null_index_o = s2_null_index_q;
+  assign null_shift_o = s2_null_shift_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -197,12 +247,23 @@ module ivm_chan_ingest_exp
 
   assert property (@(posedge clk) disable iff (!rst_n) s1_first_q |-> s1_valid_q);
 
-  // Block exponents stay inside the row exponent range shifted by the targets
+  assert property (@(posedge clk) disable iff (!rst_n) s1_row_start_q |-> s1_valid_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) s1_row_end_q |-> s1_valid_q);
+
+  // A group opens with the first beat of a row and closes with the last one
+  assert property (@(posedge clk) disable iff (!rst_n) s1_first_q |-> s1_row_start_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) s1_last_q |-> s1_row_end_q);
+
+  // The group exponent stays inside the row exponent range shifted by the target
   assert property (@(posedge clk) disable iff (!rst_n)
                    fin_valid_o |-> (fin_exp_o >= exp_t'(-46)) && (fin_exp_o <= exp_t'(31)));
 
+  // A neighbor row shift moves its top bit from 14 down to 13 or from 0 up to 13
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fin_valid_o |-> (fin_null_exp_o >= exp_t'(-45)) && (fin_null_exp_o <= exp_t'(32)));
+                   null_valid_o |-> (null_shift_o >= null_shift_t'(-1))
+                   && (null_shift_o <= NULL_TARGET_MSB));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

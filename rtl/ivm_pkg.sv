@@ -62,6 +62,7 @@ package ivm_pkg;
   localparam int WEIGHT_IQ_W = 2 * WEIGHT_W;
   localparam int EXP_W = 8;
   localparam int ROW_EXP_W = 6;
+  localparam int NULL_SHIFT_W = 5;
   localparam int REG_TERM_W = 32;
   localparam int GAIN_W = 24;
   localparam int GAIN_SUM_W = 32;

@@ -74,15 +74,18 @@ def block_exponent(rows, target):
 
 def normalize(rows):
     """rows: {buffer row: (row_exp, [components])}. Returns (group_exp, rows out).
-    Neighbor rows (buffer rows below 8) form a block with its own exponent and
-    its largest magnitude one bit below that of the own rows."""
+    The own rows form one block. Each neighbor row (buffer rows below 8) is a
+    block of its own, with its largest magnitude one bit below that of the own
+    rows."""
     limited = {row: (exp, [max(v, -32767) for v in values])
                for row, (exp, values) in rows.items()}
     group_exp = block_exponent({r: v for r, v in limited.items() if r >= 8}, 14)
-    null_exp = block_exponent({r: v for r, v in limited.items() if r < 8}, 13)
     out = {}
     for row, (exp, values) in limited.items():
-        shift = exp - (null_exp if row < 8 else group_exp)
+        if row < 8:
+            shift = exp - block_exponent({row: (exp, values)}, 13)
+        else:
+            shift = exp - group_exp
         if shift >= 0:
             out[row] = [v << shift for v in values]
         else:
@@ -270,28 +273,35 @@ def one_row(bench, value):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def normalization_by_hand(dut):
-    """Three rows at different exponents, worked by hand, then an all-zero group."""
+    """Five rows at different exponents, worked by hand, then an all-zero group."""
     bench = await setup(dut)
-    exponents = {0: -3, 8: 2, 10: 0}
+    exponents = {0: -3, 2: -3, 5: 7, 8: 2, 10: 0}
     data = {row: zero_row(bench) for row in exponents}
     data[0][0][0] = 1000
     data[0][0][2] = 1004
     data[0][0][3] = -1004
     data[0][0][4] = -1005
+    data[2][0][0] = 1
+    data[2][0][1] = -1
+    data[5][0][0] = 32767
+    data[5][0][1] = -32768
+    data[5][0][2] = 3
     data[8][0][0] = 300
     data[8][0][3] = -301
     data[10][0][0] = -32768
     data[10][0][6] = 5
-    await bench.push_task(slot=3, group=5, own_mask=0b101, null_mask=0b1)
-    bench.send(bench.group_beats(3, 5, 0b1, 0b101, exponents, data))
-    await ClockCycles(dut.clk, 40)
+    await bench.push_task(slot=3, group=5, own_mask=0b101, null_mask=0b100101)
+    bench.send(bench.group_beats(3, 5, 0b100101, 0b101, exponents, data))
+    await ClockCycles(dut.clk, 80)
 
     assert len(bench.groups) == 1
     group = bench.groups[0]
     assert (group["slot"], group["group"], group["muted"]) == (3, 5, 0)
     # Largest own key is row 10: bit 14 of 32767 at exponent 0, so the group
-    # exponent is 0. The neighbor key is bit 9 at exponent -3, so the neighbor
-    # exponent is 6 - 13 = -7 and row 0 is shifted up by 4.
+    # exponent is 0. The key of neighbor row 0 is bit 9 at exponent -3, so its
+    # exponent is 6 - 13 = -7 and it is shifted up by 4. Neighbor row 2 has
+    # its top bit at 0 and is shifted up by 13, and neighbor row 5 has it at 14
+    # and is halved with rounding.
     assert group["group_exp"] == 0
     values = {(row, beat): components for _, row, beat, components in bench.reads}
     assert values[(10, 0)][0] == -32767
@@ -303,6 +313,8 @@ async def normalization_by_hand(dut):
     assert values[(0, 0)][3] == -16064
     assert values[(0, 0)][4] == -16080
     assert sum(abs(v) for v in values[(0, 0)][5:]) == 0
+    assert values[(2, 0)][:3] == [8192, -8192, 0]
+    assert values[(5, 0)][:4] == [16384, -16383, 2, 0]
     assert bench.errors == []
 
     # All zero: the group exponent is the largest row exponent
