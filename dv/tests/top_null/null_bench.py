@@ -272,9 +272,10 @@ def threshold_rows(rng, num_ant, nulls, margin=1.2, chain=False):
 
 def weak_rows(rng, num_ant, nulls):
     """One full-scale row equal on every lane, then rows of 0 and 1 on half of
-    the lanes, 87 to 90 dB below it in the same block. The component of a weak
-    row along the flat row is half a unit per lane, so its removal rounds to
-    nothing and the first pass leaves the two at 45 degrees."""
+    the lanes, 87 to 90 dB below it at the same row_exp. Scaled by one shift
+    shared with the flat row, a weak row would keep its 0 and 1, and its
+    component along the flat row, half a unit per lane, would round away in
+    the first pass."""
     rows = [(np.full(num_ant, NEIGHBOR_TOP, dtype=np.int64),
              np.full(num_ant, NEIGHBOR_TOP, dtype=np.int64))]
     for _ in range(nulls - 1):

@@ -451,10 +451,11 @@ async def basis_edges(dut):
 @cocotb.test()
 async def weak_neighbor_rows(dut):
     """One full-scale neighbor row equal on every lane and seven rows of 0
-    and 1 in the same block, 87 to 90 dB below it. The first pass cannot
-    remove the flat row from the weak ones, so only the second pass makes
-    the basis orthogonal. The basis bound, the nulls and, where the stacked
-    rows lie in the class, the accuracy are asserted."""
+    and 1 at the same row_exp, 87 to 90 dB below it. Each row is normalized
+    with its own shift, so the weak rows reach the basis at full scale and
+    the first pass removes the flat row from them. The basis bound, the
+    nulls and, where the stacked rows lie in the class, the accuracy are
+    asserted."""
     rng = np.random.default_rng(71)
     env = await nb.start_env(dut, seed=71, num_groups=2)
     tap = nb.WriteTap(dut)
@@ -495,18 +496,7 @@ CASES = ["null_depth", "empty_null_set", "collinear_neighbor", "rank_deficient_f
          "dependent_neighbors", "extreme_exponents", "line_of_sight", "pass_sweep",
          "basis_edges", "weak_neighbor_rows", "engine_rate"]
 
-# Neighbor rows of a few units in a full-scale block keep directions that the
-# first pass barely reduces, and the basis then strays from their span
-KNOWN_ISSUES = {
-    ("full", "weak_neighbor_rows"):
-        "weak neighbor rows beside a flat full-scale row give |Q^H Q - I| of 3.8e-4, above "
-        "the 2^-12 bound of the Numerics Specification, section 13.6, and a downlink "
-        "weight error of -19.6 dB against float64",
-    ("layout", "weak_neighbor_rows"):
-        "weak neighbor rows beside a flat full-scale row leave the basis off their span, "
-        "so the weights miss float64 by -5.9 dB and the uplink SINR by 2.0 dB "
-        "(Numerics Specification, section 12)",
-}
+KNOWN_ISSUES = {}
 
 
 def run_case(preset_name, case):

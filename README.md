@@ -56,8 +56,8 @@ each group's weight sets, with their exponents, gains and flags, to memory.
   starting a slot far from its own, and one take response for every
   descriptor, in order.
 - A 512-bit channel stream with group matching that mutes only lost groups,
-  block-exponent normalization of the own rows and, separately, of the
-  neighbor rows, and a four-group buffer.
+  block-exponent normalization of the own rows, a shift of its own for every
+  neighbor row, and a four-group buffer.
 - A weight engine on 64 complex MAC lanes: modified Gram-Schmidt with one
   re-orthogonalization pass and rank detection, projection with a guard and
   a row shift and with collapse flags, the Gram matrix, interleaved Cholesky
@@ -129,12 +129,13 @@ The figures below were measured by the tests and targets named. Those in
 | Weight throughput, same, empty nulling set | 1,112 cycles per group | | `dv/tests/engine/test_weight_engine.py` (`weight_engine_rate`) |
 | Last estimate to a complete slot, 8 nulls | 11,093 cycles | at most 184,320 | `dv/tests/top_null/test_top_null_rate.py` |
 | Weights-only build, 64 antennas, 16 layers, memory latency 50 to 200 cycles with random stalls | 2,079 cycles per group with 8 nulls, 1,111 without | at most 2,400 | `dv/tests/top_weights/test_weights_rate.py` |
-| Null depth, 1 to 8 nulls, Rayleigh and shaped to condition number 29 | -50.6 dB worst (layout preset -55.2 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`null_depth`) |
-| Null depth, neighbor rows 60 dB below to 36 dB above the own rows, group exponents 31 and -46 | -59.2 dB worst (layout preset -57.4 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`extreme_exponents`) |
-| Null depth, full-scale line-of-sight own rows with neighbors close to them | -56.7 dB worst, largest projected lane 73,729 of 131,072 (layout preset -36.2 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`line_of_sight`) |
-| Basis error, largest entry of Q^H Q - I | 8.7e-5, and 3.8e-4 with weak neighbor rows beside a flat full-scale row (known issue) | bound 2.4e-4 (Numerics Specification, section 13.6) | every `dv/tests/top_null` case |
+| Null depth, 1 to 8 nulls, Rayleigh and shaped to condition number 29 | -49.5 dB worst (layout preset -55.2 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`null_depth`) |
+| Null depth, neighbor rows 60 dB below to 36 dB above the own rows, group exponents 31 and -46 | -54.3 dB worst (layout preset -58.4 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`extreme_exponents`) |
+| Null depth, full-scale line-of-sight own rows with neighbors close to them | -51.8 dB worst, largest projected lane 73,729 of 131,072 (layout preset -36.2 dB) | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`line_of_sight`) |
+| Basis error, largest entry of Q^H Q - I | 1.3e-4 with weak neighbor rows beside a flat full-scale row, 8.7e-5 in every other case (layout preset 6.5e-5) | bound 2.4e-4 (Numerics Specification, section 13.6) | every `dv/tests/top_null` case |
 | Largest lane of a basis removal, spike neighbors removed from full-scale rows, 8 nulls | 100,499 (layout preset 53,803), no saturated operation | below 2^17 (Numerics Specification, section 13.1) | `dv/tests/top_null/test_top_null.py` (`basis_edges`) |
 | Null depth, full-scale neighbor rows 1.2 times above the rank threshold, in pairs and in a chain, 8 nulls | -50.8 dB worst (layout preset -56.8 dB), every direction kept | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`basis_edges`) |
+| Neighbor rows of 0 and 1, 87 to 90 dB below a flat full-scale neighbor row, 8 nulls | downlink weight error -51.0 dB, uplink SINR within 0.085 dB of float64, null depth -48.2 dB worst (layout preset -59.4 dB, 0.011 dB, -53.5 dB) | at most -40 dB, within 0.3 dB, at most -30 dB | `dv/tests/top_null/test_top_null.py` (`weak_neighbor_rows`) |
 | Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -42.4 dB worst without nulls, -43.9 dB with 8 nulls | at most -40 dB | `make accuracy` |
 | Uplink SINR against float64 at 20 dB SNR | 0.283 dB with 8 nulls and 0.281 dB without at condition number 29 with one weak direction, at most 0.207 dB elsewhere, 0.123 dB with layer power spreads up to 20 dB | within 0.3 dB | `make accuracy`, short seed set in `make test` |
 | Uplink SINR outside the stated class (condition numbers 20 and 29 with a 20 dB layer power spread) | 0.52 to 1.73 dB, downlink EVM down to -38.8 dB | reported, not asserted | `make accuracy` |
@@ -212,7 +213,6 @@ The items below are open. Each is listed with its reason.
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). A near-singular group without regularization saturates 4 operations (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Uplink SINR margin with one weak direction | 0.283 dB against 0.3 dB at condition number 29, because the rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
 | Uplink SINR outside the stated class | 0.52 to 1.73 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
-| Weak neighbor rows in a full-scale block | rows of 0 and 1, 87 to 90 dB below a flat full-scale row of the same block, are kept by the rank test, but their removal rounds to nothing in the first pass. The basis then reaches a Q^H Q - I of 3.8e-4 at the full preset, above the bound of 2.4e-4 (Numerics Specification, section 13.6), and at both presets strays from the span of the rows. The nulls stay below -46 dB, but the weights miss float64 by -19.6 dB at the full preset and by -5.9 dB with 2.0 dB of uplink SINR at the layout preset, although the stacked rows have a condition number below 23 (`test_top_null.py` case `weak_neighbor_rows`). The lane bound of section 13.1 holds on rows built to reach it (`basis_edges`) |
 | Column clock enable duty at the layout preset | 12.9% and 13.2%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.3%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
