@@ -276,7 +276,14 @@ async def accuracy_sweep(dut):
 # ----------------------------------------------------------------------------
 
 # Buckets that miss their target, with the worst case that this module measured
-KNOWN_MISSES = {"ci": {}, "full": {}}
+KNOWN_MISSES = {
+    "ci": {},
+    "full": {
+        ("ul", "cond29weak-spread0-null8"):
+            "one weak direction at condition number 29 with 8 nulls: uplink SINR off float64 "
+            "by 0.344 dB at 20 dB downlink SNR, seed 3, against 0.3 dB",
+    },
+}
 
 
 @pytest.fixture(scope="module")

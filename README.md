@@ -136,10 +136,10 @@ The figures below were measured by the tests and targets named. Those in
 | Largest lane of a basis removal, spike neighbors removed from full-scale rows, 8 nulls | 100,499 (layout preset 53,803), no saturated operation | below 2^17 (Numerics Specification, section 13.1) | `dv/tests/top_null/test_top_null.py` (`basis_edges`) |
 | Null depth, full-scale neighbor rows 1.2 times above the rank threshold, in pairs and in a chain, 8 nulls | -50.8 dB worst (layout preset -56.8 dB), every direction kept | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`basis_edges`) |
 | Neighbor rows of 0 and 1, 87 to 90 dB below a flat full-scale neighbor row, 8 nulls | downlink weight error -51.0 dB, uplink SINR within 0.085 dB of float64, null depth -48.2 dB worst (layout preset -59.4 dB, 0.011 dB, -53.5 dB) | at most -40 dB, within 0.3 dB, at most -30 dB | `dv/tests/top_null/test_top_null.py` (`weak_neighbor_rows`) |
-| Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -42.4 dB worst without nulls, -43.9 dB with 8 nulls | at most -40 dB | `make accuracy` |
-| Uplink SINR against float64 at 20 dB SNR | 0.283 dB with 8 nulls and 0.281 dB without at condition number 29 with one weak direction, at most 0.207 dB elsewhere, 0.123 dB with layer power spreads up to 20 dB | within 0.3 dB | `make accuracy`, short seed set in `make test` |
+| Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -42.4 dB worst without nulls, -44.3 dB with 8 nulls | at most -40 dB | `make accuracy` |
+| Uplink SINR against float64 at 20 dB SNR | 0.344 dB with 8 nulls (known issue) and 0.281 dB without at condition number 29 with one weak direction, at most 0.207 dB elsewhere, 0.134 dB with layer power spreads up to 20 dB | within 0.3 dB | `make accuracy`, short seed set in `make test` |
 | Uplink SINR outside the stated class (condition numbers 20 and 29 with a 20 dB layer power spread) | 0.52 to 1.73 dB, downlink EVM down to -38.8 dB | reported, not asserted | `make accuracy` |
-| Null depth in the accuracy sweep, 8 nulls | -42.0 dB worst | at most -30 dB | `make accuracy` |
+| Null depth in the accuracy sweep, 8 nulls | -40.6 dB worst | at most -30 dB | `make accuracy` |
 | Solve saturation channels (prescale, forward, backward) | accuracy targets met, no saturated solve operation, `CNT_SOLVE_SAT` reads 0 | at most -40 dB weight error | `dv/tests/engine/test_saturation_cases.py`, `dv/tests/top_null/test_top_solve.py` |
 | Uplink error by stage, condition number 29 with one weak direction | block normalization below 0.001 dB, factor 0.067 dB, substitutions 0.270 dB, 12-bit weights 0.281 dB | | `dv/tests/engine/test_error_terms.py` |
 | Full slot run: margin of the reused bank before its first symbol | 13,796 cycles, no late slot, every subcarrier once and in order (24 minutes) | complete before the first symbol | `make test-full-slot` |
@@ -211,7 +211,7 @@ The items below are open. Each is listed with its reason.
 | Full-size synthesis | `make synth` of the whole tops at the full preset has not finished (the hierarchical run passed 12 GB in an earlier attempt). At the full preset `ivm_apply_column`, `ivm_apply_dl_out` and `ivm_solve` were stopped in mapping, `ivm_chol` and `ivm_apply_ul_out` were not run, and `ivm_axi_master` was not rerun after its split. `make synth-ivm_apply_array PRESET=LAYOUT` was stopped after 90 minutes in mapping, so its best figure is still 11.35 ps from before the watchdog change |
 | Timing of this release's logic | the solve saturation flags and their 64-input OR, the prescale shifter, the guard and row shift of `ivm_proj`, the neighbor exponent path of the ingest and the lane sums of `ivm_weight_store` have not been synthesized. The figures of the synthesis table were also taken before the port delays moved to the latency-free output clock, which costs output paths 250 ps (the worst output path had at least 774 ps) |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). A near-singular group without regularization saturates 4 operations (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
-| Uplink SINR margin with one weak direction | 0.283 dB against 0.3 dB at condition number 29, because the rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
+| Uplink SINR with one weak direction | at condition number 29 with 8 nulls the uplink misses float64 by 0.344 dB against 0.3 dB at one of the 24 points (20 dB downlink SNR, seed 3), so the bucket `cond29weak-spread0-null8` of `make accuracy` is a strict xfail. The other 23 points stay within 0.24 dB. Without nulls the bucket reaches 0.281 dB, and there the rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
 | Uplink SINR outside the stated class | 0.52 to 1.73 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 12.9% and 13.2%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.3%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
