@@ -307,13 +307,35 @@ async def normalization_by_hand(dut):
     assert len(values) == len(exponents) * bench.beats_per_row
     assert bench.errors == []
 
+    # A lone -32768 sets the shift as 32767 does, and an all-zero neighbor row
+    # beside others stays zero
+    bench.reads.clear()
+    exponents = {1: 0, 3: 9, 4: -20, 8: 0}
+    data = {row: zero_row(bench) for row in exponents}
+    data[1][0][:2] = [-32768, 5]
+    data[4][0][:2] = [2, -3]
+    data[8][0][0] = 7
+    await bench.push_task(slot=3, group=6, own_mask=0b1, null_mask=0b11010)
+    bench.send(bench.group_beats(3, 6, 0b11010, 0b1, exponents, data))
+    await ClockCycles(dut.clk, 60)
+    assert [(g["group"], g["muted"], g["group_exp"]) for g in bench.groups[1:]] == [(6, 0, -12)]
+    values = {(row, beat): components for _, row, beat, components in bench.reads}
+    assert values[(1, 0)][:2] == [-16383, 3]
+    assert values[(4, 0)][:2] == [8192, -12288]
+    assert not any(any(values[(3, beat)]) for beat in range(bench.beats_per_row))
+    _, expected = normalize({row: (exponents[row], sum(data[row], [])) for row in exponents})
+    for (row, beat), components in values.items():
+        assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
+    assert len(values) == len(exponents) * bench.beats_per_row
+    del bench.groups[1:]
+
     # All zero: the group exponent is the largest row exponent
     bench.reads.clear()
-    await bench.push_task(slot=3, group=6, own_mask=0b11)
+    await bench.push_task(slot=3, group=7, own_mask=0b11)
     zeros = {8: zero_row(bench), 9: zero_row(bench)}
-    bench.send(bench.group_beats(3, 6, 0, 0b11, {8: -5, 9: 3}, zeros))
+    bench.send(bench.group_beats(3, 7, 0, 0b11, {8: -5, 9: 3}, zeros))
     await ClockCycles(dut.clk, 40)
-    assert [(g["group"], g["muted"], g["group_exp"]) for g in bench.groups[1:]] == [(6, 0, 3)]
+    assert [(g["group"], g["muted"], g["group_exp"]) for g in bench.groups[1:]] == [(7, 0, 3)]
     assert len(bench.reads) == 2 * bench.beats_per_row
     assert all(components == [0] * 32 for _, _, _, components in bench.reads)
 
