@@ -211,7 +211,7 @@ The items below are open. Each is listed with its reason.
 | Full-size synthesis | `make synth` of the whole tops at the full preset has not finished (the hierarchical run passed 12 GB in an earlier attempt). At the full preset `ivm_apply_column`, `ivm_apply_dl_out` and `ivm_solve` were stopped in mapping, `ivm_chol` and `ivm_apply_ul_out` were not run, and `ivm_axi_master` was not rerun after its split. `make synth-ivm_apply_array PRESET=LAYOUT` was stopped after 90 minutes in mapping, so its best figure is still 11.35 ps from before the watchdog change |
 | Timing of this release's logic | the solve saturation flags and their 64-input OR, the prescale shifter, the guard and row shift of `ivm_proj`, the neighbor exponent path of the ingest and the lane sums of `ivm_weight_store` have not been synthesized. The figures of the synthesis table were also taken before the port delays moved to the latency-free output clock, which costs output paths 250 ps (the worst output path had at least 774 ps) |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). A near-singular group without regularization saturates 4 operations (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
-| Uplink SINR with one weak direction | at condition number 29 with 8 nulls the uplink misses float64 by 0.344 dB against 0.3 dB at one of the 24 points (20 dB downlink SNR, seed 3), so the bucket `cond29weak-spread0-null8` of `make accuracy` is a strict xfail. The other 23 points stay within 0.24 dB. Without nulls the bucket reaches 0.281 dB, and there the rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
+| Uplink SINR with one weak direction | the 0.3 dB target lies in the tail of channels with one weak direction at condition number 29. With 8 nulls one of the 24 points of `make accuracy` (20 dB downlink SNR, seed 3) misses float64 by 0.344 dB, so the bucket `cond29weak-spread0-null8` is a strict xfail, and the other 23 points stay within 0.24 dB. A model-only run over 3,000 further seeds, which is not a make target, put about 0.5% of these groups above 0.3 dB (worst 0.331 dB) with each neighbor row normalized on its own, and the same share with one exponent shared by the neighbor rows, so the fixed seeds of the sweep happen to hold one such group. Without nulls the bucket reaches 0.281 dB, and the same run found 1 of 400 further groups at 0.304 dB. The rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
 | Uplink SINR outside the stated class | 0.52 to 1.73 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 12.9% and 13.2%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.3%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
