@@ -821,7 +821,8 @@ The bound was checked with the bit-exact steps of this section on Rayleigh
 groups of 1 to 8 neighbors and 1 to 16 layers, on neighbor rows that arrive
 at an RMS from 4096 down to 8 (and are normalized as in section 2), and on
 pairs of neighbors that differ by 1 to 10 percent. The largest entry seen
-was 8.7e-5.
+was 6.8e-5. Neighbor rows built to reach the bounds of this section, with
+weak rows beside a full-scale row, gave at most 1.3e-4.
 
 14. Projection
 ==============
