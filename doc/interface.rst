@@ -1602,7 +1602,8 @@ write responses and the read data return in issue order.
      - handshake
    * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
      - 512, 64, 1
-     - data, all strobes set, last beat of the burst
+     - data, all strobes set, last beat of the burst (``m_axi_wlast`` is low
+       while ``m_axi_wvalid`` is low)
    * - ``m_axi_wvalid``, ``m_axi_wready``
      - 1
      - handshake

@@ -219,7 +219,9 @@ module ivm_top_weights
       .side_rd_rsp_i   (side_rd_rsp)
   );
 
-  // Handshakes are also gated with the core reset, so none completes in reset
+  // Handshakes are also gated with the core reset, so none completes in reset.
+  // The write queue head is not reset, so its last flag is qualified by the
+  // valid to keep the port known from reset on.
   always_comb begin
     m_axi_awid       = axi_req.aw.id;
     m_axi_awaddr     = axi_req.aw.addr;
@@ -233,7 +235,7 @@ module ivm_top_weights
     m_axi_awvalid    = axi_req.aw_valid && core_rst_n;
     m_axi_wdata      = axi_req.w.data;
     m_axi_wstrb      = axi_req.w.strb;
-    m_axi_wlast      = axi_req.w.last;
+    m_axi_wlast      = axi_req.w.last && m_axi_wvalid;
     m_axi_wvalid     = axi_req.w_valid && core_rst_n;
     m_axi_bready     = axi_req.b_ready && core_rst_n;
     m_axi_arid       = axi_req.ar.id;
