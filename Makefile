@@ -175,3 +175,9 @@ clean:
 
 include syn/synth.mk
 include syn/pnr.mk
+
+# ----------------------------------------------------------------------------
+# Gate-level test and reset check of a synthesized top, outside CI
+# ----------------------------------------------------------------------------
+
+include syn/gls.mk

@@ -211,3 +211,71 @@ undecided proof, a failed bounded check and an unreached cover.
        ``cover_store``, ``cover_loader``
      - smtbmc with Yices
      - every cover reached
+
+5. Gate-Level Checks
+====================
+
+``make gls`` runs two checks on the netlist that the flow's synthesis step
+writes for the weights-only build at the layout preset
+(``make synth-ivm_top_weights PRESET=LAYOUT``). This netlist is taken before
+placement, so it has no clock tree, no repair buffers and no scan. The
+standard cells are simulated with the RVT behavioral models of the ASAP7 PDK
+at the typical corner, and the macros with the models in ``syn/asap7``. The
+PDK model of ``ICGx1_ASAP7_75t_R`` is used in place of the project model,
+because the netlist instantiates the cell itself. Timing in the cell models
+is ignored, so every cell has zero delay. The target fails when a tool, a
+cell model or the netlist is missing. It is run outside CI, because it needs
+the synthesized netlist.
+
+The two checks are listed below.
+
+.. list-table:: Gate-level checks
+   :header-rows: 1
+   :widths: 20 15 35 30
+
+   * - Check
+     - Simulator
+     - Stimulus
+     - Pass rule
+   * - Top-level test (``make gls-test``)
+     - Verilator, two-state, random initial values
+     - Case ``zero_noise`` of the records test of the weights-only build,
+       one slot of five groups in three descriptors, driven through the top
+       ports only
+     - Every word of every group record and the status record equal the
+       Python model, the error registers and ``irq`` are as expected, and
+       the ``m_axi`` checks of the testbench see no violation
+   * - Reset from unknown state (``make gls-reset``)
+     - Icarus Verilog, four-state, every flop, latch and RAM word starting
+       at X
+     - Both resets held low for 32 core cycles with both clocks running,
+       then released, with every input held at a known idle value
+     - Every control output in the table below is 0 or 1 in each of the
+       1,000 core cycles after the release, and the outputs that need a
+       request stay low
+
+The reset check samples the outputs below on every falling edge of ``clk``.
+The fixed fields of ``m_axi`` (ID, size, burst, lock, cache, protection and
+QoS) must also hold the values of the Interface Specification, section 8.1.
+Data and address outputs are only reported when they carry X.
+
+.. list-table:: Control outputs of the reset check
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Outputs
+     - Rule
+   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+       ``s_chan_tready``, ``m_axi_bready``, ``m_axi_rready``
+     - known
+   * - ``s_axil_bresp``, ``s_axil_rresp``, ``m_axi_wlast``
+     - known
+   * - ``s_axil_bvalid``, ``s_axil_rvalid``, ``irq``, ``m_axi_awvalid``,
+       ``m_axi_wvalid``, ``m_axi_arvalid``
+     - known and low
+
+Note that the concurrent assertions of the RTL are not in a netlist, so the
+top-level test on gates relies on the checks of its testbench alone. A
+two-state simulation cannot show an unknown value, which is why the reset
+check runs on a four-state simulator. Only ``ivm_top_weights`` has a
+gate-level testbench.

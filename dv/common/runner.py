@@ -61,18 +61,20 @@ def read_filelist(name):
 
 def run(toplevel, test_module, sources, preset="full", params=None,
         build_name=None, testcase=None, seed=12345, extra_args=(),
-        plusargs=(), waves=False, arm="rst_n"):
+        plusargs=(), waves=False, arm="rst_n", netlist=False):
     """Build toplevel once per build name and run one cocotb test module.
 
     Assertions stay off until the first clock edge that sees ``arm``, a reset
     input of the toplevel, released after an edge that saw it asserted, so
     that random initial state before the first reset is never checked.
-    ``arm=None`` leaves them on from time zero.
+    ``arm=None`` leaves them on from time zero. A gate netlist
+    (``netlist=True``) has no ``CFG`` parameter.
     """
     build_name = build_name or f"{toplevel}_{preset}"
     build_dir = BUILD / "sim" / build_name
     parameters = dict(params or {})
-    parameters.setdefault("CFG", cfg_literal(preset))
+    if not netlist:
+        parameters.setdefault("CFG", cfg_literal(preset))
     srcs = []
     for src in sources:
         if src.endswith(".f"):
