@@ -218,14 +218,20 @@ undecided proof, a failed bounded check and an unreached cover.
 ``make gls`` runs two checks on the netlist that the flow's synthesis step
 writes for the weights-only build at the layout preset
 (``make synth-ivm_top_weights PRESET=LAYOUT``). This netlist is taken before
-placement, so it has no clock tree, no repair buffers and no scan. The
-standard cells are simulated with the RVT behavioral models of the ASAP7 PDK
-at the typical corner, and the macros with the models in ``syn/asap7``. The
-PDK model of ``ICGx1_ASAP7_75t_R`` is used in place of the project model,
-because the netlist instantiates the cell itself. Timing in the cell models
-is ignored, so every cell has zero delay. The target fails when a tool, a
-cell model or the netlist is missing. It is run outside CI, because it needs
-the synthesized netlist.
+placement, so it has no clock tree, no repair buffers and no scan. The macros
+are simulated with the models in ``syn/asap7`` in both checks, and timing is
+ignored, so every cell has zero delay.
+
+The reset check simulates the standard cells with the RVT behavioral models
+of the ASAP7 PDK at the typical corner. Verilator needed more than 11 GB to
+elaborate these models at this size, so for the top-level test Yosys replaces
+every cell by the function of its typical-corner Liberty view and flattens
+the netlist. A cell without a function leaves an undriven net, which fails
+the Yosys check. Liberty gives no function for a clock gate, so
+``ICGx1_ASAP7_75t_R`` takes the project model in that netlist.
+
+The target fails when a tool, a cell model or the netlist is missing. It is
+run outside CI, because it needs the synthesized netlist.
 
 The two checks are listed below.
 
@@ -273,6 +279,14 @@ Data and address outputs are only reported when they carry X.
    * - ``s_axil_bvalid``, ``s_axil_rvalid``, ``irq``, ``m_axi_awvalid``,
        ``m_axi_wvalid``, ``m_axi_arvalid``
      - known and low
+
+The reset check fails at this release on ``m_axi_wlast``, which stays
+unknown in all 1,000 cycles (known issue). The bit is the ``last`` field of
+the head register of the write data queue (``ivm_fifo`` in
+``ivm_axi_master_pack``), which has no reset and is loaded only by the first
+write beat. AXI4 reads ``WLAST`` only while ``WVALID`` is high, so the bus is
+not affected, but the output breaks the rule of the check. The other control
+outputs and the fixed fields are known from the first cycle after release.
 
 Note that the concurrent assertions of the RTL are not in a netlist, so the
 top-level test on gates relies on the checks of its testbench alone. A

@@ -39,13 +39,12 @@ def test_gate():
     top = os.environ.get("IVM_GLS_TOP", "ivm_top_weights")
     preset = os.environ.get("IVM_GLS_PRESET", "layout").lower()
     assert top == "ivm_top_weights", f"no gate-level test for {top}"
-    sources = existing("IVM_GLS_NETLIST") + existing("IVM_GLS_CELLS") \
-        + existing("IVM_GLS_MACROS") + [str(HERE / f"{top}_ports.vlt")]
+    sources = existing("IVM_GLS_NETLIST") + existing("IVM_GLS_MACROS") \
+        + [str(HERE / f"{top}_ports.vlt")]
     os.environ["VWEIGHTS_PRESET"] = preset
 
-    # The PDK models carry specify blocks and UDPs that Verilator partly ignores
-    extra_args = ["--no-public-flat-rw", "--timescale-override", "1ps/1ps",
-                  "-Wno-SPECIFYIGN"]
+    # Only the top ports are made visible, to keep the netlist build small
+    extra_args = ["--no-public-flat-rw", "--timescale-override", "1ps/1ps"]
     results = runner.run(top, TEST_MODULE, sources, preset=preset,
                          build_name=f"gls_{top}_{preset}", testcase=TEST_CASE, seed=2,
                          extra_args=extra_args, arm=None, netlist=True)
