@@ -288,6 +288,19 @@ write beat. AXI4 reads ``WLAST`` only while ``WVALID`` is high, so the bus is
 not affected, but the output breaks the rule of the check. The other control
 outputs and the fixed fields are known from the first cycle after release.
 
+``make gls-test GLS_SIM=icarus`` runs the same test case on Icarus Verilog
+with the PDK models, starting from X. It is not part of ``make gls``, because
+it fails at this release by X pessimism of the gate netlist (known issue). In
+the first cycle after the core reset is released, 239 reset flops take X,
+among them bit 1 of the state of ``ivm_chan_ingest_match``. In that cycle the
+state is idle and no channel beat or task is valid, so the RTL keeps the idle
+state whatever the data, but the mapped next-state logic does not mask the
+unreset data of the beat and task queues and of the current group. The
+unknown value spreads from there, and ``m_axi_awvalid`` is X at 1,923.5 ns,
+after the first descriptor has been fetched. The top-level test therefore
+runs on two-state Verilator, where random initial values stand for the
+unknown power-up state of the unreset flops.
+
 Note that the concurrent assertions of the RTL are not in a netlist, so the
 top-level test on gates relies on the checks of its testbench alone. A
 two-state simulation cannot show an unknown value, which is why the reset

@@ -11,15 +11,16 @@ GLS_RESULTS := $(SYN_WORK)/results/asap7/$(GLS_TOP)/$(GLS_PRESET)
 GLS_NETLIST ?= $(firstword $(wildcard $(GLS_RESULTS)/1_2_yosys.v $(GLS_RESULTS)/1_synth.v))
 GLS_BUILD   := $(abspath $(or $(BUILD),build)/gls)
 GLS_JOBS    ?= 2
+GLS_SIM     ?= verilator
 
 # PDK cell models and the macro models of syn/asap7
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
 GLS_MACROS  := $(sort $(wildcard syn/asap7/fakeram7_*.sv syn/asap7/fakeregfile_*.sv))
 
-# Verilator ran out of memory on the PDK models at this size, so it gets the
-# netlist with every cell replaced by its Liberty function instead. Liberty
-# gives no function for a clock gate, so ICGx1 takes the project model.
+# Verilator needs more than 11 GB for the PDK models at this size, so it gets
+# the netlist with every cell replaced by its Liberty function instead.
+# Liberty gives no function for a clock gate, so ICGx1 takes the project model.
 GLS_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GLS_LIBS       = $(filter-out %_FAKE.lib,$(sort $(wildcard $(GLS_LIB_DIR)/asap7sc7p5t_*_RVT_TT_nldm_*)))
 GLS_CLOCK_GATE := syn/asap7/ICGx1_ASAP7_75t_R.sv
@@ -48,7 +49,7 @@ gls-inputs:
 	@echo "gls: $(GLS_NETLIST), $$(grep -c '_ASAP7_75t_R ' $(GLS_NETLIST)) cells"
 
 # ----------------------------------------------------------------------------
-# Top-level test on Verilator
+# Top-level test on Verilator, or on Icarus with GLS_SIM=icarus
 # ----------------------------------------------------------------------------
 
 # The macros stay black boxes and are simulated with their own models
@@ -64,8 +65,11 @@ $(GLS_FUNCTIONAL): $(GLS_NETLIST) | gls-inputs
 	  write_verilog -noattr $(GLS_FUNCTIONAL)" > /dev/null \
 	  || { tail -20 $(GLS_FUNCTIONAL:.v=.log); rm -f $(GLS_FUNCTIONAL); exit 1; }
 
-gls-test: gls-inputs $(GLS_FUNCTIONAL)
-	IVM_GLS_TOP=$(GLS_TOP) IVM_GLS_PRESET=$(GLS_PRESET) IVM_GLS_NETLIST=$(GLS_FUNCTIONAL) \
+GLS_TEST_NETLIST = $(if $(filter verilator,$(GLS_SIM)),$(GLS_FUNCTIONAL),$(GLS_NETLIST))
+
+gls-test: gls-inputs $(if $(filter verilator,$(GLS_SIM)),$(GLS_FUNCTIONAL))
+	IVM_GLS_SIM=$(GLS_SIM) IVM_GLS_TOP=$(GLS_TOP) IVM_GLS_PRESET=$(GLS_PRESET) \
+	  IVM_GLS_NETLIST=$(GLS_TEST_NETLIST) IVM_GLS_CELLS="$(GLS_CELLS)" \
 	  IVM_GLS_MACROS="$(GLS_MACROS)" IVM_BUILD_JOBS=$(GLS_JOBS) \
 	  $(PYTHON) -m pytest -q -ra -p no:cacheprovider dv/gls/test_gate.py
 
