@@ -55,7 +55,7 @@ gls-inputs:
 # The macros stay black boxes and are simulated with their own models
 $(GLS_FUNCTIONAL): $(GLS_NETLIST) | gls-inputs
 	@mkdir -p $(GLS_BUILD)
-	TMPDIR=/tmp $(YOSYS) -q -l $(GLS_FUNCTIONAL:.v=.log) -p " \
+	$(YOSYS) -q -l $(GLS_FUNCTIONAL:.v=.log) -p " \
 	  $(foreach lib,$(GLS_LIBS),read_liberty -ignore_miss_func $(lib);) \
 	  read_verilog -sv -overwrite $(GLS_CLOCK_GATE); proc; \
 	  read_verilog -sv -lib $(GLS_MACROS); \

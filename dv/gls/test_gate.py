@@ -51,9 +51,8 @@ def run_verilator(top, preset):
     sources = [str(HERE / f"{top}_ports.vlt")] + existing("IVM_GLS_NETLIST") \
         + existing("IVM_GLS_MACROS")
 
-    # The netlist turns into several hundred MB of C++, so only the top ports
-    # are made visible and every file is compiled on its own without
-    # optimization
+    # The netlist turns into over 200 MB of C++, so only the top ports are
+    # made visible and every file is compiled on its own without optimization
     os.environ["MAKEFLAGS"] = " ".join(
         [os.environ.get("MAKEFLAGS", ""), "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"])
     extra_args = ["--no-public-flat-rw", "--output-groups", "0", "--timescale-override",
