@@ -211,3 +211,98 @@ undecided proof, a failed bounded check and an unreached cover.
        ``cover_store``, ``cover_loader``
      - smtbmc with Yices
      - every cover reached
+
+5. Gate-Level Checks
+====================
+
+``make gls`` runs two checks on the netlist that the flow's synthesis step
+writes for the weights-only build at the layout preset
+(``make synth-ivm_top_weights PRESET=LAYOUT``). This netlist is taken before
+placement, so it has no clock tree, no repair buffers and no scan. The macros
+are simulated with the models in ``syn/asap7`` in both checks, and timing is
+ignored, so every cell has zero delay.
+
+The reset check simulates the standard cells with the RVT behavioral models
+of the ASAP7 PDK at the typical corner. Verilator needed more than 11 GB to
+elaborate these models at this size, so for the top-level test Yosys replaces
+every cell by the function of its typical-corner Liberty view and flattens
+the netlist. A cell without a function leaves an undriven net, which fails
+the Yosys check. Liberty gives no function for a clock gate, so
+``ICGx1_ASAP7_75t_R`` takes the project model in that netlist.
+
+The target fails when a tool, a cell model or the netlist is missing. It is
+run outside CI, because it needs the synthesized netlist.
+
+The two checks are listed below.
+
+.. list-table:: Gate-level checks
+   :header-rows: 1
+   :widths: 20 15 35 30
+
+   * - Check
+     - Simulator
+     - Stimulus
+     - Pass rule
+   * - Top-level test (``make gls-test``)
+     - Verilator, two-state, random initial values
+     - Case ``zero_noise`` of the records test of the weights-only build,
+       one slot of five groups in three descriptors, driven through the top
+       ports only
+     - Every word of every group record and the status record equal the
+       Python model, the error registers and ``irq`` are as expected, and
+       the ``m_axi`` checks of the testbench see no violation
+   * - Reset from unknown state (``make gls-reset``)
+     - Icarus Verilog, four-state, every flop, latch and RAM word starting
+       at X
+     - Both resets held low for 32 core cycles with both clocks running,
+       then released, with every input held at a known idle value
+     - Every control output in the table below is 0 or 1 in each of the
+       1,000 core cycles after the release, and the outputs that need a
+       request stay low
+
+The reset check samples the outputs below on every falling edge of ``clk``.
+The fixed fields of ``m_axi`` (ID, size, burst, lock, cache, protection and
+QoS) must also hold the values of the Interface Specification, section 8.1.
+Data and address outputs are only reported when they carry X.
+
+.. list-table:: Control outputs of the reset check
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Outputs
+     - Rule
+   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+       ``s_chan_tready``, ``m_axi_bready``, ``m_axi_rready``
+     - known
+   * - ``s_axil_bresp``, ``s_axil_rresp``, ``m_axi_wlast``
+     - known
+   * - ``s_axil_bvalid``, ``s_axil_rvalid``, ``irq``, ``m_axi_awvalid``,
+       ``m_axi_wvalid``, ``m_axi_arvalid``
+     - known and low
+
+The reset check fails at this release on ``m_axi_wlast``, which stays
+unknown in all 1,000 cycles (known issue). The bit is the ``last`` field of
+the head register of the write data queue (``ivm_fifo`` in
+``ivm_axi_master_pack``), which has no reset and is loaded only by the first
+write beat. AXI4 reads ``WLAST`` only while ``WVALID`` is high, so the bus is
+not affected, but the output breaks the rule of the check. The other control
+outputs and the fixed fields are known from the first cycle after release.
+
+``make gls-test GLS_SIM=icarus`` runs the same test case on Icarus Verilog
+with the PDK models, starting from X. It is not part of ``make gls``, because
+it fails at this release by X pessimism of the gate netlist (known issue). In
+the first cycle after the core reset is released, 239 reset flops take X,
+among them bit 1 of the state of ``ivm_chan_ingest_match``. In that cycle the
+state is idle and no channel beat or task is valid, so the RTL keeps the idle
+state whatever the data, but the mapped next-state logic does not mask the
+unreset data of the beat and task queues and of the current group. The
+unknown value spreads from there, and ``m_axi_awvalid`` is X at 1,923.5 ns,
+after the first descriptor has been fetched. The top-level test therefore
+runs on two-state Verilator, where random initial values stand for the
+unknown power-up state of the unreset flops.
+
+Note that the concurrent assertions of the RTL are not in a netlist, so the
+top-level test on gates relies on the checks of its testbench alone. A
+two-state simulation cannot show an unknown value, which is why the reset
+check runs on a four-state simulator. Only ``ivm_top_weights`` has a
+gate-level testbench.
