@@ -6,12 +6,18 @@
 
 The row's note names the module and the RTL files that it needs, as
 "equivalent TOP file ... [nomatch=net,...] [define=NAME] [param=NAME=VALUE]
-[blackbox=FILE] [seq=N]". A file named with a folder is read from that path
-of the repository, a file list (.f) stands for the files that it lists, and
-a model named by blackbox (a RAM macro, for example) is read as its ports
-only, the same black box on both sides. The nets named by nomatch are left
-out of the matching because the mutant changes them only where nothing reads
-them, and seq sets the time steps of equiv_simple. Gold is the unchanged RTL
+[blackbox=FILE] [seq=N] [twostate] [icells]". A file named with a folder is
+read from that path of the repository, a file list (.f) stands for the files
+that it lists, and a model named by blackbox (a RAM macro, for example) is
+read as its ports only, the same black box on both sides. The nets named by
+nomatch are left out of the matching because the mutant changes them only
+where nothing reads them. A range such as g_lane[{0..15}].u_lane.sum stands
+for one net per index. seq sets the time steps of equiv_simple. twostate
+drops the modelling of undefined values, so that a register without reset
+starts from an arbitrary 0 or 1 and not from x. icells lets
+equiv_struct merge the internal cells too, in forward sweeps only, where
+every merged pair already has paired inputs. A whole top needs it to finish
+in time. Gold is the unchanged RTL
 and gate the mutated copy, both at the layout preset and with the defines
 and parameters named. RAM wrappers are the same black box on both sides
 unless the mutant is in the wrapper itself, and async2sync models the
@@ -22,6 +28,7 @@ equiv_induct prove the pairs, and equiv_status must report none unproven.
 import csv
 import os
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -54,6 +61,16 @@ def port_stub(model, work):
     return str(stub)
 
 
+def expand(name):
+    """One net per index of a {first..last} range in the name."""
+    match = re.search(r"\{(\d+)\.\.(\d+)\}", name)
+    if not match:
+        return [name]
+    first, last = int(match.group(1)), int(match.group(2))
+    return [net for index in range(first, last + 1)
+            for net in expand(name[:match.start()] + str(index) + name[match.end():])]
+
+
 def read_side(files, top, name, defines=(), params=()):
     options = "".join(f" -D {define}" for define in defines)
     options += "".join(f" -G {param}" for param in params)
@@ -74,18 +91,21 @@ def prove(row, work):
     words = row["note"].split()
     top = words[1]
     options = ("nomatch=", "define=", "param=", "blackbox=", "seq=")
-    names = [word for word in words[2:] if not word.startswith(options)]
+    flags = ("twostate", "icells")
+    names = [word for word in words[2:] if not word.startswith(options) and word not in flags]
     names = [line.split("//")[0].strip() for name in names
              for line in ((ROOT / "rtl" / name).read_text().splitlines()
                           if name.endswith(".f") else [name])]
     names = [name for name in names if name and name != "ivm_pkg.sv"]
-    nomatch = [name for word in words[2:] if word.startswith("nomatch=")
-               for name in word.split("=", 1)[1].split(",")]
+    nomatch = [net for word in words[2:] if word.startswith("nomatch=")
+               for name in word.split("=", 1)[1].split(",") for net in expand(name)]
     defines = [word.split("=", 1)[1] for word in words[2:] if word.startswith("define=")]
     params = [word.split("=", 1)[1] for word in words[2:] if word.startswith("param=")]
     stubs = [word.split("=", 1)[1] for word in words[2:] if word.startswith("blackbox=")]
     steps = [word.split("=", 1)[1] for word in words[2:] if word.startswith("seq=")]
     seq = f" -seq {int(steps[0])}" if steps else ""
+    undef = "" if "twostate" in words[2:] else " -undef"
+    struct = " -icells -fwd" if "icells" in words[2:] else ""
     work = work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     mutated = pathlib.Path(row["file"]).name
@@ -123,9 +143,9 @@ def prove(row, work):
             "design -copy-from gate -as gate gate",
             f"equiv_make -blacklist {blacklist} gold gate equiv",
             "hierarchy -top equiv",
-            "equiv_struct",
-            f"equiv_simple -undef{seq}",
-            "equiv_induct -undef",
+            f"equiv_struct{struct}",
+            f"equiv_simple{undef}{seq}",
+            f"equiv_induct{undef}",
             "equiv_status -assert",
             ""]))
     try:
@@ -134,7 +154,9 @@ def prove(row, work):
     except subprocess.TimeoutExpired:
         return "proof time-out"
     log = (work / "proof.log").read_text() if (work / "proof.log").exists() else ""
-    proven = result.returncode == 0 and "Equivalence successfully proven" in log
+    # A port resized by hierarchy would drop bits from the comparison
+    proven = (result.returncode == 0 and "Equivalence successfully proven" in log
+              and "Resizing cell port" not in log)
     return "equivalent" if proven else "not proved"
 
 
