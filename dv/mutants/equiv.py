@@ -6,23 +6,23 @@
 
 The row's note names the module and the RTL files that it needs, as
 "equivalent TOP file ... [nomatch=net,...] [define=NAME] [param=NAME=VALUE]
-[blackbox=FILE] [seq=N] [twostate] [icells]". A file named with a folder is
-read from that path of the repository, a file list (.f) stands for the files
-that it lists, and a model named by blackbox (a RAM macro, for example) is
-read as its ports only, the same black box on both sides. The nets named by
-nomatch are left out of the matching because the mutant changes them only
-where nothing reads them. A range such as g_lane[{0..15}].u_lane.sum stands
-for one net per index. seq sets the time steps of equiv_simple. twostate
-drops the modelling of undefined values, so that a register without reset
-starts from an arbitrary 0 or 1 and not from x. icells lets
-equiv_struct merge the internal cells too, in forward sweeps only, where
-every merged pair already has paired inputs. A whole top needs it to finish
-in time. Gold is the unchanged RTL
-and gate the mutated copy, both at the layout preset and with the defines
-and parameters named. RAM wrappers are the same black box on both sides
-unless the mutant is in the wrapper itself, and async2sync models the
-asynchronous resets. equiv_make pairs the nets by name, equiv_simple and
-equiv_induct prove the pairs, and equiv_status must report none unproven.
+[blackbox=FILE] [cut=MODULE] [seq=N] [twostate] [short]". A file named with
+a folder is read from that path of the repository, a file list (.f) stands
+for the files that it lists, and a model named by blackbox (a RAM macro, for
+example) is read as its ports only, the same black box on both sides. A unit
+named by cut is read as a black box with the ports of its one instance, on
+both sides. The nets named by nomatch are left out of the matching because
+the mutant changes them only where nothing reads them. A range such as
+g_lane[{0..15}].u_lane.sum stands for one net per index. seq sets the time
+steps of equiv_simple. twostate drops the modelling of undefined values, so
+that a register without reset starts from an arbitrary 0 or 1 and not from
+x. short stops the input cones of equiv_simple at nodes that gold and gate
+share. Gold is the unchanged RTL and gate the mutated copy, both at the
+layout preset and with the defines and parameters named. RAM wrappers are
+the same black box on both sides unless the mutant is in the wrapper itself,
+and async2sync models the asynchronous resets. equiv_make pairs the nets by
+name, equiv_simple and equiv_induct prove the pairs, and equiv_status must
+report none unproven.
 """
 
 import csv
@@ -71,9 +71,10 @@ def expand(name):
             for net in expand(name[:match.start()] + str(index) + name[match.end():])]
 
 
-def read_side(files, top, name, defines=(), params=()):
+def read_side(files, top, name, defines=(), params=(), cuts=()):
     options = "".join(f" -D {define}" for define in defines)
     options += "".join(f" -G {param}" for param in params)
+    options += "".join(f" --blackboxed-module {unit}" for unit in cuts)
     return [
         f"read_slang -D SYNTHESIS{options} {' '.join(files)} --top {top} -G CFG={CFG}",
         f"hierarchy -top {top}",
@@ -90,8 +91,8 @@ def read_side(files, top, name, defines=(), params=()):
 def prove(row, work):
     words = row["note"].split()
     top = words[1]
-    options = ("nomatch=", "define=", "param=", "blackbox=", "seq=")
-    flags = ("twostate", "icells")
+    options = ("nomatch=", "define=", "param=", "blackbox=", "cut=", "seq=")
+    flags = ("twostate", "short")
     names = [word for word in words[2:] if not word.startswith(options) and word not in flags]
     names = [line.split("//")[0].strip() for name in names
              for line in ((ROOT / "rtl" / name).read_text().splitlines()
@@ -102,10 +103,11 @@ def prove(row, work):
     defines = [word.split("=", 1)[1] for word in words[2:] if word.startswith("define=")]
     params = [word.split("=", 1)[1] for word in words[2:] if word.startswith("param=")]
     stubs = [word.split("=", 1)[1] for word in words[2:] if word.startswith("blackbox=")]
+    cuts = [word.split("=", 1)[1] for word in words[2:] if word.startswith("cut=")]
     steps = [word.split("=", 1)[1] for word in words[2:] if word.startswith("seq=")]
     seq = f" -seq {int(steps[0])}" if steps else ""
     undef = "" if "twostate" in words[2:] else " -undef"
-    struct = " -icells -fwd" if "icells" in words[2:] else ""
+    short = " -short" if "short" in words[2:] else ""
     work = work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     mutated = pathlib.Path(row["file"]).name
@@ -137,14 +139,14 @@ def prove(row, work):
     blacklist.write_text("".join(f"{name}\n" for name in nomatch))
     script = work / "proof.ys"
     script.write_text("\n".join(
-        read_side(gold, top, "gold", defines, params)
-        + read_side(gate, top, "gate", defines, params) + [
+        read_side(gold, top, "gold", defines, params, cuts)
+        + read_side(gate, top, "gate", defines, params, cuts) + [
             "design -copy-from gold -as gold gold",
             "design -copy-from gate -as gate gate",
             f"equiv_make -blacklist {blacklist} gold gate equiv",
             "hierarchy -top equiv",
-            f"equiv_struct{struct}",
-            f"equiv_simple{undef}{seq}",
+            "equiv_struct",
+            f"equiv_simple{undef}{short}{seq}",
             f"equiv_induct{undef}",
             "equiv_status -assert",
             ""]))
