@@ -10,19 +10,19 @@ The row's note names the module and the RTL files that it needs, as
 a folder is read from that path of the repository, a file list (.f) stands
 for the files that it lists, and a model named by blackbox (a RAM macro, for
 example) is read as its ports only, the same black box on both sides. A unit
-named by cut is read as a black box with the ports of its one instance, on
-both sides. The nets named by nomatch are left out of the matching because
-the mutant changes them only where nothing reads them. A range such as
-g_lane[{0..15}].u_lane.sum stands for one net per index. seq sets the time
-steps of equiv_simple. twostate drops the modelling of undefined values, so
-that a register without reset starts from an arbitrary 0 or 1 and not from
-x. short stops the input cones of equiv_simple at nodes that gold and gate
-share. Gold is the unchanged RTL and gate the mutated copy, both at the
-layout preset and with the defines and parameters named. RAM wrappers are
-the same black box on both sides unless the mutant is in the wrapper itself,
-and async2sync models the asynchronous resets. equiv_make pairs the nets by
-name, equiv_simple and equiv_induct prove the pairs, and equiv_status must
-report none unproven.
+named by cut is read as a black box on both sides, and all its instances
+must have the same port widths. The nets named by nomatch are left out of
+the matching because the mutant changes them only where nothing reads them.
+A range such as g_lane[{0..15}].u_lane.sum stands for one net per index. seq
+sets the time steps of equiv_simple. twostate drops the modelling of
+undefined values, so that a register without reset starts from an arbitrary
+0 or 1 and not from x. short stops the input cones of equiv_simple at nodes
+that gold and gate share. Gold is the unchanged RTL and gate the mutated
+copy, both at the layout preset and with the defines and parameters named.
+RAM wrappers are the same black box on both sides unless the mutant is in
+the wrapper itself, and async2sync models the asynchronous resets.
+equiv_make pairs the nets by name, equiv_simple and equiv_induct prove the
+pairs, and equiv_status must report none unproven.
 """
 
 import csv
