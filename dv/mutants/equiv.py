@@ -6,22 +6,29 @@
 
 The row's note names the module and the RTL files that it needs, as
 "equivalent TOP file ... [nomatch=net,...] [define=NAME] [param=NAME=VALUE]
-[blackbox=FILE] [seq=N]". A file named with a folder is read from that path
-of the repository, a file list (.f) stands for the files that it lists, and
-a model named by blackbox (a RAM macro, for example) is read as its ports
-only, the same black box on both sides. The nets named by nomatch are left
-out of the matching because the mutant changes them only where nothing reads
-them, and seq sets the time steps of equiv_simple. Gold is the unchanged RTL
-and gate the mutated copy, both at the layout preset and with the defines
-and parameters named. RAM wrappers are the same black box on both sides
-unless the mutant is in the wrapper itself, and async2sync models the
-asynchronous resets. equiv_make pairs the nets by name, equiv_simple and
-equiv_induct prove the pairs, and equiv_status must report none unproven.
+[blackbox=FILE] [cut=MODULE] [seq=N] [twostate] [short]". A file named with
+a folder is read from that path of the repository, a file list (.f) stands
+for the files that it lists, and a model named by blackbox (a RAM macro, for
+example) is read as its ports only, the same black box on both sides. A unit
+named by cut is read as a black box on both sides, and all its instances
+must have the same port widths. The nets named by nomatch are left out of
+the matching because the mutant changes them only where nothing reads them.
+A range such as g_lane[{0..15}].u_lane.sum stands for one net per index. seq
+sets the time steps of equiv_simple. twostate drops the modelling of
+undefined values, so that a register without reset starts from an arbitrary
+0 or 1 and not from x. short stops the input cones of equiv_simple at nodes
+that gold and gate share. Gold is the unchanged RTL and gate the mutated
+copy, both at the layout preset and with the defines and parameters named.
+RAM wrappers are the same black box on both sides unless the mutant is in
+the wrapper itself, and async2sync models the asynchronous resets.
+equiv_make pairs the nets by name, equiv_simple and equiv_induct prove the
+pairs, and equiv_status must report none unproven.
 """
 
 import csv
 import os
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -54,9 +61,20 @@ def port_stub(model, work):
     return str(stub)
 
 
-def read_side(files, top, name, defines=(), params=()):
+def expand(name):
+    """One net per index of a {first..last} range in the name."""
+    match = re.search(r"\{(\d+)\.\.(\d+)\}", name)
+    if not match:
+        return [name]
+    first, last = int(match.group(1)), int(match.group(2))
+    return [net for index in range(first, last + 1)
+            for net in expand(name[:match.start()] + str(index) + name[match.end():])]
+
+
+def read_side(files, top, name, defines=(), params=(), cuts=()):
     options = "".join(f" -D {define}" for define in defines)
     options += "".join(f" -G {param}" for param in params)
+    options += "".join(f" --blackboxed-module {unit}" for unit in cuts)
     return [
         f"read_slang -D SYNTHESIS{options} {' '.join(files)} --top {top} -G CFG={CFG}",
         f"hierarchy -top {top}",
@@ -73,19 +91,23 @@ def read_side(files, top, name, defines=(), params=()):
 def prove(row, work):
     words = row["note"].split()
     top = words[1]
-    options = ("nomatch=", "define=", "param=", "blackbox=", "seq=")
-    names = [word for word in words[2:] if not word.startswith(options)]
+    options = ("nomatch=", "define=", "param=", "blackbox=", "cut=", "seq=")
+    flags = ("twostate", "short")
+    names = [word for word in words[2:] if not word.startswith(options) and word not in flags]
     names = [line.split("//")[0].strip() for name in names
              for line in ((ROOT / "rtl" / name).read_text().splitlines()
                           if name.endswith(".f") else [name])]
     names = [name for name in names if name and name != "ivm_pkg.sv"]
-    nomatch = [name for word in words[2:] if word.startswith("nomatch=")
-               for name in word.split("=", 1)[1].split(",")]
+    nomatch = [net for word in words[2:] if word.startswith("nomatch=")
+               for name in word.split("=", 1)[1].split(",") for net in expand(name)]
     defines = [word.split("=", 1)[1] for word in words[2:] if word.startswith("define=")]
     params = [word.split("=", 1)[1] for word in words[2:] if word.startswith("param=")]
     stubs = [word.split("=", 1)[1] for word in words[2:] if word.startswith("blackbox=")]
+    cuts = [word.split("=", 1)[1] for word in words[2:] if word.startswith("cut=")]
     steps = [word.split("=", 1)[1] for word in words[2:] if word.startswith("seq=")]
     seq = f" -seq {int(steps[0])}" if steps else ""
+    undef = "" if "twostate" in words[2:] else " -undef"
+    short = " -short" if "short" in words[2:] else ""
     work = work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     mutated = pathlib.Path(row["file"]).name
@@ -117,15 +139,15 @@ def prove(row, work):
     blacklist.write_text("".join(f"{name}\n" for name in nomatch))
     script = work / "proof.ys"
     script.write_text("\n".join(
-        read_side(gold, top, "gold", defines, params)
-        + read_side(gate, top, "gate", defines, params) + [
+        read_side(gold, top, "gold", defines, params, cuts)
+        + read_side(gate, top, "gate", defines, params, cuts) + [
             "design -copy-from gold -as gold gold",
             "design -copy-from gate -as gate gate",
             f"equiv_make -blacklist {blacklist} gold gate equiv",
             "hierarchy -top equiv",
             "equiv_struct",
-            f"equiv_simple -undef{seq}",
-            "equiv_induct -undef",
+            f"equiv_simple{undef}{short}{seq}",
+            f"equiv_induct{undef}",
             "equiv_status -assert",
             ""]))
     try:
@@ -134,7 +156,9 @@ def prove(row, work):
     except subprocess.TimeoutExpired:
         return "proof time-out"
     log = (work / "proof.log").read_text() if (work / "proof.log").exists() else ""
-    proven = result.returncode == 0 and "Equivalence successfully proven" in log
+    # A port resized by hierarchy would drop bits from the comparison
+    proven = (result.returncode == 0 and "Equivalence successfully proven" in log
+              and "Resizing cell port" not in log)
     return "equivalent" if proven else "not proved"
 
 
