@@ -1183,7 +1183,7 @@ band (3,264 subcarriers).
 * The symbol period is ``T = 184,320 / 14 = 13,166`` cycles.
 * The array time of one symbol is ``C = 3,264 ceil(K / 6) + O``. The symbol
   overhead ``O`` (result drain, bank request, side read and first-group load)
-  is 46, 70 and 86 cycles at 6, 12 and 16 layers, taken from the symbol
+  is 47, 71 and 87 cycles at 6, 12 and 16 layers, taken from the symbol
   periods of section 7.8.
 * While ``N`` symbols of downlink lead and uplink lag overlap, both streams
   deliver a symbol per ``T``. When ``2C > T`` the uplink falls behind by
@@ -1208,25 +1208,25 @@ plus uplink lag is given below.
      - ``W = 125,000``
      - ``W = 163,200``
    * - 1 to 6
-     - 3,310
+     - 3,311
      - 0
      - 4 symbols
      - 1 symbol
    * - 7 to 12
-     - 6,598
-     - 61 cycles
+     - 6,599
+     - 65 cycles
      - 4 symbols
      - 1 symbol
    * - 13 to 16
-     - 9,878
-     - 26,391 cycles
+     - 9,879
+     - 26,407 cycles
      - 1 symbol
      - none
 
 The block therefore tolerates a downlink lead plus uplink lag of 4 symbols in
 total up to 12 layers, and of 1 symbol at 13 to 16 layers. At 13 to 16 layers
 with one overlapping symbol, the ``s_ant`` source is held back by up to
-6,590 cycles of array time, about 2,200 subcarriers, and must buffer them
+6,592 cycles of array time, about 2,200 subcarriers, and must buffer them
 under backpressure. An engine at the required 2,400 cycles per group leaves
 room for 1 symbol up to 12 layers and none above.
 
@@ -1272,16 +1272,16 @@ the symbol overhead ``O`` of section 7.7.
      - Symbol period for 192 subcarriers
    * - 16
      - 3.0
-     - 662 cycles
+     - 663 cycles
    * - 12
      - 2.0
-     - 454 cycles
+     - 455 cycles
    * - 6
      - 1.0
-     - 238 cycles
+     - 239 cycles
    * - 4 (16 antennas, layout preset)
      - 2.0
-     - 409 cycles
+     - 410 cycles
 
 7.9 Status and power
 --------------------
@@ -1318,14 +1318,16 @@ engine follows the traffic. Gating changes no output bit. Software sees it
 only through the registers of this section.
 
 Column ``c`` reports activity on ``column_enable_o[c]`` of the array in every
-cycle in which a register of the column is written. These are the cycles of
-a shadow load of one of its layers, the weight copy at the start of a group
-in which it is active, a product, a combining addition or an uplink tree
-stage of a pass in which it is active, and the one cycle after a run of
-these in which its valid flags return to zero. The gate enable of column
-``c`` is this activity, or every cycle while ``PM_CTRL.FORCE_ON`` is set.
-Every register of column ``c`` (weights, products, sums, the adder tree and
-the valid flags) is clocked by the output of that gate and by nothing else.
+cycle in which a register of the column is written. These are the cycles in
+which a shadow load word of one of its layers, the weight copy at the start
+of a group in which it is active, or a pass in which it is active enters the
+input registers of the column, the cycles of the load, the copy, the product,
+the combining addition and the uplink tree stages that follow, and the one
+cycle after a run of these in which its valid flags return to zero. The gate
+enable of column ``c`` is this activity, or every cycle while
+``PM_CTRL.FORCE_ON`` is set. Every register of column ``c`` (input registers,
+weights, products, sums, the adder tree and the valid flags) is clocked by
+the output of that gate and by nothing else.
 
 A column that no layer of a group uses stays gated for the whole group. With
 ``K`` active layers in one pass, columns ``K`` to ``NUM_COLUMN - 1`` are
@@ -1498,18 +1500,18 @@ output beat.
      - Uplink alone
      - Both streams at once
    * - full preset, columns 0 to 3 (4 and 5 never enabled)
-     - 7.0%
-     - 7.4%
-     - 13.3%
+     - 7.3%
+     - 7.7%
+     - 13.6%
    * - layout preset, both columns (two passes)
-     - 12.9%
-     - 13.2%
-     - 25.0%
+     - 13.3%
+     - 13.5%
+     - 25.3%
 
 Against the products alone, the excess per scheduled group is the shadow
 load of the column's layers, the weight copy, the pipeline tail and the
-cycle that clears the valid flags (5 to 7 cycles in the downlink and 7 to
-10 in the uplink).
+cycle that clears the valid flags. The input registers of the column add one
+cycle to every load run and one to every pass run.
 
 8. Weights-Only Build
 =====================

@@ -44,6 +44,48 @@ module ivm_apply_column
 );
 
   // --------------------------------------------------------------------------
+  // Input registers
+  // --------------------------------------------------------------------------
+
+  // Every input is registered at the column edge, so each input port drives
+  // one flop and the enable OR. Otherwise the strobes reach the enable output
+  // through the buffer trees of their fanout of thousands of flops. The data
+  // registers have no load enable for the same reason and move only while
+  // the column clock runs.
+  logic                                  load_valid_q;
+  logic                                  swap_q;
+  logic                                  op_valid_q;
+  logic     [      PASS_W-1:0]           load_pass_q;
+  logic     [WS_QUARTER_W-1:0]           load_quarter_q;
+  logic     [   WS_WORD_W-1:0]           load_data_q;
+  ivm_dir_e                              op_dir_q;
+  logic     [      PASS_W-1:0]           op_pass_q;
+  logic     [        IQ_W-1:0]           op_layer_sample_q;
+  logic     [     NUM_ANT-1:0][IQ_W-1:0] op_ant_sample_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+      swap_q       <= 1'b0;
+      op_valid_q   <= 1'b0;
+    end else begin
+      load_valid_q <= load_valid;
+      swap_q       <= swap;
+      op_valid_q   <= op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_pass_q       <= load_pass;
+    load_quarter_q    <= load_quarter;
+    load_data_q       <= load_data;
+    op_dir_q          <= op_dir;
+    op_pass_q         <= op_pass;
+    op_layer_sample_q <= op_layer_sample;
+    op_ant_sample_q   <= op_ant_sample;
+  end
+
+  // --------------------------------------------------------------------------
   // Weights
   // --------------------------------------------------------------------------
 
@@ -55,12 +97,12 @@ module ivm_apply_column
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_ANT / WORD_ANT; q++) begin
       for (int j = 0; j < WORD_ANT; j++) begin
-        if (load_valid && (int'(load_quarter) == q)) begin
-          shadow_q[q*WORD_ANT+j][load_pass] <= load_data[j*WEIGHT_IQ_W+:WEIGHT_IQ_W];
+        if (load_valid_q && (int'(load_quarter_q) == q)) begin
+          shadow_q[q*WORD_ANT+j][load_pass_q] <= load_data_q[j*WEIGHT_IQ_W+:WEIGHT_IQ_W];
         end
       end
     end
-    if (swap) begin
+    if (swap_q) begin
       current_q <= shadow_q;
     end
   end
@@ -80,13 +122,13 @@ module ivm_apply_column
     if (!rst_n) begin
       prod_valid_q <= 1'b0;
     end else begin
-      prod_valid_q <= op_valid;
+      prod_valid_q <= op_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (op_valid) begin
-      prod_dir_q <= op_dir;
+    if (op_valid_q) begin
+      prod_dir_q <= op_dir_q;
     end
   end
 
@@ -100,15 +142,15 @@ module ivm_apply_column
     for (int a = 0; a < NUM_ANT; a++) begin
       mac_weight[a] = '0;
       mac_sample[a] = '0;
-      if (op_valid) begin
-        mac_weight[a] = current_q[a][op_pass];
-        mac_sample[a] = (op_dir == DIR_UL) ? op_ant_sample[a] : op_layer_sample;
+      if (op_valid_q) begin
+        mac_weight[a] = current_q[a][op_pass_q];
+        mac_sample[a] = (op_dir_q == DIR_UL) ? op_ant_sample_q[a] : op_layer_sample_q;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (op_valid) begin
+    if (op_valid_q) begin
       for (int a = 0; a < NUM_ANT; a++) begin
         logic        [WEIGHT_IQ_W-1:0] weight;
         logic        [       IQ_W-1:0] sample;
@@ -199,8 +241,8 @@ module ivm_apply_column
 
   // Every register of the column runs on a clock gated by this enable, so it
   // also covers the cycle that clears each valid flag after a run.
-  assign enable = load_valid || swap || op_valid || prod_valid_q || cp_valid_q || tree_active
-                  || sum_valid;
+  assign enable = load_valid || swap || op_valid || load_valid_q || swap_q || op_valid_q
+                  || prod_valid_q || cp_valid_q || tree_active || sum_valid;
 
   // --------------------------------------------------------------------------
   // Assertions

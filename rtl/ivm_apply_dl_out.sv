@@ -29,7 +29,7 @@ module ivm_apply_dl_out
     input logic [LAYER_USER_W-1:0] pass_user,
     input logic                    pass_symbol_last,
 
-    // Complex products of every column, three cycles after issue
+    // Complex products of every column, four cycles after issue
     input logic [NUM_COL-1:0][NUM_ANT-1:0][CP_W-1:0] cp_re,
     input logic [NUM_COL-1:0][NUM_ANT-1:0][CP_W-1:0] cp_im,
 
@@ -60,7 +60,7 @@ module ivm_apply_dl_out
   localparam int ROW_W = CP_W + ((NUM_COL > 1) ? $clog2(NUM_COL) : 1);
   localparam int ACC_W = CP_W + $clog2(CFG.NUM_LAYER);
   localparam int TREE_LAT = (((NUM_COL > 1) ? $clog2(NUM_COL) : 1) + 1) / 2;
-  localparam int PRE_LAT = 2;
+  localparam int PRE_LAT = 3;
   localparam int SCALE_LAT = 2;
   localparam int LEVEL_W = $clog2(DEPTH + 1);
   localparam int FLIGHT_W = $clog2(DEPTH + 1) + 1;

@@ -64,7 +64,7 @@ module ivm_apply_ul_out
 
   localparam int TREE_LAT = ($clog2(NUM_ANT) + 1) / 2;
   localparam int SCALE_LAT = 2;
-  localparam int AT_SUM = 1 + TREE_LAT;
+  localparam int AT_SUM = 2 + TREE_LAT;
   localparam int AT_PUSH = AT_SUM + SCALE_LAT;
   localparam int LEVEL_W = $clog2(DEPTH + 1);
   localparam int FLIGHT_W = $clog2(DEPTH + 1) + 1;

@@ -54,7 +54,7 @@ REPORT = pathlib.Path(os.environ.get("IVM_APPLY_UNIT_REPORT",
 # the symbol period of 192 subcarriers, with the sequencer answering 2 cycles
 # after each request
 RATE_TARGET   = {16: 3.0, 12: 2.0, 6: 1.0, 4: 2.0}
-PERIOD_TARGET = {16: 662, 12: 454, 6: 238, 4: 409}
+PERIOD_TARGET = {16: 663, 12: 455, 6: 239, 4: 410}
 RATE_SLACK    = 0.01
 
 # Cycles allowed for switching the array between streams at a group boundary
