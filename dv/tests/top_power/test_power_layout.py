@@ -17,7 +17,7 @@ def test_top_power_layout_counters():
 
 
 @pytest.mark.xfail(strict=True, reason="the layout preset has two columns, so 4 layers take two "
-                   "passes: column gate enable duty 12.9% downlink, 13.2% uplink and 13.2% "
+                   "passes: column gate enable duty 13.3% downlink, 13.5% uplink and 13.6% "
                    "in TDD operation, above the 12% requirement (Interface Specification, "
                    "section 7.10.4)")
 def test_top_power_layout_duty():
