@@ -556,7 +556,9 @@ is listed among the known issues of the README.
        only enable is the gate would copy a half-loaded shadow copy.
      - low
      - The text is to state that every column register holds its value when
-       clocked outside its activity.
+       clocked outside its activity. The input registers of a column are the
+       exception. They follow their ports in every clocked cycle and are read
+       only under their registered valid flags.
      - ``test_top_power.py`` case ``force_on_traffic``: ``FORCE_ON`` set
        and cleared in mid-traffic, outputs bit-identical to the model.
    * - 11
