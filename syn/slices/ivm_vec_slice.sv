@@ -7,7 +7,9 @@
 // power trees, one lane, and one quarter of the row file (both read copies).
 // The products and powers of the other 63 lanes come from flops loaded from
 // ports, in place of the output registers of those lanes, and their row file
-// write data enters on ports.
+// write data enters on ports. Their read data leaves on ports, because Yosys
+// removes a macro whose outputs are unused, which would drop the other eight
+// macros of each copy and the address and enable load they put on the ports.
 module ivm_vec_slice
   import ivm_pkg::*;
 #(
@@ -28,6 +30,8 @@ module ivm_vec_slice
     input  logic                                  write_i,
     input  logic [VEC_ROW_W-1:0]                  row_w_i,
     input  logic [VEC_LANE_Q-1:1][ELEM_IQ_W-1:0]  other_write_i,
+    output logic [VEC_LANE_Q-1:1][ELEM_IQ_W-1:0]  other_a_o,
+    output logic [VEC_LANE_Q-1:1][ELEM_IQ_W-1:0]  other_b_o,
 
     // Lane controls
     input  logic                          mac_i,
@@ -46,6 +50,7 @@ module ivm_vec_slice
     input  logic                          out_update_i,
     input  logic                          out_scale_i,
     output logic        [  ELEM_IQ_W-1:0] value_o,
+    output logic                          sat_o,
 
     // Other lanes
     input  logic [LANES-1:1][     PROD_W-1:0] other_prod_re_i,
@@ -67,6 +72,8 @@ module ivm_vec_slice
   logic [ ELEM_IQ_W-1:0]                lane_write;
 
   assign slice_write = {other_write_i, lane_write};
+  assign other_a_o   = slice_a[VEC_LANE_Q-1:1];
+  assign other_b_o   = slice_b[VEC_LANE_Q-1:1];
 
   ivm_ram_1r1w #(
       .WIDTH(SLICE_W),
@@ -125,7 +132,8 @@ module ivm_vec_slice
       .prod_im_o        (prod_im[0]),
       .power_o          (power[0]),
       .value_o          (value_o),
-      .write_o          (lane_write)
+      .write_o          (lane_write),
+      .sat_o            (sat_o)
   );
 
   // Output registers of the other lanes
