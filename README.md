@@ -145,8 +145,8 @@ The figures below were measured by the tests and targets named. Those in
 | Full slot run: margin of the reused bank before its first symbol | 13,796 cycles, no late slot, every subcarrier once and in order (24 minutes) | complete before the first symbol | `make test-full-slot` |
 | Apply array, cycles per subcarrier at 16, 12, 6 layers | 3, 2, 1 | 3 at 16 layers | `dv/tests/apply/test_apply.py` |
 | SINR estimate, two descriptors with different `own_mask` in one slot, 20 dB | reported code within 0.21 dB of float64, sums within 0.05 dB, shared lane `0x80` | | `dv/tests/top_apply/test_top_apply.py` (`sinr_two_descriptors`) |
-| Column clock enable duty, 4 layers, quarter of groups, full preset | 7.0% downlink, 7.4% uplink, 7.3% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
-| Column clock enable duty, same load, layout preset | 12.9% downlink, 13.2% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
+| Column clock enable duty, 4 layers, quarter of groups, full preset | 7.3% downlink, 7.7% uplink, 7.6% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
+| Column clock enable duty, same load, layout preset | 13.3% downlink, 13.5% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
 | Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 81 s wall at a light load (478 s at a load average near 30) | | `make formal` |
 | Line coverage | every RTL file at least 90% of its counted lines, 96.8% of 4,913 lines hit before exclusions | at least 90% per file | `make coverage` |
@@ -163,35 +163,49 @@ normalized as the ingest does: channels shaped to condition numbers of about
 seed set of it runs in `make test`. The null-depth tests also assert the
 accuracy targets on their own groups.
 
-Synthesis at the slow corner (2,713 ps) was run unit by unit with
-`make synth-<unit> PRESET=FULL`, before the solve, projection, ingest and AXI4
-master changes of this release and with the port delays on the earlier
-virtual clock. `ivm_vec_slice` (in `syn/slices`) stands for the vector engine:
-its 64-lane dot-product and power trees, one lane and both read copies of one
-row file quarter.
+Synthesis at the slow corner (2,713 ps), with the port delays of
+`syn/constraints.sdc`, was run unit by unit with `make synth-<unit>
+PRESET=FULL` on the RTL of this release. Every unit meets timing, so the
+figure below is the worst setup slack of the unit. The two arrays are timed
+as their repeated slices. `ivm_apply_column` is one column of the apply array
+with its 64 antennas and its uplink tree, and `ivm_apply_dl_out` holds the
+downlink output trees over the 6 columns. `ivm_vec_slice` (in `syn/slices`)
+stands for the vector engine: its 64-lane dot-product and power trees, one
+lane and both read copies of one row file quarter.
 
-| Unit | Preset | Cells | Area (um^2) | Worst setup slack |
-|---|---|---|---|---|
-| `ivm_axil_cdc` | full | 792 | 146.2 | 1,711.9 ps |
-| `ivm_regs` | full | 11,759 | 1,768.1 | 1,319.6 ps |
-| `ivm_job_seq` | full | 23,168 | 3,184.7 | 1,062.8 ps |
-| `ivm_chan_ingest` (8 `fakeram7_256x256`) | full | 37,740 | 26,967.7 | 963.7 ps |
-| `ivm_power_mgr` | full | 3,123 | 413.1 | 516.3 ps |
-| `ivm_weight_store` (138 `fakeram7_256x256`) | full | 89,221 | 388,817.9 | 182.3 ps |
-| `ivm_orth` | full | 19,341 | 2,463.7 | 465.0 ps |
-| `ivm_proj` (1 `fakeregfile_128x64`) | full | 12,670 | 1,968.6 | 395.5 ps |
-| `ivm_gram` | full | 4,679 | 542.2 | 1,045.1 ps |
-| `ivm_load` | full | 16,064 | 2,306.9 | 1,519.6 ps |
-| `ivm_rsqrt` | full | 7,726 | 914.5 | 1,145.0 ps |
-| `ivm_apply_front` (9 `fakeregfile_128x64`) | full | 6,713 | 3,436.1 | 824.0 ps |
-| `ivm_apply_loader` | full | 7,667 | 957.5 | 920.4 ps |
-| `ivm_apply_issue` | full | 14,645 | 2,109.1 | 765.8 ps |
-| `ivm_apply_scale` | full | 2,809 | 316.8 | 1,332.9 ps |
-| `ivm_apply_sinr` | full | 8,087 | 806.8 | 825.8 ps |
-| `ivm_vec_slice` (vector engine slice) | full | 60,800 | 10,044.1 | 423.2 ps |
-| `ivm_axi_master` (before the write-out split) | full | 32,843 | not recorded | 767.6 ps |
-| `ivm_apply_array` (before the watchdog change) | layout | 388,780 | not recorded | 11.35 ps |
-| `ivm_weight_engine` (whole, 19 `fakeregfile_128x64`) | layout | 363,107 | 51,653 | 124.1 ps |
+| Unit | Preset | Macros | Cells | Area (um^2) | Worst setup slack |
+|---|---|---|---|---|---|
+| `ivm_axil_cdc` | full | | 792 | 146.2 | 1,539.1 ps |
+| `ivm_regs` | full | | 11,954 | 1,797.2 | 1,193.8 ps |
+| `ivm_job_seq` | full | | 23,218 | 3,233.2 | 812.4 ps |
+| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 39,869 | 27,494.9 | 1,002.3 ps |
+| `ivm_power_mgr` | full | | 3,203 | 422.8 | 531.9 ps |
+| `ivm_weight_store` | full | 138 `fakeram7_256x256` | 112,678 | 397,222.5 | 868.2 ps |
+| `ivm_load` | full | | 16,064 | 2,306.9 | 1,505.7 ps |
+| `ivm_orth` | full | | 19,485 | 2,484.0 | 569.6 ps |
+| `ivm_proj` | full | 1 `fakeregfile_128x64` | 13,825 | 2,142.6 | 404.9 ps |
+| `ivm_gram` | full | | 4,679 | 542.2 | 795.1 ps |
+| `ivm_chol` | full | 8 `fakeregfile_128x64` | 73,737 | 11,702.0 | 596.4 ps |
+| `ivm_solve` | full | 14 `fakeregfile_128x64` | 116,088 | 18,632.3 | 156.4 ps |
+| `ivm_rsqrt` | full | | 7,726 | 914.5 | 1,145.0 ps |
+| `ivm_vec_slice` (vector engine slice) | full | 18 `fakeregfile_128x64` | 60,978 | 14,569.4 | 176.1 ps |
+| `ivm_axi_master` | full | 12 `fakeregfile_128x64` | 38,095 | 8,752.9 | 610.8 ps |
+| `ivm_apply_front` | full | 9 `fakeregfile_128x64` | 6,713 | 3,487.5 | 574.0 ps |
+| `ivm_apply_loader` | full | | 5,831 | 758.2 | 634.0 ps |
+| `ivm_apply_issue` | full | | 14,321 | 2,047.6 | 478.0 ps |
+| `ivm_apply_column` (array slice) | full | | 424,925 | 53,815.7 | 459.4 ps |
+| `ivm_apply_dl_out` (array slice) | full | | 537,501 | 67,932.8 | 519.5 ps |
+| `ivm_apply_ul_out` | full | | 82,868 | 10,997.1 | 841.6 ps |
+| `ivm_apply_scale` | full | | 2,809 | 316.8 | 1,332.9 ps |
+| `ivm_apply_sinr` | full | | 4,232 | 468.6 | 819.8 ps |
+| `ivm_apply_array` (whole array) | layout | | 393,392 | 55,966.8 | 281.2 ps |
+
+The first run of `ivm_apply_column` failed by 604 ps on its enable output,
+because `op_valid` fanned out to every product register through a 35-deep
+buffer chain. Every column input is now registered at the column edge, which
+adds one cycle to the array latency and leaves the cycles per subcarrier
+unchanged. A symbol of 192 subcarriers now takes 663, 455 and 239 cycles at
+16, 12 and 6 layers (Interface Specification, section 7.8).
 
 `make pnr` laid out one piece to the end at the layout preset.
 
@@ -213,7 +227,7 @@ The items below are open. Each is listed with its reason.
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). A near-singular group without regularization saturates 4 operations (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Uplink SINR with one weak direction | the 0.3 dB target lies in the tail of channels with one weak direction at condition number 29. With 8 nulls one of the 24 points of `make accuracy` (20 dB downlink SNR, seed 3) misses float64 by 0.344 dB, so the bucket `cond29weak-spread0-null8` is a strict xfail, and the other 23 points stay within 0.24 dB. A model-only run over 3,000 further seeds, which is not a make target, put about 0.5% of these groups above 0.3 dB (worst 0.331 dB) with each neighbor row normalized on its own, and the same share with one exponent shared by the neighbor rows, so the fixed seeds of the sweep happen to hold one such group. Without nulls the bucket reaches 0.281 dB, and the same run found 1 of 400 further groups at 0.304 dB. The rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
 | Uplink SINR outside the stated class | 0.52 to 1.73 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
-| Column clock enable duty at the layout preset | 12.9% and 13.2%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.3%, which is measured and not checked, because the full-band rate is read as one stream at a time |
+| Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |
