@@ -57,31 +57,46 @@ module ivm_axi_master_fetch
 
   index_t cons_q;
   index_t cons_d;
+  index_t cons_step;
   line_t  line_q;
+  line_t  line_stay;
+  line_t  line_step;
   logic   beat_taken;
   logic   ring_ok;
 
   assign beat_taken = r_valid_i && r_ready_o;
   assign ring_ok = (axim_ctrl_i.ring_size != '0) && (axim_ctrl_i.ring_prod < axim_ctrl_i.ring_size);
+  assign cons_step = (cons_q + 1'b1 == axim_ctrl_i.ring_size) ? '0 : cons_q + 1'b1;
 
   always_comb begin
     cons_d = cons_q;
     if (axim_ctrl_i.ring_reset) begin
       cons_d = '0;
     end else if (beat_taken) begin
-      cons_d = (cons_q + 1'b1 == axim_ctrl_i.ring_size) ? '0 : cons_q + 1'b1;
+      cons_d = cons_step;
     end
   end
 
   // The entry address is formed one cycle ahead from the next index, so a
-  // base written after the size is still picked up
+  // base written after the size is still picked up. Both candidates are
+  // added before the read handshake, which only selects between them, to
+  // keep the port off the adder.
+  assign line_stay = axim_ctrl_i.ring_base + line_t'(cons_q);
+  assign line_step = axim_ctrl_i.ring_base + line_t'(cons_step);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cons_q <= '0;
       line_q <= '0;
     end else begin
       cons_q <= cons_d;
-      line_q <= axim_ctrl_i.ring_base + line_t'(cons_d);
+      if (axim_ctrl_i.ring_reset) begin
+        line_q <= axim_ctrl_i.ring_base;
+      end else if (beat_taken) begin
+        line_q <= line_step;
+      end else begin
+        line_q <= line_stay;
+      end
     end
   end
 
