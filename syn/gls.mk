@@ -29,7 +29,7 @@ GLS_FUNCTIONAL := $(GLS_BUILD)/$(GLS_TOP)_$(GLS_PRESET)_functional.v
 GLS_RESET_TB  := dv/gls/$(GLS_TOP)_reset_tb.sv
 GLS_RESET_LOG := $(GLS_BUILD)/$(GLS_TOP)_$(GLS_PRESET)_reset.log
 
-.PHONY: gls gls-inputs gls-test gls-reset
+.PHONY: gls gls-inputs gls-test-top gls-test gls-reset
 
 gls: gls-test gls-reset
 
@@ -67,7 +67,11 @@ $(GLS_FUNCTIONAL): $(GLS_NETLIST) | gls-inputs
 
 GLS_TEST_NETLIST = $(if $(filter verilator,$(GLS_SIM)),$(GLS_FUNCTIONAL),$(GLS_NETLIST))
 
-gls-test: gls-inputs $(if $(filter verilator,$(GLS_SIM)),$(GLS_FUNCTIONAL))
+gls-test-top:
+	@test "$(GLS_TOP)" = ivm_top_weights \
+	  || { echo "gls: no top-level test on gates for $(GLS_TOP), only the reset check"; exit 1; }
+
+gls-test: gls-test-top gls-inputs $(if $(filter verilator,$(GLS_SIM)),$(GLS_FUNCTIONAL))
 	IVM_GLS_SIM=$(GLS_SIM) IVM_GLS_TOP=$(GLS_TOP) IVM_GLS_PRESET=$(GLS_PRESET) \
 	  IVM_GLS_NETLIST=$(GLS_TEST_NETLIST) IVM_GLS_CELLS="$(GLS_CELLS)" \
 	  IVM_GLS_MACROS="$(GLS_MACROS)" IVM_BUILD_JOBS=$(GLS_JOBS) \
@@ -83,6 +87,8 @@ gls-reset: gls-inputs
 	  $(GLS_RESET_TB) $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) \
 	  > $(GLS_BUILD)/$(GLS_TOP)_$(GLS_PRESET)_iverilog.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GLS_BUILD)/$(GLS_TOP)_$(GLS_PRESET)_iverilog.log | tail -20; exit 1; }
+	@! grep "of module $(GLS_TOP) expects" $(GLS_BUILD)/$(GLS_TOP)_$(GLS_PRESET)_iverilog.log \
+	  || { echo "gls: port widths of $(GLS_RESET_TB) do not match the netlist"; exit 1; }
 	$(VVP) -n $(GLS_BUILD)/$(GLS_TOP)_reset.vvp > $(GLS_RESET_LOG) 2>&1; \
 	  status=$$?; grep "gls reset" $(GLS_RESET_LOG); \
 	  test $$status = 0 && grep -q "gls reset: PASS" $(GLS_RESET_LOG)
