@@ -235,8 +235,8 @@ module ivm_top_weights
     m_axi_awvalid    = axi_req.aw_valid && core_rst_n;
     m_axi_wdata      = axi_req.w.data;
     m_axi_wstrb      = axi_req.w.strb;
-    m_axi_wlast      = axi_req.w.last && m_axi_wvalid;
     m_axi_wvalid     = axi_req.w_valid && core_rst_n;
+    m_axi_wlast      = axi_req.w.last && m_axi_wvalid;
     m_axi_bready     = axi_req.b_ready && core_rst_n;
     m_axi_arid       = axi_req.ar.id;
     m_axi_araddr     = axi_req.ar.addr;
