@@ -217,7 +217,9 @@ undecided proof, a failed bounded check and an unreached cover.
 
 ``make gls`` runs two checks on the netlist that the flow's synthesis step
 writes for the weights-only build at the layout preset
-(``make synth-ivm_top_weights PRESET=LAYOUT``). This netlist is taken before
+(``make synth-ivm_top_weights PRESET=LAYOUT``). The reset check also runs on
+the inline build with ``make gls-reset GLS_TOP=ivm_top``, after
+``make synth-ivm_top PRESET=LAYOUT``. This netlist is taken before
 placement, so it has no clock tree, no repair buffers and no scan. The macros
 are simulated with the models in ``syn/asap7`` in both checks, and timing is
 ignored, so every cell has zero delay.
@@ -230,10 +232,13 @@ the netlist. A cell without a function leaves an undriven net, which fails
 the Yosys check. Liberty gives no function for a clock gate, so
 ``ICGx1_ASAP7_75t_R`` takes the project model in that netlist.
 
-The target fails when a tool, a cell model or the netlist is missing. It is
-run outside CI, because it needs the synthesized netlist.
+The target fails when a tool, a cell model or the netlist is missing, or when
+the port widths of the reset testbench differ from those of the netlist. It
+is run outside CI, because it needs the synthesized netlist.
 
-The two checks are listed below.
+The two checks are listed below. The top-level test exists for the
+weights-only build only, so ``make gls-test GLS_TOP=ivm_top`` fails with a
+message and the inline build is covered by the reset check alone.
 
 .. list-table:: Gate-level checks
    :header-rows: 1
@@ -255,29 +260,45 @@ The two checks are listed below.
      - Icarus Verilog, four-state, every flop, latch and RAM word starting
        at X
      - Both resets held low for 32 core cycles with both clocks running,
-       then released, with every input held at a known idle value
+       then released, with every input held at a known idle value and
+       every ready input high
      - Every control output in the table below is 0 or 1 in each of the
        1,000 core cycles after the release, and the outputs that need a
        request stay low
 
 The reset check samples the outputs below on every falling edge of ``clk``.
-The fixed fields of ``m_axi`` (ID, size, burst, lock, cache, protection and
-QoS) must also hold the values of the Interface Specification, section 8.1.
-Data and address outputs are only reported when they carry X.
+In the weights-only build the fixed fields of ``m_axi`` (ID, size, burst,
+lock, cache, protection and QoS) must also hold the values of the Interface
+Specification, section 8.1. Data, address and ``tuser`` outputs are only
+reported when they carry X. The inline testbench has the two antenna ports
+of the layout preset.
 
 .. list-table:: Control outputs of the reset check
    :header-rows: 1
-   :widths: 50 50
+   :widths: 20 50 30
 
-   * - Outputs
+   * - Build
+     - Outputs
      - Rule
-   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
-       ``s_chan_tready``, ``m_axi_bready``, ``m_axi_rready``
+   * - both
+     - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+       ``s_chan_tready``, ``s_axil_bresp``, ``s_axil_rresp``
      - known
-   * - ``s_axil_bresp``, ``s_axil_rresp``, ``m_axi_wlast``
+   * - both
+     - ``s_axil_bvalid``, ``s_axil_rvalid``, ``irq``
+     - known and low
+   * - weights-only
+     - ``m_axi_bready``, ``m_axi_rready``, ``m_axi_wlast``
      - known
-   * - ``s_axil_bvalid``, ``s_axil_rvalid``, ``irq``, ``m_axi_awvalid``,
-       ``m_axi_wvalid``, ``m_axi_arvalid``
+   * - weights-only
+     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``
+     - known and low
+   * - inline
+     - ``s_layer_tready``, ``s_ant_tready[p]``, ``m_layer_tlast``,
+       ``m_ant_tlast[p]``
+     - known
+   * - inline
+     - ``m_layer_tvalid``, ``m_ant_tvalid[p]``
      - known and low
 
 The reset check fails at this release on ``m_axi_wlast``, which stays
@@ -304,5 +325,4 @@ unknown power-up state of the unreset flops.
 Note that the concurrent assertions of the RTL are not in a netlist, so the
 top-level test on gates relies on the checks of its testbench alone. A
 two-state simulation cannot show an unknown value, which is why the reset
-check runs on a four-state simulator. Only ``ivm_top_weights`` has a
-gate-level testbench.
+check runs on a four-state simulator.
