@@ -155,6 +155,9 @@ The antenna ports are packed arrays: ``s_ant_tvalid[p]``, ``s_ant_tready[p]``,
 bits) belong to port ``p``, and lane ``j`` of port ``p`` carries antenna
 ``8p + j``. ``m_ant`` is arranged the same way.
 
+``m_layer_tlast`` and every ``m_ant_tlast[p]`` are low while the matching
+``tvalid`` is low.
+
 2.4 Sideband fields
 -------------------
 

@@ -89,6 +89,8 @@ module ivm_top
   ivm_apply_status_t                      apply_status;
   logic              [CFG.NUM_COLUMN-1:0] column_enable;
   logic              [CFG.NUM_COLUMN-1:0] column_clk;
+  logic                                   layer_last;
+  logic              [       NumPort-1:0] ant_last;
 
   // --------------------------------------------------------------------------
   // Shared core
@@ -187,7 +189,7 @@ module ivm_top
       .m_layer_tready (m_layer_tready),
       .m_layer_tdata  (m_layer_tdata),
       .m_layer_tuser  (m_layer_tuser),
-      .m_layer_tlast  (m_layer_tlast),
+      .m_layer_tlast  (layer_last),
       .s_ant_tvalid   (s_ant_tvalid),
       .s_ant_tready   (s_ant_tready),
       .s_ant_tdata    (s_ant_tdata),
@@ -197,7 +199,7 @@ module ivm_top
       .m_ant_tready   (m_ant_tready),
       .m_ant_tdata    (m_ant_tdata),
       .m_ant_tuser    (m_ant_tuser),
-      .m_ant_tlast    (m_ant_tlast),
+      .m_ant_tlast    (ant_last),
       .sym_req_o      (sym_req),
       .sym_rsp_i      (sym_rsp),
       .sym_end_o      (sym_end),
@@ -209,6 +211,11 @@ module ivm_top
       .status_o       (apply_status),
       .column_enable_o(column_enable)
   );
+
+  // Hold tlast low while no beat is offered, because the output buffer heads
+  // have no reset and would leave it unknown until the first beat
+  assign m_layer_tlast = layer_last && m_layer_tvalid;
+  assign m_ant_tlast   = ant_last & m_ant_tvalid;
 
   // --------------------------------------------------------------------------
   // Assertions
