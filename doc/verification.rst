@@ -309,6 +309,32 @@ write beat. AXI4 reads ``WLAST`` only while ``WVALID`` is high, so the bus is
 not affected, but the output breaks the rule of the check. The other control
 outputs and the fixed fields are known from the first cycle after release.
 
+The inline netlist fails the reset check in the same way on ``m_layer_tlast``
+and both bits of ``m_ant_tlast`` (known issue). Each is driven by the
+``last`` field of the head register of an output buffer (``ivm_fifo`` in
+``ivm_apply_ul_out`` and ``ivm_apply_dl_out``), which has no reset and stays
+unknown until the first beat. The other 17 control outputs are known from
+the first cycle after release, and the valid outputs and ``irq`` stay low.
+The results of the netlist synthesized before the change below are listed
+in the following table.
+
+.. list-table:: Reset check of the inline build at the layout preset
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Result
+   * - Netlist (``make synth-ivm_top PRESET=LAYOUT``)
+     - 851,702 cells (851,639 standard cells and 63 macros), 10,998
+       ``DFFASRHQNx1``, 70,255 ``DFFHQx4``, 9 ``ICGx1``
+   * - Reset check (``make gls-reset GLS_TOP=ivm_top``)
+     - fail, ``m_layer_tlast``, ``m_ant_tlast[0]`` and ``m_ant_tlast[1]``
+       unknown in 1,000 of 1,000 cycles
+
+``ivm_top`` now holds ``m_layer_tlast`` and ``m_ant_tlast[p]`` low while the
+matching ``tvalid`` is low (Interface Specification, section 2.3). The reset
+check has not yet been repeated on a netlist synthesized with this change.
+
 ``make gls-test GLS_SIM=icarus`` runs the same test case on Icarus Verilog
 with the PDK models, starting from X. It is not part of ``make gls``, because
 it fails at this release by X pessimism of the gate netlist (known issue). In
