@@ -649,7 +649,9 @@ channel. The error of the fixed-point path has the sources listed below.
      - one exponent per layer, from the largest lane of the layer
 
 The accuracy targets apply to random Rayleigh channels whose condition
-number lies below 30. Verification covers channels shaped to condition
+number lies below 30. The condition number is that of the own rows of the
+group as a matrix, the ratio of its largest to its smallest singular value,
+and the neighbor rows do not enter it. Verification covers channels shaped to condition
 numbers near 3 (natural draws), 10, 20 and just under 30, with 0 and 8
 nulls. The downlink term ``alpha`` covers the regularized zero-forcing values
 from 0 to 30 dB SNR. The uplink is checked at 20 dB SNR with layer power

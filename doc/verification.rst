@@ -301,13 +301,12 @@ of the layout preset.
      - ``m_layer_tvalid``, ``m_ant_tvalid[p]``
      - known and low
 
-The reset check fails at this release on ``m_axi_wlast``, which stays
-unknown in all 1,000 cycles (known issue). The bit is the ``last`` field of
-the head register of the write data queue (``ivm_fifo`` in
-``ivm_axi_master_pack``), which has no reset and is loaded only by the first
-write beat. AXI4 reads ``WLAST`` only while ``WVALID`` is high, so the bus is
-not affected, but the output breaks the rule of the check. The other control
-outputs and the fixed fields are known from the first cycle after release.
+The first run of the reset check found ``m_axi_wlast`` unknown in all 1,000
+cycles. It was the ``last`` field of the head register of the write data
+queue, which has no reset and is loaded only by the first write beat. The top
+now holds ``m_axi_wlast`` low while ``m_axi_wvalid`` is low (Interface
+Specification, section 8.1), and every control output and fixed field is
+known from the first cycle after release.
 
 The inline netlist fails the reset check in the same way on ``m_layer_tlast``
 and both bits of ``m_ant_tlast`` (known issue). Each is driven by the

@@ -109,13 +109,14 @@ its solvers, Verible and GCC must be on the path.
 | `make test` | every cocotb test in `dv/tests` not marked long, four in parallel |
 | `make elab` | Yosys reads both builds at both presets and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants-ci` | the CI set of `dv/mutants/table.csv` (column `ci`), each row on a copy of `rtl/` |
-| `make mutants` | every row of `dv/mutants/table.csv` (outside CI, about 40 minutes with four jobs) |
+| `make mutants` | every row of `dv/mutants/table.csv` (outside CI) |
 | `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order and the bank rules of the weight store and apply loader, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
 | `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines, an unhit cover point or a stale exclusion |
 | `make test-long` | further random seeds (outside CI) |
 | `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI) |
 | `make accuracy` | the whole accuracy sweep against float64, with the reported points outside the stated channel class (outside CI) |
 | `make synth`, `make synth-<unit>`, `make synth-full-units` | OpenROAD flow synthesis and slow-corner timing of both builds, of one unit, or of every unit and array slice at the full preset (outside CI, needs `FLOW_HOME`) |
+| `make gls` | the top-level test `zero_noise` of the weights-only build on its synthesized netlist in Verilator, and its reset from X in Icarus with every control output checked (outside CI, needs the netlist of `make synth-ivm_top_weights PRESET=LAYOUT`). `make gls-reset GLS_TOP=ivm_top` runs the reset check on the inline netlist |
 | `make pnr` | layout of each piece of `syn/pnr_pieces.csv` at the layout preset through the stock flow at both corners, then the summary of `syn/pnr_report.py` (outside CI, needs `FLOW_HOME`) |
 
 ## Measured Results
@@ -148,12 +149,14 @@ The figures below were measured by the tests and targets named. Those in
 | Column clock enable duty, 4 layers, quarter of groups, full preset | 7.3% downlink, 7.7% uplink, 7.6% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
 | Column clock enable duty, same load, layout preset | 13.3% downlink, 13.5% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
+| Gate-level test, weights-only netlist at the layout preset (477,255 cells) | `zero_noise` passes, every record word equal to the model | passes | `make gls` (`gls-test`) |
+| Reset from X in Icarus, same netlist | 17 control outputs known and the request outputs low in each of the 1,000 cycles after release | every control output known | `make gls` (`gls-reset`) |
 | Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 81 s wall at a light load (478 s at a load average near 30) | | `make formal` |
 | Line coverage | every RTL file at least 90% of its counted lines, 96.8% of 4,913 lines hit before exclusions | at least 90% per file | `make coverage` |
 | Cover points | 186 points, every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 85.6% of all toggle points | | `make coverage` |
 | CI run time on this 8-core machine at a light load | 27.4 minutes for the whole of `.ci/run` on a clean clone, of which `make test` 5.7 minutes, the CI set of mutant rows 3.4 minutes, `make formal` 1.4 minutes and `make coverage` about 16 minutes | about 30 minutes | `.ci/run` |
-| Mutant rows | 148 rows: 130 killed, 5 proved equivalent, 2 waived, 11 survive (known issue). The CI set of 34 rows runs in 5.3 minutes with four jobs | every row killed, equivalent or waived | `make mutants`, `make mutants-ci` |
+| Mutant rows | 148 rows: 130 killed, 9 proved equivalent, 2 waived, 7 survive (known issue). The CI set of 34 rows runs in 5.3 minutes with four jobs | every row killed, equivalent or waived | `make mutants`, `make mutants-ci` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
 normalized as the ingest does: channels shaped to condition numbers of about
@@ -189,7 +192,7 @@ lane and both read copies of one row file quarter.
 | `ivm_solve` | full | 14 `fakeregfile_128x64` | 116,088 | 18,632.3 | 156.4 ps |
 | `ivm_rsqrt` | full | | 7,726 | 914.5 | 1,145.0 ps |
 | `ivm_vec_slice` (vector engine slice) | full | 18 `fakeregfile_128x64` | 60,978 | 14,569.4 | 176.1 ps |
-| `ivm_axi_master` | full | 12 `fakeregfile_128x64` | 38,095 | 8,752.9 | 610.8 ps |
+| `ivm_axi_master` | full | 12 `fakeregfile_128x64` | 38,598 | 8,796.9 | 520.7 ps |
 | `ivm_apply_front` | full | 9 `fakeregfile_128x64` | 6,713 | 3,487.5 | 574.0 ps |
 | `ivm_apply_loader` | full | | 5,831 | 758.2 | 634.0 ps |
 | `ivm_apply_issue` | full | | 14,321 | 2,047.6 | 478.0 ps |
@@ -205,15 +208,31 @@ because `op_valid` fanned out to every product register through a 35-deep
 buffer chain. Every column input is now registered at the column edge, which
 adds one cycle to the array latency and leaves the cycles per subcarrier
 unchanged. A symbol of 192 subcarriers now takes 663, 455 and 239 cycles at
-16, 12 and 6 layers (Interface Specification, section 7.8).
+16, 12 and 6 layers (Interface Specification, section 7.8). The synthesis of
+the whole weights-only top at the layout preset found `m_axi_rvalid` driving
+the 58-bit ring address adder of `ivm_axi_master_fetch` (-155 ps). Both
+candidate addresses are now added in the RTL ahead of the handshake, which
+brought the path to -52.7 ps (known issue).
 
-`make pnr` laid out one piece to the end at the layout preset.
+`make pnr` lays out at the layout preset, from the same `syn/config.mk` and
+SDC, every piece marked in `syn/pnr_pieces.csv`, and `syn/pnr_report.py`
+reads the figures of both corners from the routed design. The pieces below
+were laid out to the end. Every net is routed, with no router DRC violation
+and no negative setup or hold slack at either corner. The other units, and
+the reason for each, are listed by `make pnr-report`.
 
-| Piece | Cells | Area (um^2) | Utilization | Setup / hold slack, WC | Setup / hold slack, BC | TNS | DRC | Power WC / BC |
-|---|---|---|---|---|---|---|---|---|
-| `ivm_power_mgr` | 2,992 | 347 | 46% | 432.8 / 45.9 ps | 446.9 / 34.3 ps | 0 | 0 | 0.196 / 0.309 mW |
+| Piece | Macros | Cells | Area (um^2) | Utilization | Setup / hold slack, WC | Setup / hold slack, BC | Power WC / BC |
+|---|---|---|---|---|---|---|---|
+| `ivm_axil_cdc` | | 1,029 | 169 | 47% | 1,474.6 / 61.2 ps | 1,589.0 / 25.1 ps | 0.217 / 0.346 mW |
+| `ivm_regs` | | 15,451 | 2,071 | 46% | 1,137.2 / 75.1 ps | 1,443.5 / 34.2 ps | 1.73 / 2.75 mW |
+| `ivm_job_seq` | | 23,367 | 3,349 | 42% | 630.1 / 74.3 ps | 822.8 / 33.0 ps | 8.65 / 13.9 mW |
+| `ivm_power_mgr` | | 2,994 | 349 | 45% | 436.8 / 43.4 ps | 451.0 / 31.6 ps | 0.178 / 0.280 mW |
+| `ivm_rsqrt` | | 7,352 | 910 | 40% | 954.1 / 61.8 ps | 1,350.5 / 26.6 ps | 10.5 / 17.7 mW |
+| `ivm_apply_front` | 9 `fakeregfile_128x64` | 8,424 | 3,663 | 42% | 414.7 / 72.9 ps | 663.3 / 13.0 ps | 20.9 / 21.9 mW |
 
-Its two column clock gates map to `ICGx1_ASAP7_75t_R` with generated clocks.
+The two column clock gates of `ivm_power_mgr` map to `ICGx1_ASAP7_75t_R`
+with generated clocks, and `ivm_axil_cdc` carries both clocks and the
+register bridge crossings of the SDC.
 
 ## Known Issues
 
@@ -221,9 +240,12 @@ The items below are open. Each is listed with its reason.
 
 | Item | Reason |
 |---|---|
-| Layout | `make pnr` finished only `ivm_power_mgr`, which meets setup and hold at both corners with no DRC. `ivm_rsqrt` still had 150 router violations in its fourth detail-routing iteration and `ivm_apply_front` was in its first when they were stopped, and `ivm_apply_column` and the other pieces were not laid out, because the shared machine ran at a load average near 30. The gate-level test of a synthesized netlist and its start from X in Icarus were not run |
-| Full-size synthesis | `make synth` of the whole tops at the full preset has not finished (the hierarchical run passed 12 GB in an earlier attempt). At the full preset `ivm_apply_column`, `ivm_apply_dl_out` and `ivm_solve` were stopped in mapping, `ivm_chol` and `ivm_apply_ul_out` were not run, and `ivm_axi_master` was not rerun after its split. `make synth-ivm_apply_array PRESET=LAYOUT` was stopped after 90 minutes in mapping, so its best figure is still 11.35 ps from before the watchdog change |
-| Timing of this release's logic | the solve saturation flags and their 64-input OR, the prescale shifter, the guard and row shift of `ivm_proj`, the neighbor exponent path of the ingest and the lane sums of `ivm_weight_store` have not been synthesized. The figures of the synthesis table were also taken before the port delays moved to the latency-free output clock, which costs output paths 250 ps (the worst output path had at least 774 ps) |
+| Layout | `make pnr` laid out the 6 units of the layout table at the layout preset. The other units are listed with their reasons by `make pnr-report`. Most were not laid out for lack of time, because one piece takes 3 to 55 minutes on this machine and only one layout runs at a time. `ivm_weight_store` (48,543 instances at the layout preset) was stopped in global placement, and `ivm_axi_master` (42,869 instances) in its first detail routing pass, which had reached 14 GB with 6,735 violations open. The one run of `ivm_chan_ingest` (42,860 instances) stopped in global routing, because detailed placement could not place the repair buffers (DPL-0036). The array slices `ivm_apply_column` and `ivm_vec_slice` are over 40,000 cells at the layout preset, and no smaller slice of them was laid out |
+| Full-size synthesis | `make synth` of the whole tops at the full preset was not run to the end (the hierarchical run passed 12 GB in an earlier attempt), so the full preset is timed unit by unit and by the array slices. A path that runs through logic of two units is timed only against the 800 ps port budget of each, so it is covered when the two port slacks add up to at least 863 ps. The vector operation handshake of `ivm_weight_engine` (request, owner select, hazard and accept logic of the vector engine, ready) is such a path, and no make target times it whole |
+| Whole weights-only top before placement | `make synth-ivm_top_weights PRESET=LAYOUT` gives 477,255 cells and 58 failing endpoints. 55 of them (worst -9,987.5 ps), the engine clock gate enables and the tag queue of the write-out, fail through the 8,825 loads of the core reset synchronizer output, which stay on one unbuffered net until placement buffers it, and the whole top was not placed. The other 3 are the top bits of the ring entry address of `ivm_axi_master_fetch` (worst -52.7 ps, from -155 ps before the change in the synthesis section), because synthesis shares the two adders again behind the select of `m_axi_rvalid`. Closing it needs the read handshake registered before the address update. `ivm_axi_master` alone meets with 520.7 ps |
+| Four-state gate-level test | `make gls-test GLS_SIM=icarus` runs `zero_noise` on the weights-only netlist in Icarus from X and fails at 1,923.5 ns with `m_axi_awvalid` unknown. The mapped next-state logic of reset flops does not mask the unreset data of the queues behind them, so 239 reset flops take X in the first cycle after release, although the RTL holds them whatever the data (Ivinghoe-MIMO Formal Verification, section 5). The gate-level test therefore runs on two-state Verilator |
+| Gate-level checks of the inline build | The inline build has no top-level test on its netlist, only the reset check from X. Its first run, on the netlist of `make synth-ivm_top PRESET=LAYOUT` (851,702 cells), found `m_layer_tlast` and both bits of `m_ant_tlast` unknown in all 1,000 cycles, because each comes from the unreset head register of an output buffer. The top now holds each tlast low while its tvalid is low. INLINE_RERUN The same synthesis reports 5 failing endpoints before placement (worst -12,943.8 ps), the engine clock gate enables, on the unbuffered net of the core reset synchronizer |
+| Saturation of the basis and the projection | no register counts a saturated operation of `ivm_orth` or `ivm_proj`, because `CNT_SOLVE_SAT` counts the solve alone. The tests show the absence of saturation there through the model, which matches every written word |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). A near-singular group without regularization saturates 4 operations (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Uplink SINR with one weak direction | the 0.3 dB target lies in the tail of channels with one weak direction at condition number 29. With 8 nulls one of the 24 points of `make accuracy` (20 dB downlink SNR, seed 3) misses float64 by 0.344 dB, so the bucket `cond29weak-spread0-null8` is a strict xfail, and the other 23 points stay within 0.24 dB. A model-only run over 3,000 further seeds, which is not a make target, put about 0.5% of these groups above 0.3 dB (worst 0.331 dB) with each neighbor row normalized on its own, and the same share with one exponent shared by the neighbor rows, so the fixed seeds of the sweep happen to hold one such group. Without nulls the bucket reaches 0.281 dB, and the same run found 1 of 400 further groups at 0.304 dB. The rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
 | Uplink SINR outside the stated class | 0.52 to 1.73 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
@@ -232,7 +254,7 @@ The items below are open. Each is listed with its reason.
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |
 | Coverage | Verilator 5.052 never counts the branch of an if statement in a function that ends in return, so nine clamp lines of `ivm_chol`, `ivm_gram`, `ivm_solve_post` and `ivm_vec_lane` read 0 whatever the stimulus. They are excluded in `dv/coverage/exclusions.txt` with the test that runs each, and the weight clamp at -2048 is run by no test. Five lines of `ivm_apply_buffer`, `ivm_apply_front` and `ivm_weight_engine` and the Gram wait cover point cannot be reached by any input and are excluded with the argument. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
-| Surviving mutant rows | rows 54, 97, 100, 106, 108, 112, 135, 147, 149, 151 and 152 survive and are not proved equivalent, so `make mutants` fails (Mutation Table, section 6). Most change only reset values loaded before use, tie-offs that the build never reads or scheduling that the vector engine's hazard check absorbs, but no proof closed and no test can observe them. `ivm_top`, `ivm_pkg`, `ivm_num_pkg`, `ivm_axi_master_pack` and `ivm_axi_master_record` therefore have one counting row each. Rows 4 and 8 are waived. `make mutants` takes about 40 minutes with four jobs (a sum of per-row times, not one run), so only the CI set runs in CI |
+| Surviving mutant rows | rows 100, 106, 108, 135, 149, 151 and 152 survive and are not proved equivalent, so `make mutants` fails (Mutation Table, section 6). Rows 100 and 149 change only the issue timing of the solve, which the vector engine's hazard check absorbs and no requirement bounds. Rows 106, 108 and 152 change reset values that are loaded before any read, which an induction proof cannot show. Row 151 loads the same fields one beat later, and row 135 needs more layers than descriptor acceptance allows. Rows 4 and 8 are waived. The proofs of rows 97, 112 and 147 take 12 to 15 minutes each, so only the CI set runs in CI |
 
 ## Tools
 
