@@ -308,8 +308,8 @@ now holds ``m_axi_wlast`` low while ``m_axi_wvalid`` is low (Interface
 Specification, section 8.1), and every control output and fixed field is
 known from the first cycle after release.
 
-The inline netlist fails the reset check in the same way on ``m_layer_tlast``
-and both bits of ``m_ant_tlast`` (known issue). Each is driven by the
+The first inline netlist failed the reset check in the same way on
+``m_layer_tlast`` and both bits of ``m_ant_tlast``. Each is driven by the
 ``last`` field of the head register of an output buffer (``ivm_fifo`` in
 ``ivm_apply_ul_out`` and ``ivm_apply_dl_out``), which has no reset and stays
 unknown until the first beat. The other 17 control outputs are known from
@@ -331,8 +331,9 @@ in the following table.
        unknown in 1,000 of 1,000 cycles
 
 ``ivm_top`` now holds ``m_layer_tlast`` and ``m_ant_tlast[p]`` low while the
-matching ``tvalid`` is low (Interface Specification, section 2.3). The reset
-check has not yet been repeated on a netlist synthesized with this change.
+matching ``tvalid`` is low (Interface Specification, section 2.3). On the
+netlist synthesized with this change (851,844 cells) the reset check passes,
+with all 20 control outputs known in each of the 1,000 cycles.
 
 ``make gls-test GLS_SIM=icarus`` runs the same test case on Icarus Verilog
 with the PDK models, starting from X. It is not part of ``make gls``, because

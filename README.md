@@ -151,11 +151,12 @@ The figures below were measured by the tests and targets named. Those in
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
 | Gate-level test, weights-only netlist at the layout preset (477,255 cells) | `zero_noise` passes, every record word equal to the model | passes | `make gls` (`gls-test`) |
 | Reset from X in Icarus, same netlist | 17 control outputs known and the request outputs low in each of the 1,000 cycles after release | every control output known | `make gls` (`gls-reset`) |
+| Reset from X in Icarus, inline netlist at the layout preset (851,844 cells) | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls-reset GLS_TOP=ivm_top` |
 | Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 81 s wall at a light load (478 s at a load average near 30) | | `make formal` |
-| Line coverage | every RTL file at least 90% of its counted lines, 96.8% of 4,913 lines hit before exclusions | at least 90% per file | `make coverage` |
-| Cover points | 186 points, every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
-| Toggle coverage | 85.6% of all toggle points | | `make coverage` |
-| CI run time on this 8-core machine at a light load | 27.4 minutes for the whole of `.ci/run` on a clean clone, of which `make test` 5.7 minutes, the CI set of mutant rows 3.4 minutes, `make formal` 1.4 minutes and `make coverage` about 16 minutes | about 30 minutes | `.ci/run` |
+| Line coverage | every RTL file at least 90% of its counted lines, 96.9% of 4,970 lines hit before exclusions | at least 90% per file | `make coverage` |
+| Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
+| Toggle coverage | 85.5% of all toggle points | | `make coverage` |
+| CI run time on this 8-core machine | 26.9 minutes for the whole of `.ci/run` on a clean clone with an empty HOME, of which `make test` 6.9 minutes, the CI set of mutant rows 3.8 minutes, `make formal` 67 seconds and the tests of `make coverage` 12.4 minutes, while one synthesis ran beside it | about 30 minutes | `.ci/run` |
 | Mutant rows | 148 rows: 130 killed, 9 proved equivalent, 2 waived, 7 survive (known issue). The CI set of 34 rows runs in 5.3 minutes with four jobs | every row killed, equivalent or waived | `make mutants`, `make mutants-ci` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
@@ -244,7 +245,7 @@ The items below are open. Each is listed with its reason.
 | Full-size synthesis | `make synth` of the whole tops at the full preset was not run to the end (the hierarchical run passed 12 GB in an earlier attempt), so the full preset is timed unit by unit and by the array slices. A path that runs through logic of two units is timed only against the 800 ps port budget of each, so it is covered when the two port slacks add up to at least 863 ps. The vector operation handshake of `ivm_weight_engine` (request, owner select, hazard and accept logic of the vector engine, ready) is such a path, and no make target times it whole |
 | Whole weights-only top before placement | `make synth-ivm_top_weights PRESET=LAYOUT` gives 477,255 cells and 58 failing endpoints. 55 of them (worst -9,987.5 ps), the engine clock gate enables and the tag queue of the write-out, fail through the 8,825 loads of the core reset synchronizer output, which stay on one unbuffered net until placement buffers it, and the whole top was not placed. The other 3 are the top bits of the ring entry address of `ivm_axi_master_fetch` (worst -52.7 ps, from -155 ps before the change in the synthesis section), because synthesis shares the two adders again behind the select of `m_axi_rvalid`. Closing it needs the read handshake registered before the address update. `ivm_axi_master` alone meets with 520.7 ps |
 | Four-state gate-level test | `make gls-test GLS_SIM=icarus` runs `zero_noise` on the weights-only netlist in Icarus from X and fails at 1,923.5 ns with `m_axi_awvalid` unknown. The mapped next-state logic of reset flops does not mask the unreset data of the queues behind them, so 239 reset flops take X in the first cycle after release, although the RTL holds them whatever the data (Ivinghoe-MIMO Formal Verification, section 5). The gate-level test therefore runs on two-state Verilator |
-| Gate-level checks of the inline build | The inline build has no top-level test on its netlist, only the reset check from X. Its first run, on the netlist of `make synth-ivm_top PRESET=LAYOUT` (851,702 cells), found `m_layer_tlast` and both bits of `m_ant_tlast` unknown in all 1,000 cycles, because each comes from the unreset head register of an output buffer. The top now holds each tlast low while its tvalid is low. INLINE_RERUN The same synthesis reports 5 failing endpoints before placement (worst -12,943.8 ps), the engine clock gate enables, on the unbuffered net of the core reset synchronizer |
+| Gate-level checks of the inline build | the inline build has no top-level test on its netlist, only the reset check from X. `make synth-ivm_top PRESET=LAYOUT` (851,844 cells) reports 5 failing endpoints before placement (worst -12,969.2 ps), the engine clock gate enables, all on the unbuffered net of the core reset synchronizer, and the whole top was not placed |
 | Saturation of the basis and the projection | no register counts a saturated operation of `ivm_orth` or `ivm_proj`, because `CNT_SOLVE_SAT` counts the solve alone. The tests show the absence of saturation there through the model, which matches every written word |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). A near-singular group without regularization saturates 4 operations (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Uplink SINR with one weak direction | the 0.3 dB target lies in the tail of channels with one weak direction at condition number 29. With 8 nulls one of the 24 points of `make accuracy` (20 dB downlink SNR, seed 3) misses float64 by 0.344 dB, so the bucket `cond29weak-spread0-null8` is a strict xfail, and the other 23 points stay within 0.24 dB. A model-only run over 3,000 further seeds, which is not a make target, put about 0.5% of these groups above 0.3 dB (worst 0.331 dB) with each neighbor row normalized on its own, and the same share with one exponent shared by the neighbor rows, so the fixed seeds of the sweep happen to hold one such group. Without nulls the bucket reaches 0.281 dB, and the same run found 1 of 400 further groups at 0.304 dB. The rounding of the substitutions is the largest term (`dv/tests/engine/test_error_terms.py`) |
