@@ -5,7 +5,9 @@
 
 PYTHON      ?= python3
 BUILD       ?= build
-TEST_JOBS   ?= 4
+JOBS        ?= $(shell nproc)
+TEST_JOBS   ?= $(JOBS)
+TESTS       ?= dv/tests
 TOPS        := ivm_top ivm_top_weights
 
 CFG_FULL    := 192'h000000400000001000000008000000440000000600000030
@@ -22,7 +24,10 @@ RTL_SOURCES  = $(wildcard rtl/*.sv)
 
 all: ci
 
-ci: lint test elab mutants-ci formal coverage
+# The coverage run is also the pass/fail run of the tests, so make ci does
+# not run make test a second time. It comes before mutants-ci, whose kills
+# mean nothing unless the tests pass on the unchanged RTL.
+ci: lint elab coverage mutants-ci formal
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each preset of each shipped build
@@ -60,8 +65,9 @@ format:
 # Tests: cocotb on Verilator
 # ----------------------------------------------------------------------------
 
+# TESTS narrows the run to some files or test ids
 test:
-	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile -m "not long" dv/tests
+	$(PYTHON) -m pytest -q -ra -n $(TEST_JOBS) --dist loadfile -m "not long" $(TESTS)
 
 # Further random seeds, outside CI
 test-long:
@@ -87,11 +93,21 @@ coverage:
 	@command -v $(COVERAGE_TOOL) > /dev/null || { echo "coverage: $(COVERAGE_TOOL) not found"; exit 1; }
 	rm -rf $(COV_BUILD)/coverage-data $(COV_REPORT)
 	@mkdir -p $(COV_REPORT)
+	@uptime > $(COV_REPORT)/load.txt
 	IVM_COVERAGE=1 IVM_BUILD_DIR=$(abspath $(COV_BUILD)) $(PYTHON) -m pytest -q -ra \
-	  -n $(COV_JOBS) --dist loadfile -m "not long" dv/tests > $(COV_REPORT)/pytest.log 2>&1; \
-	  echo $$? > $(COV_REPORT)/pytest.status; tail -n 30 $(COV_REPORT)/pytest.log
-	$(MAKE) --no-print-directory coverage-report
-	@test "$$(cat $(COV_REPORT)/pytest.status)" = 0 || { echo "coverage: tests failed, see $(COV_REPORT)/pytest.log"; exit 1; }
+	  -n $(COV_JOBS) --dist loadfile --durations=15 -m "not long" $(TESTS) \
+	  > $(COV_REPORT)/pytest.log 2>&1; \
+	  echo $$? > $(COV_REPORT)/pytest.status; uptime >> $(COV_REPORT)/load.txt
+	@if grep -q 'slowest .* durations' $(COV_REPORT)/pytest.log; then \
+	  sed -n '/slowest .* durations/,$$p' $(COV_REPORT)/pytest.log; \
+	else tail -n 30 $(COV_REPORT)/pytest.log; fi
+	@failed=0; \
+	$(MAKE) --no-print-directory coverage-report || failed=1; \
+	if [ "$$(cat $(COV_REPORT)/pytest.status)" != 0 ]; then \
+	  echo "coverage: tests failed (pytest exit $$(cat $(COV_REPORT)/pytest.status)), see $(COV_REPORT)/pytest.log"; \
+	  failed=1; \
+	fi; \
+	exit $$failed
 
 # Merge and report the data of the last coverage run
 coverage-report:
@@ -141,13 +157,17 @@ elab:
 # Mutants: deliberate one-line faults on copies of rtl
 # ----------------------------------------------------------------------------
 
-# Every row, outside CI because of its length
+MUTANT_JOBS ?= $(JOBS)
+MUTANT_ROWS ?=
+
+# Every row, outside CI because of its length. MUTANT_ROWS narrows either
+# target to some row ids.
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) dv/mutants/run.py $(MUTANT_ROWS)
 
 # The rows marked for CI in the ci column of the table
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --ci
+	MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) dv/mutants/run.py --ci $(MUTANT_ROWS)
 
 # ----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs, bounded checks and covers

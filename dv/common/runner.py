@@ -8,6 +8,7 @@ import os
 import pathlib
 import uuid
 
+from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.runner import get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -41,6 +42,16 @@ def cover_sources(srcs):
     units = {pathlib.Path(src).stem for src in srcs}
     return [str(COVER_DIR / f"{module}.sv")
             for module, unit in COVER_UNITS.items() if unit in units]
+
+
+def build_jobs():
+    """Compile jobs of one build: IVM_BUILD_JOBS, or the cores shared out
+    among the pytest workers."""
+    if "IVM_BUILD_JOBS" in os.environ:
+        return int(os.environ["IVM_BUILD_JOBS"])
+    cores = len(os.sched_getaffinity(0))
+    workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
+    return max(2, cores // workers)
 
 
 def cfg_literal(preset):
@@ -99,7 +110,7 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         "--x-initial", "unique",
         "-O2",
         "--output-split", "20000",
-        "-j", os.environ.get("IVM_BUILD_JOBS", str(os.cpu_count() or 2)),
+        "-j", str(build_jobs()),
         *extra_args,
     ]
     if waves:
@@ -108,6 +119,8 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
         if arm:
             build_args.append(str(COVER_DIR / "ivm_cover_zero.cpp"))
+    # cocotb compiles the C++ of a build with at most this many make jobs
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = build_jobs()
     runner = get_runner("verilator")
 
     # Test files that share a build may run in parallel workers

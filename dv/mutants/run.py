@@ -32,6 +32,11 @@ WORK = ROOT / "build" / "mutants"
 # Wall-clock limit of one row's test. A row that reaches it is not killed.
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "2400"))
 
+# Rows in parallel, and the compile jobs of each row's build
+CORES = len(os.sched_getaffinity(0))
+JOBS = int(os.environ.get("MUTANT_JOBS") or CORES)
+BUILD_JOBS = max(2, CORES // JOBS)
+
 
 def apply(row, rtl_copy):
     path = rtl_copy / pathlib.Path(row["file"]).relative_to("rtl")
@@ -53,7 +58,8 @@ def run_row(row):
     shutil.copytree(ROOT / "rtl", rtl_copy)
     if not apply(row, rtl_copy):
         return "line gone"
-    env = dict(os.environ, IVM_RTL_DIR=str(rtl_copy), IVM_BUILD_DIR=str(work / "build"))
+    env = dict(os.environ, IVM_RTL_DIR=str(rtl_copy), IVM_BUILD_DIR=str(work / "build"),
+               IVM_BUILD_JOBS=os.environ.get("IVM_BUILD_JOBS", str(BUILD_JOBS)))
     log = work / "test.log"
     # The test runs in its own process group, so that a time-out also ends
     # the simulator that it started
@@ -104,10 +110,9 @@ def main():
     if not rows:
         print("mutants: no row selected")
         return 1
-    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
     failures = 0
     started = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
         futures = {pool.submit(timed, row): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
@@ -119,7 +124,7 @@ def main():
                   f"{row['test']}", flush=True)
     minutes = (time.monotonic() - started) / 60
     print(f"mutants: {len(rows) - failures} of {len(rows)} killed, proved equivalent or waived "
-          f"in {minutes:.1f} minutes with {jobs} jobs")
+          f"in {minutes:.1f} minutes with {JOBS} jobs")
     return 1 if failures else 0
 
 
