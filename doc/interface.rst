@@ -64,6 +64,33 @@ The block is configured at elaboration time by the parameter ``CFG`` of type
 The number of antenna ports is ``P = NUM_ANT / 8`` (8 at the full preset, 2
 at the layout preset).
 
+1.1 Operation
+-------------
+
+In normal operation of the inline build, software and the radio drive the
+block as follows.
+
+1. After both resets have been released, software reads ``ID`` and
+   ``BUILD``, writes the engine parameters and ``GROUP_ACTIVE`` if their
+   reset values do not suit (section 3), sets ``IRQ_ENABLE`` and then sets
+   ``CTRL.ENABLE``.
+2. For every slot, software stages each descriptor in ``DESC_DATA`` and
+   writes ``DESC_PUSH``. The last descriptor of the slot carries
+   ``end_of_slot`` and the symbol counts of the slot (section 4).
+3. The channel estimates of every group of the slot arrive on ``s_chan`` in
+   group order (section 5.4). The engine writes the weights into a bank, and
+   ``IRQ_STATUS[1]`` is set when the bank is complete (section 5.1).
+4. The first symbol of the slot on ``s_layer`` or ``s_ant`` swaps the bank
+   in for its stream (section 5.2). Every symbol opens with a
+   ``symbol_start`` beat and carries ``48 GROUP_ACTIVE`` subcarriers
+   (section 7.4). The weights of a slot must be complete before its first
+   symbol on either stream, or the slot is declared late.
+5. On an error interrupt, software reads ``ERR_STATUS`` and ``ERR_FIRST``
+   and clears the bits that it has handled (section 9).
+
+The weights-only build takes its descriptors from a ring in memory instead
+and writes the weights to memory (section 8.3).
+
 2. Ports
 ========
 
@@ -98,14 +125,59 @@ asserted asynchronously and released synchronously inside the block.
 2.2 Register port
 -----------------
 
-``s_axil`` is an AXI4-Lite slave with 12-bit addresses and 32-bit data, using
-the standard signal names (``s_axil_awaddr``, ``s_axil_awprot``,
-``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_wdata``, ``s_axil_wstrb``,
-``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_bresp``, ``s_axil_bvalid``,
-``s_axil_bready``, ``s_axil_araddr``, ``s_axil_arprot``, ``s_axil_arvalid``,
-``s_axil_arready``, ``s_axil_rdata``, ``s_axil_rresp``, ``s_axil_rvalid``,
-``s_axil_rready``). One write and one read can be outstanding. ``awprot`` and
-``arprot`` are ignored. Responses are OKAY (``2'b00``) or SLVERR (``2'b10``).
+``s_axil`` is an AXI4-Lite slave on ``s_axil_aclk`` with 12-bit addresses
+and 32-bit data. Its signals are listed below.
+
+.. list-table:: Register port signals
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_axil_awaddr``, ``s_axil_awprot``
+     - in
+     - 12, 3
+     - write address, protection (ignored)
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``s_axil_wdata``, ``s_axil_wstrb``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - write response
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_axil_araddr``, ``s_axil_arprot``
+     - in
+     - 12, 3
+     - read address, protection (ignored)
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - read address handshake
+   * - ``s_axil_rdata``, ``s_axil_rresp``
+     - out
+     - 32, 2
+     - read data and response
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - read data handshake
+
+One write and one read can be outstanding. Responses are OKAY (``2'b00``) or
+SLVERR (``2'b10``).
 
 2.3 Streams
 -----------
@@ -215,13 +287,33 @@ the ``tlast`` beat (section 7.5). On other beats these bits are zero.
 ===============
 
 Registers are 32 bits wide at 4-byte aligned offsets, and address bits
-[1:0] are ignored. Unused bits read as zero and are ignored on write. A write
-to a read-only register is ignored and answered OKAY, and a read of
-``DESC_PUSH`` returns zero with OKAY. An access to an offset not listed is
-answered SLVERR, and a read returns zero. Byte strobes apply to every RW
-register, and a W1C write clears only bits in byte lanes whose strobe is set.
-``DESC_PUSH`` and the RC counters act on any write, whatever its strobes. All
-registers are reset by the core reset.
+[1:0] are ignored. Unused bits read as zero and are ignored on write. The
+access types of the register tables are defined below.
+
+.. list-table:: Access types
+   :header-rows: 1
+
+   * - Access
+     - Read
+     - Write
+   * - RW
+     - the stored value
+     - updates the bytes whose strobe is set
+   * - RO
+     - the current value
+     - ignored, answered OKAY
+   * - W1C
+     - the stored bits
+     - clears every bit written as 1 in a byte whose strobe is set
+   * - WO
+     - zero, answered OKAY
+     - acts on any write, whatever its strobes
+   * - RC
+     - the count, without clearing it
+     - clears the counter, whatever its strobes
+
+An access to an offset not listed is answered SLVERR, and a read returns
+zero. All registers are reset by the core reset.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -402,12 +494,29 @@ registers are reset by the core reset.
 Offsets 0x080 to 0x0BC hold the registers of the weights-only build
 (section 8.2) and are answered SLVERR in the inline build.
 
-RC registers are counters. They are 32 bits wide, saturate at 0xFFFF_FFFF
-and are cleared by any write. A counter adds the value that its unit reports
-in each core cycle (for example ``CNT_PIVOT_FLOOR`` adds the pivot count of a
-finished group), and ``CNT_SATURATION`` adds every saturated sample flag of
-all ports and lanes in that cycle. ``SAT_ANT[p]`` for a port at or above
-``P`` stays zero. The ``SINR`` valid bit is set for every lane by the first
+The bank state fields of ``STATUS`` read 0 for free, 1 for writing and 2 for
+complete (section 5). A bank slot field of ``SLOT_STATUS`` keeps the last slot
+given to its bank and is meaningful only while the bank is not free. The
+downlink and uplink slot fields hold the current slot of each stream, which
+stays in place after its bank pointer becomes invalid and reads zero until
+the first symbol of that stream after reset.
+
+``RANK_THRESHOLD``, ``COLLAPSE_RATIO``, ``PIVOT_FLOOR`` and
+``DL_POWER_LIMIT`` are read by the weight engine at the step that uses them.
+They must be changed only while the engine is idle (``STATUS[14]`` clear),
+because a group in progress may otherwise see either value. Their formats
+are given in the Ivinghoe-MIMO Numerics Specification (sections 13, 14, 6.2
+and 8).
+
+RC registers are counters. They are 32 bits wide and saturate at
+0xFFFF_FFFF. A counter adds the value that its unit reports in each core
+cycle (for example ``CNT_PIVOT_FLOOR`` adds the pivot count of a finished
+group). ``CNT_SATURATION`` adds the events of every ``SAT_ANT`` and
+``SAT_LANE`` counter, so it equals their sum while none of them has been
+cleared or has saturated. ``SAT_ANT[p]`` for a port at or above ``P`` stays
+zero. Unit events reach the counters and the error log one core cycle after
+the unit reports them, and ``CNT_SATURATION`` counts two cycles after
+``SAT_ANT`` and ``SAT_LANE``. The ``SINR`` valid bit is set for every lane by the first
 uplink estimate after reset. The interrupt output is
 ``|(IRQ_STATUS & IRQ_ENABLE)``, registered.
 
@@ -1639,16 +1748,17 @@ matching address to come.
 8.2 Registers
 -------------
 
-The registers of this build occupy offsets 0x080 to 0x0BC and follow the rules
-of section 3. Descriptors reach the queue only from the ring. ``DESC_DATA`` still holds its
+The registers of this build occupy offsets 0x080 to 0x0A8 and follow the
+rules of section 3, and offsets 0x0AC to 0x0BC are answered SLVERR.
+Descriptors reach the queue only from the ring. ``DESC_DATA`` still holds its
 staged words, but every write to ``DESC_PUSH`` is refused as if the queue were
 full (SLVERR, ``QUEUE_FULL`` logged), and ``STATUS[5]`` reads 1.
 ``DESC_LEVEL`` and ``STATUS[4:0]`` read the queue level as before.
 ``IRQ_STATUS[1]`` (slot ready) is set when a status record has been written
 (section 8.5), rather than when a bank becomes complete. The registers that
-belong to the apply array and the streams (``WATCHDOG``, ``SAT_ANT``,
-``SAT_LANE``, ``SINR``, ``CNT_SATURATION`` and the stream fields of ``STATUS``
-and ``SLOT_STATUS``) keep their reset values. The new registers are listed
+belong to the apply array and the streams (``SAT_ANT``, ``SAT_LANE``,
+``SINR``, ``CNT_SATURATION`` and the stream fields of ``STATUS`` and
+``SLOT_STATUS``) keep their reset values. The new registers are listed
 below.
 
 .. list-table:: Weights-only registers
@@ -1729,8 +1839,8 @@ is described in section 8.7.
 
 A write to ``RING_SIZE`` or ``STATUS_SIZE`` clears the indices and count
 named in the table whatever its byte strobes, and updates only the bytes
-whose strobes are set. ``GROUP_ACTIVE`` can be written and read back but has
-no effect in this build.
+whose strobes are set. ``GROUP_ACTIVE`` and ``WATCHDOG`` can be written and
+read back but have no effect in this build.
 
 ``RING_BASE`` and ``RING_SIZE`` must be written only while ``CTRL.ENABLE`` is
 clear and no read burst is outstanding (``AXI_STATUS[4]`` clear).
@@ -1802,10 +1912,11 @@ as zero. ``R`` is 132 beats (8,448 bytes) at the full preset and 12 beats
      - side beat (below)
    * - 64 + 4 k
      - 4
-     - ``gain[k]`` for ``k`` = 0 to 15, in bits 23:0, bits 31:24 zero
+     - ``gain[k]`` for ``k`` = 0 to 15, unsigned Q1.23 in bits 23:0, bits
+       31:24 zero (Ivinghoe-MIMO Numerics Specification, section 9)
    * - 128 + 4 k
      - 4
-     - ``error[k]`` for ``k`` = 0 to 15, in bits 23:0, bits 31:24 zero
+     - ``error[k]`` for ``k`` = 0 to 15, in the format of ``gain[k]``
    * - 192
      - 64
      - zero
@@ -2107,9 +2218,9 @@ the engine without nulls, and the bank of a slot is then released later
 
 Every error event sets bit ``c`` of ``ERR_STATUS`` for its code ``c``,
 increments ``ERR_COUNT`` and sets ``IRQ_STATUS[0]``. The first event after
-``ERR_STATUS`` was last cleared to zero is recorded in ``ERR_FIRST``. When
-several events occur in one cycle, each is counted, and the record takes the
-lowest code.
+``ERR_STATUS`` was last cleared to zero is recorded in ``ERR_FIRST``. The
+error codes, the slot and group that each records and the outcome for the
+data are listed below.
 
 .. list-table:: Error codes
    :header-rows: 1
@@ -2118,53 +2229,104 @@ lowest code.
      - Name
      - Event
      - Slot and group recorded
+     - Outcome
    * - 1
      - ``LATE_JOB``
      - a slot is declared late
      - late slot, 0
+     - the slot is served from the fallback bank or leaves as zeros, and a
+       bank being written for it is abandoned (section 5.2)
    * - 2
      - ``DESC_REJECT``
      - a descriptor is rejected
      - its slot and first group
+     - the descriptor is dropped and its groups stay unscheduled
+       (section 4.1)
    * - 3
      - ``QUEUE_FULL``
      - a push into a full queue
      - staged slot and first group
+     - the push is answered SLVERR and the descriptor is dropped (section 4)
    * - 4
      - ``GROUP_MALFORMED``
      - a channel group fails its checks
      - expected slot and group
+     - the group is discarded and written as muted (section 5.4)
    * - 5
      - ``GROUP_ORDER``
      - a channel group is skipped or drained
      - slot and group concerned
+     - a skipped group is written as muted, an early group is drained
+       (section 5.4)
    * - 6
      - ``SYMBOL_LENGTH``
      - a symbol is shorter or longer than its length
      - symbol slot, group at the fault
+     - the symbol is completed with zeros or ended at its length
+       (section 7.4)
    * - 7
      - ``PORT_MISMATCH``
      - antenna ports disagree on one subcarrier
      - symbol slot, group at the fault
+     - the subcarrier leaves as zero (section 7.4)
    * - 8
      - ``STALE_SLOT``
      - a symbol of an older slot
      - symbol slot, 0
+     - the symbol leaves as zeros (section 5.2)
    * - 9
      - ``SYMBOL_COUNT``
      - a symbol beyond its slot's declared count
      - symbol slot, 0
+     - the symbol leaves as zeros (section 5.2)
    * - 10
      - ``WATCHDOG``
      - the symbol watchdog expired
      - symbol slot, group at the fault
+     - the rest of the symbol is completed with zeros (section 7.4)
    * - 11
      - ``AXI``
      - an AXI4 error response (weights-only build)
      - job slot and group, or group 126 and 127 (section 8.6)
+     - a write error ends the group records of the slot, a read error drops
+       the ring entry, and a status record reports it (section 8.6)
+
+Events reach the log from six sources: the job sequencer (codes 1, 2, 8 and
+9), the channel ingest (4 and 5), the apply array (6, 7 and 10), the
+register file (3), and the write-out and the fetch of the AXI4 master (11).
+Each source reports at most one event per cycle. The sequencer and the apply
+array queue the events that arise together and report them one per cycle,
+the sequencer in code order and the array downlink first, so none is lost.
+When several sources report in one cycle, ``ERR_COUNT`` adds every event
+and ``ERR_FIRST`` takes the one with the lowest code.
 
 Rank drops, collapsed layers, pivot-floor hits and saturations are counted,
 not logged as errors.
+
+The interrupt sources are listed below. An event sets its bit of
+``IRQ_STATUS``, which stays set until software clears it.
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+
+   * - Bit
+     - Source
+     - Set when
+   * - 0
+     - error
+     - any error event of the table above
+   * - 1
+     - slot ready
+     - a bank becomes complete (section 5.1), or in the weights-only build
+       a status record has been written (section 8.5)
+   * - 2
+     - downlink swap
+     - the downlink stream begins a slot that a complete bank holds, the
+       swap of section 5.2
+   * - 3
+     - uplink swap
+     - the uplink stream begins a slot that a complete bank holds, the swap
+       of section 5.2
 
 10. Internal Boundaries
 =======================
