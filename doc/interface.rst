@@ -651,10 +651,13 @@ counts.
 The descriptor before it and the previous descriptor of the open slot are
 both the last accepted ones, so a rejected descriptor never moves the slot or
 group order. The checks are made when a descriptor reaches the head of the
-queue, and again in every cycle in which it waits there for a bank. A rejected
-end-of-slot descriptor closes the open slot only when it names that slot. Its
-symbol counts still go to its slot wherever that slot is held with unknown
-counts (in a bank, as a late slot or as the current slot of a stream).
+queue, and again in every cycle in which it waits there for a bank. A symbol
+decision (section 5.2) that is pending holds the head for that cycle, so the
+descriptor is checked against the stream slots that the decision leaves. A
+rejected end-of-slot descriptor closes the open slot only when it names that
+slot. Its symbol counts still go to its slot wherever that slot is held with
+unknown counts (in a bank, as a late slot or as the current slot of a
+stream).
 Otherwise it has no effect beyond its error.
 
 The slot of the last accepted descriptor is forgotten when it leaves the slot
@@ -695,7 +698,12 @@ contents until it is handed to the next slot, which clears it.
 
 A symbol starts with the ``symbol_start`` beat, and its slot number is read
 from that beat. When a stream starts a symbol, the sequencer decides which bank
-serves it.
+serves it. The decision is made when the apply array takes the first group of
+the symbol, once all of its subcarriers are buffered (section 7.6), and not
+at the ``symbol_start`` beat. A bank that becomes complete while that group
+is still arriving therefore serves the symbol. The decisions of the two
+streams are made one at a time, in the order in which the array takes their
+first groups (section 7.7).
 
 1. A slot later than the stream's current slot begins a new slot on that
    stream. If a complete bank holds that slot, the stream switches to it
