@@ -289,10 +289,18 @@
 #define IVM_SIDE_W1_COLLAPSED_SHIFT         16u
 #define IVM_SIDE_W1_COLLAPSED_MASK          0xFFFF0000u
 #define IVM_SIDE_W4_DL_EXP_MASK             0x000000FFu
-#define IVM_SIDE_W4_UL_EXP_SHIFT            8u
-#define IVM_SIDE_W4_UL_EXP_MASK             0x0000FF00u
 #define IVM_SIDE_W4_RANK_SHIFT              16u
 #define IVM_SIDE_W4_RANK_MASK               0x000F0000u
+
+/* Stream lane of own user u, as in the descriptor */
+#define IVM_SIDE_LAYER_MAP_WORD(u)          (2u + (unsigned)(u) / 8u)
+#define IVM_SIDE_LAYER_MAP_SHIFT(u)         (4u * ((unsigned)(u) % 8u))
+#define IVM_SIDE_LAYER_MAP_MASK(u)          (0xFu << IVM_SIDE_LAYER_MAP_SHIFT(u))
+
+/* Signed uplink exponent of layer k */
+#define IVM_SIDE_UL_EXP_WORD(k)             (5u + (unsigned)(k) / 4u)
+#define IVM_SIDE_UL_EXP_SHIFT(k)            (8u * ((unsigned)(k) % 4u))
+#define IVM_SIDE_UL_EXP_MASK(k)             (0xFFu << IVM_SIDE_UL_EXP_SHIFT(k))
 
 /* Status record words */
 #define IVM_STATUS_W0_SLOT_MASK             0x000000FFu
