@@ -51,7 +51,9 @@ def build_jobs():
         return int(os.environ["IVM_BUILD_JOBS"])
     cores = len(os.sched_getaffinity(0))
     workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
-    return max(2, cores // workers)
+
+    # At least four, because workers that need the same build wait on its lock
+    return min(cores, max(4, cores // workers))
 
 
 def cfg_literal(preset):

@@ -35,7 +35,7 @@ TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "2400"))
 # Rows in parallel, and the compile jobs of each row's build
 CORES = len(os.sched_getaffinity(0))
 JOBS = int(os.environ.get("MUTANT_JOBS") or CORES)
-BUILD_JOBS = max(2, CORES // JOBS)
+BUILD_JOBS = min(CORES, max(4, CORES // JOBS))
 
 
 def apply(row, rtl_copy):
