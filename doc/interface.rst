@@ -2197,7 +2197,7 @@ previous group has been issued, without waiting for responses.
 With 8 bursts outstanding and a write latency of ``T`` cycles, at most 8
 bursts are answered every ``T`` cycles, so a record of ``B`` bursts takes at
 least ``B T / 8`` cycles in steady state. This stays below the engine's time
-per group (about 1,100 cycles without nulls and about 2,000 with 8 nulls)
+per group (about 1,100 cycles without nulls and about 2,100 with 8 nulls)
 for every ``T`` up to 600 cycles, because 12 x 600 / 8 is 900 cycles. Above
 about 730 cycles of latency the write-out of unaligned records falls behind
 the engine without nulls, and the bank of a slot is then released later
@@ -2212,11 +2212,11 @@ the engine without nulls, and the bank of a slot is then released later
      - Test
    * - 64 antennas, 16 layers, empty nulling set, write latency 50 to 200
        cycles, random stalls on every channel
-     - 1,082
+     - 1,111
      - 2,400 (with 8 nulls)
      - ``test_weights_rate.py`` (``make test``)
    * - 64 antennas, 16 layers, 8 nulls, same memory
-     - 2,034
+     - 2,079
      - 2,400
      - ``test_weights_rate.py`` (``make test``)
 
