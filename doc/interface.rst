@@ -317,6 +317,13 @@ registers are reset by the core reset.
      - RC
      - 0
      - error events
+   * - 0x04C
+     - ``CNT_BASIS_SAT``
+     - RC
+     - 0
+     - vector engine operations of the neighbor basis and the projection
+       that saturated a lane (Ivinghoe-MIMO Numerics Specification,
+       section 7.4)
    * - 0x050
      - ``CNT_LATE_JOB``
      - RC
@@ -2163,8 +2170,9 @@ lowest code.
      - an AXI4 error response (weights-only build)
      - job slot and group, or group 126 and 127 (section 8.6)
 
-Rank drops, collapsed layers, pivot-floor hits and saturations are counted,
-not logged as errors.
+Rank drops, collapsed layers, pivot-floor hits and saturations (including
+those of the basis, the projection and the solve) are counted, not logged as
+errors.
 
 10. Internal Boundaries
 =======================

@@ -439,6 +439,11 @@ reports each solve response with ``sat`` set in its status, and
 section 3). The count of a group includes the downlink normalization and the
 common factor of section 8, which cannot clip.
 
+The responses of ``ivm_orth`` and ``ivm_proj`` with ``sat`` set are reported
+in the same way and counted by ``CNT_BASIS_SAT``. Rows normalized as in
+section 2 stay within the bounds of sections 13.1 and 14, so for them
+``CNT_BASIS_SAT`` must read zero.
+
 8. Downlink Weights
 ===================
 
@@ -707,6 +712,8 @@ leave lane ``l`` of a row ``r`` at up to ``(|r[l]| + ||r||) / 2`` in
 magnitude. Neighbor rows with parts of at most ``2^14`` have
 ``||r|| <= 2^17.5`` at ``N = 64``, so the removals of this section stay below
 ``2^16.7``, up to the rounding of the earlier removals, and do not saturate.
+Rows with larger parts can exceed ``2^17`` in a removal, which is then
+clipped and counted in ``CNT_BASIS_SAT`` (section 7.4).
 
 The values of this section and section 14 have the formats listed below.
 

@@ -28,6 +28,7 @@
 #define IVM_REG_ERR_STATUS          0x040u
 #define IVM_REG_ERR_FIRST           0x044u
 #define IVM_REG_ERR_COUNT           0x048u
+#define IVM_REG_CNT_BASIS_SAT       0x04Cu
 #define IVM_REG_CNT_LATE_JOB        0x050u
 #define IVM_REG_CNT_DESC_REJECT     0x054u
 #define IVM_REG_CNT_GROUP_MALFORMED 0x058u

@@ -760,6 +760,7 @@ package ivm_pkg;
     logic [LAYER_W:0]   collapsed_layers;
     logic [LAYER_W+1:0] pivot_hits;
     logic               solve_sat;
+    logic               basis_sat;
   } ivm_engine_status_t;
 
   typedef struct packed {

@@ -63,7 +63,6 @@ module ivm_regs
   localparam addr_t ADDR_ERR_STATUS = 12'h040;
   localparam addr_t ADDR_ERR_FIRST = 12'h044;
   localparam addr_t ADDR_ERR_COUNT = 12'h048;
-  localparam addr_t ADDR_CNT_BASE = 12'h050;
   localparam addr_t ADDR_PM_CTRL = 12'h070;
   localparam addr_t ADDR_PM_WINDOW = 12'h074;
   localparam addr_t ADDR_PM_CLEAR = 12'h078;
@@ -99,17 +98,19 @@ module ivm_regs
   localparam word_t WATCHDOG_RESET = 32'h0000_4000;
   localparam word_t PM_CTRL_RESET = 32'h0000_0002;
 
-  // Counters in address order: ERR_COUNT, eight event counters, SAT_ANT, SAT_LANE
+  // Counters in address order: ERR_COUNT and nine event counters from 0x048
+  // on, then SAT_ANT and SAT_LANE
   localparam int CNT_ERR = 0;
-  localparam int CNT_LATE = 1;
-  localparam int CNT_REJECT = 2;
-  localparam int CNT_MALFORMED = 3;
-  localparam int CNT_RANK = 4;
-  localparam int CNT_COLLAPSE = 5;
-  localparam int CNT_PIVOT = 6;
-  localparam int CNT_SAT = 7;
-  localparam int CNT_SOLVE_SAT = 8;
-  localparam int CNT_SAT_ANT = 9;
+  localparam int CNT_BASIS_SAT = 1;
+  localparam int CNT_LATE = 2;
+  localparam int CNT_REJECT = 3;
+  localparam int CNT_MALFORMED = 4;
+  localparam int CNT_RANK = 5;
+  localparam int CNT_COLLAPSE = 6;
+  localparam int CNT_PIVOT = 7;
+  localparam int CNT_SAT = 8;
+  localparam int CNT_SOLVE_SAT = 9;
+  localparam int CNT_SAT_ANT = 10;
   localparam int CNT_SAT_LANE = CNT_SAT_ANT + MAX_ANT_PORT;
   localparam int NUM_CNT = CNT_SAT_LANE + NUM_LANE;
   localparam int INC_W = 6;
@@ -579,6 +580,7 @@ module ivm_regs
   always_comb begin
     increment                = '0;
     increment[CNT_ERR]       = inc_t'(err_number);
+    increment[CNT_BASIS_SAT] = inc_t'(engine_q.basis_sat);
     increment[CNT_LATE]      = inc_t'(seq_q.late_job);
     increment[CNT_REJECT]    = inc_t'(seq_q.desc_reject);
     increment[CNT_MALFORMED] = inc_t'(ingest_q.malformed);
@@ -596,10 +598,8 @@ module ivm_regs
   end
 
   function automatic addr_t counter_addr(int index);
-    if (index == CNT_ERR) begin
-      return ADDR_ERR_COUNT;
-    end else if (index < CNT_SAT_ANT) begin
-      return ADDR_CNT_BASE + addr_t'(4 * (index - CNT_LATE));
+    if (index < CNT_SAT_ANT) begin
+      return ADDR_ERR_COUNT + addr_t'(4 * index);
     end else if (index < CNT_SAT_LANE) begin
       return ADDR_SAT_ANT + addr_t'(4 * (index - CNT_SAT_ANT));
     end else begin

@@ -592,6 +592,12 @@ module ivm_weight_engine
     end
   end
 
+  // Saturated operations of the basis and the projection
+  logic basis_sat;
+
+  assign basis_sat = (orth_vop_rsp.valid && orth_vop_rsp.sat)
+                  || (proj_vop_rsp.valid && proj_vop_rsp.sat);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_o <= '0;
@@ -601,6 +607,7 @@ module ivm_weight_engine
       status_o.collapsed_layers <= collapsed_count;
       status_o.pivot_hits       <= (LAYER_W + 2)'(pivot_hits);
       status_o.solve_sat        <= solve_vop_rsp.valid && solve_vop_rsp.sat;
+      status_o.basis_sat        <= basis_sat;
     end
   end
 
@@ -737,6 +744,9 @@ module ivm_weight_engine
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    vop_req.valid || vop_rsp.valid |-> unit_clk_en_i[ENG_VEC]);
+
+  // A saturated response is counted once, by the phase that owns the engine
+  assert property (@(posedge clk) disable iff (!rst_n) !(status_o.solve_sat && status_o.basis_sat));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

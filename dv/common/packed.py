@@ -433,6 +433,7 @@ ENGINE_STATUS = Layout("ivm_engine_status_t", [
     ("collapsed_layers", LAYER_W + 1),
     ("pivot_hits",       LAYER_W + 2),
     ("solve_sat",        1),
+    ("basis_sat",        1),
 ])
 
 DIR_DL = 0

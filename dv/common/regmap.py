@@ -62,6 +62,7 @@ _TABLE = [
     Register("ERR_FIRST",           0x044, RO,  0, _fields(
         CODE=(0, 4), SLOT=(8, 8), GROUP=(16, 7), VALID=(31, 1))),
     Register("ERR_COUNT",           0x048, RC,  0, _fields(VALUE=(0, 32))),
+    Register("CNT_BASIS_SAT",       0x04C, RC,  0, _fields(VALUE=(0, 32))),
     Register("CNT_LATE_JOB",        0x050, RC,  0, _fields(VALUE=(0, 32))),
     Register("CNT_DESC_REJECT",     0x054, RC,  0, _fields(VALUE=(0, 32))),
     Register("CNT_GROUP_MALFORMED", 0x058, RC,  0, _fields(VALUE=(0, 32))),

@@ -64,6 +64,7 @@ class EngineBench:
         self.side_cycles = []
         self.pivot_hits = 0
         self.solve_sat = 0
+        self.basis_sat = 0
         self.collapsed = 0
         self.errors = []
         self.cycle = 0
@@ -153,6 +154,7 @@ class EngineBench:
         status = ENGINE_STATUS.unpack(dut.status_o.value)
         self.pivot_hits += status["pivot_hits"]
         self.solve_sat += status["solve_sat"]
+        self.basis_sat += status["basis_sat"]
         if self.request and int(dut.group_rsp_o.value) & 1:
             self.request = None
             self.taken += 1
@@ -185,6 +187,7 @@ class EngineBench:
         self.side_cycles = []
         self.pivot_hits = 0
         self.solve_sat = 0
+        self.basis_sat = 0
         self.errors = []
 
     async def run(self, cases, limit=40000, gap_chance=0.0):
@@ -216,7 +219,7 @@ class EngineBench:
         await ClockCycles(self.dut.clk, 20)
 
     def check(self, cases, ctrl):
-        want_words, want_sides, want_hits, want_sat = [], [], 0, 0
+        want_words, want_sides, want_hits, want_sat, want_basis_sat = [], [], 0, 0, 0
         for case in cases:
             weights = case.expected(ctrl["pivot_floor"], ctrl["dl_power_limit"],
                                     rank_threshold=ctrl["rank_threshold"],
@@ -226,6 +229,7 @@ class EngineBench:
             want_sides.append(side)
             want_hits += weights.pivot_hits
             want_sat += weights.solve_sat
+            want_basis_sat += weights.basis_sat
         errors = list(self.errors)
         errors += compare_writes(self.ws_writes, want_words, self.side_writes, want_sides,
                                  [case.label for case in cases])
@@ -233,6 +237,9 @@ class EngineBench:
             errors.append(f"status pivot_hits summed to {self.pivot_hits}, expected {want_hits}")
         if self.solve_sat != want_sat:
             errors.append(f"status solve_sat summed to {self.solve_sat}, expected {want_sat}")
+        if self.basis_sat != want_basis_sat:
+            errors.append(f"status basis_sat summed to {self.basis_sat}, "
+                          f"expected {want_basis_sat}")
         for line in errors[:12]:
             self.dut._log.error(line)
         assert not errors, f"{len(errors)} mismatches against the model, first: {errors[0]}"
@@ -297,8 +304,11 @@ async def run_cases(dut, cases, seed, gap_chance=0.0, interrupted=(), reset_afte
         engine.stop()
     engine.check(cases, ctrl)
 
-    # No case has neighbor rows, so orth and proj never run
-    assert engine.null_cycles == 0, f"orth or proj active in {engine.null_cycles} cycles"
+    # Orth and proj run only for groups with neighbor rows
+    if any(case.neighbors and not case.muted for case in cases):
+        assert engine.null_cycles > 0, "orth and proj never ran"
+    else:
+        assert engine.null_cycles == 0, f"orth or proj active in {engine.null_cycles} cycles"
     return engine
 
 
@@ -389,6 +399,38 @@ async def weight_engine_rate(dut):
                   num_ant, max_layer, steady, count - 2, GROUP_TARGET)
     if num_ant == 64:
         assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
+
+
+@cocotb.test()
+async def weight_engine_basis_sat(dut):
+    """Neighbor rows at the full 16-bit scale of the buffer, beyond the ingest
+    normalization, so that a basis removal clips a lane at 64 antennas."""
+    num_ant, max_layer = sizes()
+    rng = np.random.default_rng(56)
+    full = (1 << max_layer) - 1
+
+    # A spike against a weak flat row as q_0, then a flat full-scale row,
+    # whose removal overshoots lane 0 by about 2^17.2
+    spike = np.full(num_ant, 32768 // int(np.sqrt(num_ant)), dtype=np.int64)
+    spike[0] = -32767
+    flat = np.full(num_ant, 32767, dtype=np.int64)
+    cases = []
+    for index, neighbors in enumerate([{2: (spike, spike), 5: (flat, flat)},
+                                       {0: (flat, -flat), 7: (spike, -spike)},
+                                       {}]):
+        case = make_case(rng, index, full if index else random_mask(rng, 3, max_layer),
+                         num_ant, label=f"neighbors {sorted(neighbors)}")
+        case.neighbors = neighbors
+        cases.append(case)
+    expected = sum(case.expected(RESET_CTRL["pivot_floor"], RESET_CTRL["dl_power_limit"],
+                                 rank_threshold=RESET_CTRL["rank_threshold"],
+                                 collapse_ratio=RESET_CTRL["collapse_ratio"]).basis_sat
+                   for case in cases)
+    engine = await run_cases(dut, cases, seed=56)
+    dut._log.info("%d saturated basis and projection operations, model %d", engine.basis_sat,
+                  expected)
+    if num_ant == 64:
+        assert expected > 0, "no case saturates a basis lane in the model"
 
 
 # ----------------------------------------------------------------------------
@@ -630,7 +672,7 @@ async def gram_backpressure(dut):
 # ----------------------------------------------------------------------------
 
 ENGINE_TESTS = ["weight_engine_mixed", "weight_engine_extremes", "weight_engine_gaps",
-                "weight_engine_reset", "weight_engine_rate"]
+                "weight_engine_reset", "weight_engine_rate", "weight_engine_basis_sat"]
 UNIT_RUNS = {
     "ivm_vec_engine": (["ivm_pkg.sv", "ivm_ram_pkg.sv", "ivm_ram_1r1w.sv", "ivm_vec_row_file.sv",
                         "ivm_vec_adder_tree.sv", "ivm_vec_max_tree.sv", "ivm_vec_lane.sv",

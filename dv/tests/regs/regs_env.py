@@ -40,6 +40,7 @@ SPEC_REGS = {
     "ERR_STATUS": (0x040, "W1C", 0, 0),
     "ERR_FIRST": (0x044, "RO", 0, 0),
     "ERR_COUNT": (0x048, "RC", 0, 0),
+    "CNT_BASIS_SAT": (0x04C, "RC", 0, 0),
     "CNT_LATE_JOB": (0x050, "RC", 0, 0),
     "CNT_DESC_REJECT": (0x054, "RC", 0, 0),
     "CNT_GROUP_MALFORMED": (0x058, "RC", 0, 0),
@@ -60,7 +61,7 @@ for _w in range(16):
     SPEC_REGS[f"DESC_DATA({_w})"] = (0x200 + 4 * _w, "RW", 0, 0xFFFF_FFFF)
 
 # Offsets that the map leaves out, answered SLVERR
-UNMAPPED = [0x02C, 0x038, 0x03C, 0x04C, 0x0FC, 0x120, 0x13C,
+UNMAPPED = [0x02C, 0x038, 0x03C, 0x0FC, 0x120, 0x13C,
             0x1C0, 0x1FC, 0x248, 0x300, 0xFFC]
 
 # Field macros of the register header and their values from the same
@@ -169,7 +170,7 @@ SEQ_FIELDS = ERR_FIELDS + [
     ("ul_bank", 1), ("dl_slot", 8), ("ul_slot", 8)]
 INGEST_FIELDS = ERR_FIELDS + [("malformed", 1)]
 ENGINE_FIELDS = [("busy", 1), ("rank_drops", 4), ("collapsed_layers", 5), ("pivot_hits", 6),
-                 ("solve_sat", 1)]
+                 ("solve_sat", 1), ("basis_sat", 1)]
 APPLY_FIELDS = ERR_FIELDS + [("sat_ant", 8), ("sat_layer", 16), ("sinr_valid", 1),
                              ("sinr", 128)]
 PUSH_RSP_FIELDS = [("ready", 1), ("level", 5)]

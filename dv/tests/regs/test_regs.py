@@ -30,7 +30,7 @@ TIMEOUT_US = 400
 
 
 def counter_names():
-    names = ["ERR_COUNT", "CNT_LATE_JOB", "CNT_DESC_REJECT", "CNT_GROUP_MALFORMED",
+    names = ["ERR_COUNT", "CNT_BASIS_SAT", "CNT_LATE_JOB", "CNT_DESC_REJECT", "CNT_GROUP_MALFORMED",
              "CNT_RANK_DROP", "CNT_LAYER_COLLAPSE", "CNT_PIVOT_FLOOR", "CNT_SATURATION",
              "CNT_SOLVE_SAT"]
     names += [f"SAT_ANT({p})" for p in range(8)]
@@ -289,7 +289,8 @@ async def counters(dut):
         seq = dict(late_job=rng.getrandbits(1), desc_reject=rng.getrandbits(1))
         ingest = dict(malformed=rng.getrandbits(1))
         engine = dict(rank_drops=rng.randrange(9), collapsed_layers=rng.randrange(17),
-                      pivot_hits=rng.randrange(33), solve_sat=rng.getrandbits(1))
+                      pivot_hits=rng.randrange(33), solve_sat=rng.getrandbits(1),
+                      basis_sat=rng.getrandbits(1))
         apply = dict(sat_ant=rng.getrandbits(8), sat_layer=rng.getrandbits(16))
         await env.pulse(seq=seq, ingest=ingest, engine=engine, apply=apply)
         expected["CNT_LATE_JOB"] += seq["late_job"]
@@ -299,6 +300,7 @@ async def counters(dut):
         expected["CNT_LAYER_COLLAPSE"] += engine["collapsed_layers"]
         expected["CNT_PIVOT_FLOOR"] += engine["pivot_hits"]
         expected["CNT_SOLVE_SAT"] += engine["solve_sat"]
+        expected["CNT_BASIS_SAT"] += engine["basis_sat"]
         expected["CNT_SATURATION"] += (bin(apply["sat_ant"]).count("1")
                                        + bin(apply["sat_layer"]).count("1"))
         for port in range(8):
@@ -327,10 +329,10 @@ async def counters(dut):
     await FallingEdge(dut.clk)
     dut.u_regs.counter_q.value = sum((0xFFFF_FFF0 << (32 * index))
                                      for index in range(len(counter_names())))
-    await env.pulse(cycles=20, seq=dict(late_job=1), engine=dict(pivot_hits=33),
+    await env.pulse(cycles=20, seq=dict(late_job=1), engine=dict(pivot_hits=33, basis_sat=1),
                     apply=dict(sat_ant=0xFF, sat_layer=0xFFFF))
-    for name in ["CNT_LATE_JOB", "CNT_PIVOT_FLOOR", "CNT_SATURATION", "SAT_ANT(7)",
-                 "SAT_LANE(0)"]:
+    for name in ["CNT_LATE_JOB", "CNT_BASIS_SAT", "CNT_PIVOT_FLOOR", "CNT_SATURATION",
+                 "SAT_ANT(7)", "SAT_LANE(0)"]:
         assert await env.read_ok(env.offset(name)) == 0xFFFF_FFFF, name
     assert await env.read_ok(env.offset("CNT_RANK_DROP")) == 0xFFFF_FFF0
 
