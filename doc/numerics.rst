@@ -440,9 +440,12 @@ section 3). The count of a group includes the downlink normalization and the
 common factor of section 8, which cannot clip.
 
 The responses of ``ivm_orth`` and ``ivm_proj`` with ``sat`` set are reported
-in the same way and counted by ``CNT_BASIS_SAT``. Rows normalized as in
-section 2 stay within the bounds of sections 13.1 and 14, so for them
-``CNT_BASIS_SAT`` must read zero.
+in the same way and counted by ``CNT_BASIS_SAT``. With ``RANK_THRESHOLD`` at
+its reset value or above, the basis meets the bound of section 13.6, and rows
+normalized as in section 2 stay within the bounds of sections 13.1 and 14.
+``CNT_BASIS_SAT`` must then read zero. A lower threshold (0, for example) can
+keep the rounding residue of a dependent neighbor row as a basis row. The
+basis is then not orthonormal, and the projection of section 14 can clip.
 
 8. Downlink Weights
 ===================
