@@ -17,12 +17,14 @@ SYN_UNITS   := ivm_axil_cdc ivm_regs ivm_job_seq ivm_chan_ingest ivm_weight_stor
 
 # Every unit that fits in memory at the full preset, and the repeated slices
 # of the two arrays: one apply column with its uplink tree, the downlink
-# output trees over all columns, and the vector engine slice of syn/slices
+# output trees over all columns, and the vector engine slice of syn/slices.
+# The handshake slice of syn/slices times the vector operation handshake of
+# the weight engine, which no unit holds whole.
 SYN_FULL_UNITS := ivm_axil_cdc ivm_regs ivm_job_seq ivm_chan_ingest ivm_power_mgr \
                   ivm_weight_store ivm_orth ivm_proj ivm_gram ivm_load ivm_chol ivm_solve \
                   ivm_rsqrt ivm_axi_master ivm_apply_front ivm_apply_loader ivm_apply_issue \
                   ivm_apply_scale ivm_apply_sinr ivm_apply_dl_out ivm_apply_ul_out \
-                  ivm_apply_column ivm_vec_slice
+                  ivm_apply_column ivm_vec_slice ivm_vop_issue_slice
 
 # ABC hangs when TERM is unset and TMPDIR is long
 SYN_TMP     ?= /tmp/ivm_syn
