@@ -409,6 +409,13 @@ zero. All registers are reset by the core reset.
      - RC
      - 0
      - error events
+   * - 0x04C
+     - ``CNT_BASIS_SAT``
+     - RC
+     - 0
+     - vector engine operations of the neighbor basis and the projection
+       that saturated a lane (Ivinghoe-MIMO Numerics Specification,
+       section 7.4)
    * - 0x050
      - ``CNT_LATE_JOB``
      - RC
@@ -2308,8 +2315,9 @@ the sequencer in code order and the array downlink first, so none is lost.
 When several sources report in one cycle, ``ERR_COUNT`` adds every event
 and ``ERR_FIRST`` takes the one with the lowest code.
 
-Rank drops, collapsed layers, pivot-floor hits and saturations are counted,
-not logged as errors.
+Rank drops, collapsed layers, pivot-floor hits and saturations (including
+those of the basis, the projection and the solve) are counted, not logged as
+errors.
 
 The interrupt sources are listed below. An event sets its bit of
 ``IRQ_STATUS``, which stays set until software clears it.
