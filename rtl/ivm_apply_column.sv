@@ -86,146 +86,66 @@ module ivm_apply_column
   end
 
   // --------------------------------------------------------------------------
-  // Weights
+  // Row groups
   // --------------------------------------------------------------------------
 
-  localparam int WORD_ANT = WS_ANT_WORD;
+  // Groups of four rows put the register levels of their trees where the
+  // column tree has them, so the latency of the uplink sum does not change
+  localparam int GROUP_ROWS = 4;
+  localparam int NUM_GROUP = NUM_ANT / GROUP_ROWS;
+  localparam int GROUP_SUM_W = CP_W + $clog2(GROUP_ROWS);
 
-  logic [NUM_ANT-1:0][NUM_PASS-1:0][WEIGHT_IQ_W-1:0] shadow_q;
-  logic [NUM_ANT-1:0][NUM_PASS-1:0][WEIGHT_IQ_W-1:0] current_q;
+  logic        [NUM_GROUP-1:0]                  group_sum_valid;
+  logic        [NUM_GROUP-1:0]                  group_active;
+  logic signed [NUM_GROUP-1:0][GROUP_SUM_W-1:0] group_sum_re;
+  logic signed [NUM_GROUP-1:0][GROUP_SUM_W-1:0] group_sum_im;
 
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < NUM_ANT / WORD_ANT; q++) begin
-      for (int j = 0; j < WORD_ANT; j++) begin
-        if (load_valid_q && (int'(load_quarter_q) == q)) begin
-          shadow_q[q*WORD_ANT+j][load_pass_q] <= load_data_q[j*WEIGHT_IQ_W+:WEIGHT_IQ_W];
-        end
-      end
-    end
-    if (swap_q) begin
-      current_q <= shadow_q;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Products
-  // --------------------------------------------------------------------------
-
-  logic                               prod_valid_q;
-  ivm_dir_e                           prod_dir_q;
-  logic     [NUM_ANT-1:0][PROD_W-1:0] rr_q;
-  logic     [NUM_ANT-1:0][PROD_W-1:0] ii_q;
-  logic     [NUM_ANT-1:0][PROD_W-1:0] ri_q;
-  logic     [NUM_ANT-1:0][PROD_W-1:0] ir_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prod_valid_q <= 1'b0;
-    end else begin
-      prod_valid_q <= op_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_valid_q) begin
-      prod_dir_q <= op_dir_q;
-    end
-  end
-
-  // Operands of an idle column are forced to zero ahead of the multipliers,
-  // because the shared antenna samples and the pass select keep moving while
-  // other columns compute.
-  logic [NUM_ANT-1:0][WEIGHT_IQ_W-1:0] mac_weight;
-  logic [NUM_ANT-1:0][       IQ_W-1:0] mac_sample;
-
-  always_comb begin
-    for (int a = 0; a < NUM_ANT; a++) begin
-      mac_weight[a] = '0;
-      mac_sample[a] = '0;
-      if (op_valid_q) begin
-        mac_weight[a] = current_q[a][op_pass_q];
-        mac_sample[a] = (op_dir_q == DIR_UL) ? op_ant_sample_q[a] : op_layer_sample_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_valid_q) begin
-      for (int a = 0; a < NUM_ANT; a++) begin
-        logic        [WEIGHT_IQ_W-1:0] weight;
-        logic        [       IQ_W-1:0] sample;
-        logic signed [   WEIGHT_W-1:0] w_re;
-        logic signed [   WEIGHT_W-1:0] w_im;
-        logic signed [   SAMPLE_W-1:0] x_re;
-        logic signed [   SAMPLE_W-1:0] x_im;
-
-        weight = mac_weight[a];
-        sample = mac_sample[a];
-        w_re   = weight[WEIGHT_W-1:0];
-        w_im   = weight[WEIGHT_IQ_W-1:WEIGHT_W];
-        x_re   = sample[SAMPLE_W-1:0];
-        x_im   = sample[IQ_W-1:SAMPLE_W];
-        rr_q[a] <= w_re * x_re;
-        ii_q[a] <= w_im * x_im;
-        ri_q[a] <= w_re * x_im;
-        ir_q[a] <= w_im * x_re;
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Combining add
-  // --------------------------------------------------------------------------
-
-  // Downlink takes w * x and uplink conj(v) * s. The sum of two products
-  // reaches +2^27 when weight and sample parts are all at their minimum, so
-  // one bit is added.
-  logic     cp_valid_q;
-  ivm_dir_e cp_dir_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cp_valid_q <= 1'b0;
-    end else begin
-      cp_valid_q <= prod_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prod_valid_q) begin
-      cp_dir_q <= prod_dir_q;
-      for (int a = 0; a < NUM_ANT; a++) begin
-        if (prod_dir_q == DIR_UL) begin
-          cp_re[a] <= CP_W'($signed(rr_q[a])) + CP_W'($signed(ii_q[a]));
-          cp_im[a] <= CP_W'($signed(ri_q[a])) - CP_W'($signed(ir_q[a]));
-        end else begin
-          cp_re[a] <= CP_W'($signed(rr_q[a])) - CP_W'($signed(ii_q[a]));
-          cp_im[a] <= CP_W'($signed(ri_q[a])) + CP_W'($signed(ir_q[a]));
-        end
-      end
-    end
+  for (genvar g = 0; g < NUM_GROUP; g++) begin : g_group
+    ivm_apply_row_group #(
+        .CFG      (CFG),
+        .FIRST_ROW(g * GROUP_ROWS),
+        .NUM_ROWS (GROUP_ROWS)
+    ) u_group (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .load_valid_q     (load_valid_q),
+        .load_pass_q      (load_pass_q),
+        .load_quarter_q   (load_quarter_q),
+        .load_data_q      (load_data_q),
+        .swap_q           (swap_q),
+        .op_valid_q       (op_valid_q),
+        .op_dir_q         (op_dir_q),
+        .op_pass_q        (op_pass_q),
+        .op_layer_sample_q(op_layer_sample_q),
+        .op_ant_sample_q  (op_ant_sample_q[g*GROUP_ROWS+:GROUP_ROWS]),
+        .cp_re            (cp_re[g*GROUP_ROWS+:GROUP_ROWS]),
+        .cp_im            (cp_im[g*GROUP_ROWS+:GROUP_ROWS]),
+        .sum_valid        (group_sum_valid[g]),
+        .sum_re           (group_sum_re[g]),
+        .sum_im           (group_sum_im[g]),
+        .active           (group_active[g])
+    );
   end
 
   // --------------------------------------------------------------------------
   // Uplink column trees
   // --------------------------------------------------------------------------
 
-  logic                              tree_in_valid;
-  logic                              tree_active;
-  logic [1:0][NUM_ANT-1:0][CP_W-1:0] tree_in;
-  logic [1:0][  SUM_W-1:0]           tree_out;
+  logic                                       tree_active;
+  logic [1:0][NUM_GROUP-1:0][GROUP_SUM_W-1:0] tree_in;
+  logic [1:0][    SUM_W-1:0]                  tree_out;
 
-  assign tree_in_valid = cp_valid_q && (cp_dir_q == DIR_UL);
-  assign tree_in       = {cp_im, cp_re};
+  assign tree_in = {group_sum_im, group_sum_re};
 
+  // Every group runs in step, so the first group's valid stands for all
   ivm_apply_tree #(
       .NUM_TREE(2),
-      .NUM_IN  (NUM_ANT),
-      .IN_W    (CP_W)
+      .NUM_IN  (NUM_GROUP),
+      .IN_W    (GROUP_SUM_W)
   ) u_tree (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tree_in_valid),
+      .in_valid (group_sum_valid[0]),
       .in_data  (tree_in),
       .out_valid(sum_valid),
       .out_data (tree_out),
@@ -242,7 +162,7 @@ module ivm_apply_column
   // Every register of the column runs on a clock gated by this enable, so it
   // also covers the cycle that clears each valid flag after a run.
   assign enable = load_valid || swap || op_valid || load_valid_q || swap_q || op_valid_q
-                  || prod_valid_q || cp_valid_q || tree_active || sum_valid;
+                  || (|group_active) || (|group_sum_valid) || tree_active || sum_valid;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -256,5 +176,9 @@ module ivm_apply_column
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> (int'(op_pass) < NUM_PASS));
   /* verilator lint_on SYNCASYNCNET */
 `endif
+
+  if (NUM_GROUP < 2) begin : g_group_check
+    $error("the column tree needs at least two row groups");
+  end
 
 endmodule

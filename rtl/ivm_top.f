@@ -4,6 +4,7 @@ ivm_ram_pkg.sv
 ivm_apply_array.sv
 ivm_apply_buffer.sv
 ivm_apply_column.sv
+ivm_apply_row_group.sv
 ivm_apply_delay_line.sv
 ivm_apply_dl_out.sv
 ivm_apply_front.sv

@@ -34,6 +34,7 @@ SOURCES = [
     "ivm_apply_tree.sv",
     "ivm_apply_scale.sv",
     "ivm_apply_column.sv",
+    "ivm_apply_row_group.sv",
     "ivm_apply_delay_line.sv",
     "ivm_apply_front.sv",
     "ivm_apply_loader.sv",
