@@ -666,6 +666,7 @@ class GroupWeights:
     error: list = field(default_factory=lambda: [0] * 16)
     pivot_hits: int = 0
     solve_sat: int = 0
+    basis_sat: int = 0
     group_exp: int = 0
     result: GroupResult = None
 
@@ -719,7 +720,9 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
         collapsed=result.collapsed_mask(), gain=gain, error=error,
         pivot_hits=result.pivot_hits, solve_sat=result.solve_sat, group_exp=group_exp,
         result=result)
-    weights.rank = 0 if nulled is None else nulled.rank
+    if nulled is not None:
+        weights.rank = nulled.rank
+        weights.basis_sat = nulled.saturated
     return weights
 
 
