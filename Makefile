@@ -18,7 +18,7 @@ YOSYS       ?= yosys
 VERIBLE     ?= verible-verilog-format
 RTL_SOURCES  = $(wildcard rtl/*.sv)
 
-.PHONY: all ci lint format test test-long test-full-slot coverage coverage-report elab mutants mutants-ci formal accuracy tables clean
+.PHONY: all ci lint format test test-long test-full-slot coverage coverage-report elab mutants mutants-ci formal accuracy accuracy-tail tables clean
 
 all: ci
 
@@ -106,13 +106,17 @@ coverage-report:
 	  --exclusions dv/coverage/exclusions.txt --out $(COV_REPORT)/summary.txt
 
 # ----------------------------------------------------------------------------
-# Accuracy: the whole sweep against float64, outside CI
+# Accuracy: sweeps against float64, outside CI
 # ----------------------------------------------------------------------------
 
 accuracy:
 	IVM_SWEEP=full $(PYTHON) -m pytest -q -ra dv/tests/engine/test_accuracy.py
 	@echo "accuracy: reported points outside the stated class"
 	@cat $(BUILD)/sim/accuracy_full_reported.txt
+
+# The transaction model alone on 3,036 groups of the class, one process per job
+accuracy-tail:
+	IVM_TAIL_JOBS=$(TEST_JOBS) $(PYTHON) -m pytest -q -ra -s --tb=short dv/tests/engine/accuracy_tail.py
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design

@@ -15,7 +15,7 @@ for path in (DV, HERE, DV / "tests" / "chol"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-import test_accuracy as acc  # noqa: E402
+import accuracy_groups as acc  # noqa: E402
 from common import runner  # noqa: E402
 from model import numerics as num  # noqa: E402
 from model import reference as ref  # noqa: E402
