@@ -18,6 +18,7 @@ for path in (DV, HERE, DV / "tests" / "engine", DV / "tests" / "chol"):
 
 import cocotb  # noqa: E402
 
+import accuracy_groups as acc  # noqa: E402
 import null_bench as nb  # noqa: E402
 import test_saturation_cases as sat  # noqa: E402
 from engine_bench import descriptor_term  # noqa: E402
@@ -50,6 +51,43 @@ def channel_plan(group, channel):
                        mantissa=own, row_exp=[sat.ROW_EXP] * layers,
                        neighbor_mantissa=neighbors, neighbor_exp=[sat.ROW_EXP] * len(neighbors),
                        dl_reg=descriptor_term(dl_term), ul_noise=descriptor_term(ul_term))
+
+
+# Seed of each class group, the one of the 69 seeds of make accuracy-tail with
+# the largest solve lane in the model (74,437 at condition number 29 with one
+# weak direction, below 31,000 elsewhere)
+CLASS_SEEDS = {
+    ("natural", 0.0, 0): 9,  ("10", 0.0, 0): 22, ("20", 0.0, 0): 23,
+    ("29", 0.0, 0): 55,      ("29weak", 0.0, 0): 31,
+    ("natural", 0.0, 8): 19, ("10", 0.0, 8): 52, ("20", 0.0, 8): 5,
+    ("29", 0.0, 8): 34,      ("29weak", 0.0, 8): 12,
+    ("natural", 10.0, 0): 51, ("natural", 20.0, 8): 46,
+}
+
+
+def class_plan(group, cond, spread, nulls):
+    """A group of the accuracy sweep, drawn as make accuracy draws it."""
+    seed = CLASS_SEEDS[(cond, spread, nulls)]
+    point = {"cond": cond, "dl_snr": 30.0 if spread else 20.0, "spread": spread,
+             "nulls": nulls, "seed": seed, "reported": False}
+    drawn = acc.plan_point(point, group)
+    return nb.NullPlan(group=group, own_mask=drawn.own_mask, null_mask=(1 << nulls) - 1,
+                       layer_map=list(drawn.layer_map), mantissa=drawn.mantissa,
+                       row_exp=list(drawn.row_exp), neighbor_mantissa=drawn.neighbor_mantissa,
+                       neighbor_exp=[acc.ROW_EXP] * nulls, dl_reg=drawn.dl_reg,
+                       ul_noise=drawn.ul_noise, noise_var=drawn.noise_var,
+                       label=f"{acc.ul_name(point)} seed {seed}")
+
+
+def class_plans():
+    """The class groups and the three review channels, 15 groups in one slot
+    so that the descriptor queue never fills."""
+    plans = [class_plan(group, *key) for group, key in enumerate(CLASS_SEEDS)]
+    for name in sat.CHANNELS:
+        plan = channel_plan(len(plans), sat.CHANNELS[name]())
+        plan.label = name
+        plans.append(plan)
+    return plans
 
 
 async def run_slot(dut, slot, plans, seed):
@@ -122,11 +160,28 @@ async def saturation_counter(dut):
     nb.report(dut._log, errors)
 
 
+@cocotb.test(skip=preset() != "full")
+async def class_groups(dut):
+    """Groups across the accuracy class and the review channels: every written
+    word equal to the model, and no saturated solve operation."""
+    plans = class_plans()
+    env, errors, _, _, counters = await run_slot(dut, 5, plans, seed=73)
+    for plan in plans:
+        if plan.weights.solve_sat:
+            errors.append(f"group {plan.group} ({plan.label}): {plan.weights.solve_sat} "
+                          f"saturated solve operations in the model")
+    if counters["CNT_SOLVE_SAT"]:
+        errors.append(f"CNT_SOLVE_SAT reads {counters['CNT_SOLVE_SAT']} after the class groups")
+    dut._log.info("%d groups of the class, CNT_SOLVE_SAT reads %d", len(plans),
+                  counters["CNT_SOLVE_SAT"])
+    nb.report(dut._log, errors)
+
+
 # ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
 
-CASES = ["saturation_channels", "saturation_counter"]
+CASES = ["saturation_channels", "saturation_counter", "class_groups"]
 
 
 @pytest.mark.parametrize("case", CASES)
