@@ -287,6 +287,50 @@ def weak_rows(rng, num_ant, nulls):
     return rows
 
 
+# ----------------------------------------------------------------------------
+# Dependent neighbor rows that saturate the projection
+# ----------------------------------------------------------------------------
+
+# Eight neighbor rows on four antennas and an own row at full scale there.
+# With RANK_THRESHOLD at 0 the rounding residues of the dependent rows are kept
+# as basis rows that are not orthogonal to the others, and the projection takes
+# one lane of the own row to 141,992. The figure does not depend on which four
+# antennas carry the rows.
+DEPENDENT_ANTENNAS = [1, 6, 11, 14]
+DEPENDENT_NEIGHBORS = [
+    [11848 + 2842j,   1451 - 3040j,    5836 + 3835j,   11610 + 5718j],
+    [7240 - 3294j,    6413 - 14731j,   7324 - 11555j,  -1008 + 2346j],
+    [-6845 + 5140j,   5300 - 4724j,    -323 + 11324j,  14965 + 13380j],
+    [-13366 + 13128j, -9795 - 7541j,   -9652 - 1839j,  -10361 - 1530j],
+    [9094 - 13625j,   -14742 + 12304j, -11002 - 1376j, 13363 - 11394j],
+    [-2457 - 15005j,  -7070 + 11723j,  -11353 + 6528j, -534 - 4222j],
+    [4162 + 10328j,   -6644 - 6836j,   454 - 7792j,    -15098 + 11468j],
+    [-15557 - 13898j, -3385 - 10167j,  -1493 - 11351j, 13228 - 12980j],
+]
+DEPENDENT_OWN = [-32767 - 32767j, 32767 + 32767j, -32767, -32767 - 32767j]
+
+
+def dependent_basis_plan(rng, group, num_ant, layers=4):
+    """The dependent neighbor rows, the full-scale own row and Rayleigh rows for
+    the other layers, with the noise terms of 20 dB SNR."""
+    def on_antennas(values):
+        row = np.zeros(num_ant, dtype=complex)
+        row[DEPENDENT_ANTENNAS] = values
+        return row
+
+    own = np.vstack([on_antennas(DEPENDENT_OWN),
+                     ref.rayleigh(rng, layers - 1, num_ant) * 4096.0])
+    neighbor = np.array([on_antennas(values) for values in DEPENDENT_NEIGHBORS])
+    plan = plan_group(rng, group, (1 << layers) - 1, 0xFF, num_ant, own=own,
+                      neighbor=neighbor, rms=1.0, layer_map=list(range(16)),
+                      label="dependent basis")
+    noise_var = float(np.mean(np.abs(plan.channel) ** 2)) / 100.0
+    plan.dl_reg = engine_bench.descriptor_term(noise_var * layers)
+    plan.ul_noise = engine_bench.descriptor_term(noise_var)
+    plan.noise_var = noise_var
+    return plan
+
+
 def stacked_condition(plan):
     """Condition number of the own and neighbor rows stacked, each at unit
     norm, as the channels of the accuracy class are drawn."""

@@ -1,6 +1,6 @@
 # ============================================================================
 # test_top_solve.py
-# Solve saturation channels and counter on ivm_top
+# Weight engine saturation counters on ivm_top
 # ============================================================================
 
 import os
@@ -90,11 +90,11 @@ def class_plans():
     return plans
 
 
-async def run_slot(dut, slot, plans, seed):
+async def run_slot(dut, slot, plans, seed, control=None):
     """Load one slot, check every write and both streams against the model, and
-    compare the pivot and solve saturation counters with the model."""
+    compare the pivot and saturation counters with the model."""
     rng = np.random.default_rng(seed)
-    env = await nb.start_env(dut, seed=seed, num_groups=len(plans))
+    env = await nb.start_env(dut, seed=seed, num_groups=len(plans), control=control)
     tap = nb.WriteTap(dut)
     for plan in plans:
         plan.compute(env.control)
@@ -104,7 +104,8 @@ async def run_slot(dut, slot, plans, seed):
     errors += await run.stream(rng)
     counters = {}
     for name, want in (("CNT_PIVOT_FLOOR", sum(p.weights.pivot_hits for p in plans)),
-                       ("CNT_SOLVE_SAT", sum(p.weights.solve_sat for p in plans))):
+                       ("CNT_SOLVE_SAT", sum(p.weights.solve_sat for p in plans)),
+                       ("CNT_BASIS_SAT", sum(p.weights.basis_sat for p in plans))):
         counters[name] = await env.read(name)
         if counters[name] != want:
             errors.append(f"{name} reads {counters[name]}, model {want}")
@@ -163,17 +164,43 @@ async def saturation_counter(dut):
 @cocotb.test(skip=preset() != "full")
 async def class_groups(dut):
     """Groups across the accuracy class and the review channels: every written
-    word equal to the model, and no saturated solve operation."""
+    word equal to the model, and no saturated operation of the solve, the
+    basis or the projection."""
     plans = class_plans()
     env, errors, _, _, counters = await run_slot(dut, 5, plans, seed=73)
     for plan in plans:
-        if plan.weights.solve_sat:
-            errors.append(f"group {plan.group} ({plan.label}): {plan.weights.solve_sat} "
-                          f"saturated solve operations in the model")
-    if counters["CNT_SOLVE_SAT"]:
-        errors.append(f"CNT_SOLVE_SAT reads {counters['CNT_SOLVE_SAT']} after the class groups")
-    dut._log.info("%d groups of the class, CNT_SOLVE_SAT reads %d", len(plans),
-                  counters["CNT_SOLVE_SAT"])
+        if plan.weights.solve_sat or plan.weights.basis_sat:
+            errors.append(f"group {plan.group} ({plan.label}): {plan.weights.solve_sat} solve "
+                          f"and {plan.weights.basis_sat} basis operations saturate in the model")
+    for name in ("CNT_SOLVE_SAT", "CNT_BASIS_SAT"):
+        if counters[name]:
+            errors.append(f"{name} reads {counters[name]} after the class groups")
+    dut._log.info("%d groups of the class, CNT_SOLVE_SAT reads %d, CNT_BASIS_SAT reads %d",
+                  len(plans), counters["CNT_SOLVE_SAT"], counters["CNT_BASIS_SAT"])
+    nb.report(dut._log, errors)
+
+
+@cocotb.test(skip=preset() != "full")
+async def basis_counter(dut):
+    """Dependent neighbor rows kept with RANK_THRESHOLD at 0 make a projection
+    lane clip. CNT_BASIS_SAT counts the saturated operations of the model and
+    clears on a write."""
+    rng = np.random.default_rng(74)
+    plans = [nb.dependent_basis_plan(rng, 0, sat.NUM_ANT)]
+    env, errors, _, _, counters = await run_slot(dut, 6, plans, seed=74,
+                                                 control=nb.Control(rank_threshold=0))
+    weights = plans[0].weights
+    nulled = weights.result.detail["nulling"]
+    dut._log.info("dependent basis: rank %d of 8, largest projection lane %d, %d saturated "
+                  "basis operations in the model, CNT_BASIS_SAT reads %d", weights.rank,
+                  nulled.lane_peak, weights.basis_sat, counters["CNT_BASIS_SAT"])
+    if not weights.basis_sat:
+        errors.append("the model saturates no basis or projection lane, so the counter is "
+                      "not exercised")
+    await env.write("CNT_BASIS_SAT", 0)
+    cleared = await env.read("CNT_BASIS_SAT")
+    if cleared:
+        errors.append(f"CNT_BASIS_SAT reads {cleared} after a write")
     nb.report(dut._log, errors)
 
 
@@ -181,7 +208,7 @@ async def class_groups(dut):
 # pytest
 # ----------------------------------------------------------------------------
 
-CASES = ["saturation_channels", "saturation_counter", "class_groups"]
+CASES = ["saturation_channels", "saturation_counter", "class_groups", "basis_counter"]
 
 
 @pytest.mark.parametrize("case", CASES)

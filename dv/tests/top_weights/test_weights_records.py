@@ -20,7 +20,8 @@ import numpy as np  # noqa: E402
 
 from common import runner  # noqa: E402
 from model import reference as ref  # noqa: E402
-from weights_bench import WeightsBench, null_bench as nb  # noqa: E402
+from weights_bench import (DL_POWER_LIMIT, PIVOT_FLOOR, WeightsBench,  # noqa: E402
+                           null_bench as nb)
 
 RING_BASE   = 0x2_0000_0F00
 STATUS_BASE = 0x3_0000_0000
@@ -144,6 +145,39 @@ async def zero_noise(dut):
     await bench.check()
 
 
+@cocotb.test()
+async def basis_counter(dut):
+    """Dependent neighbor rows kept with RANK_THRESHOLD at 0 make a projection
+    lane clip. The record words and CNT_BASIS_SAT follow the model, and the
+    counter clears on a write."""
+    bench = WeightsBench(dut, seed=73, preset=preset(), latency=(20, 120), stall=0.25)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    env = bench.env
+    await env.write("RANK_THRESHOLD", 0)
+    control = nb.Control(pivot_floor=PIVOT_FLOOR, dl_power_limit=DL_POWER_LIMIT,
+                         rank_threshold=0)
+    rng = np.random.default_rng(73)
+    plans = [nb.dependent_basis_plan(rng, 0, bench.num_ant,
+                                     layers=min(4, bench.num_layer))]
+    jobs = [bench.null_job(93, 0, plans, control=control)]
+    assert plans[0].weights.basis_sat, "the model saturates no basis or projection lane"
+    bench.queue(jobs)
+    bench.expect_ok(jobs)
+    await bench.fill_ring()
+    await bench.wait_status(1)
+    await env.core_cycles(300)
+    await bench.check()
+
+    want = {"CNT_BASIS_SAT": plans[0].weights.basis_sat,
+            "CNT_SOLVE_SAT": plans[0].weights.solve_sat}
+    seen = {name: await env.read(name) for name in want}
+    assert seen == want, f"counters {seen}, model {want}"
+    await env.write("CNT_BASIS_SAT", 0)
+    cleared = await env.read("CNT_BASIS_SAT")
+    assert cleared == 0, f"CNT_BASIS_SAT reads {cleared} after a write"
+    dut._log.info("dependent basis record compared word by word, counters %s", seen)
+
+
 def random_plans(bench, rng, count):
     """Groups of one descriptor with random sizes, and now and then a dependent
     or collinear neighbor row or a muted group."""
@@ -217,7 +251,7 @@ def test_weights_records(name):
 
 @pytest.mark.parametrize("case", [
     pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
-    if case in KNOWN_ISSUES else case for case in ["zero_noise"]])
+    if case in KNOWN_ISSUES else case for case in ["zero_noise", "basis_counter"]])
 def test_weights_records_layout(case):
     run_case("layout", case)
 

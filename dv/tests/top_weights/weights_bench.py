@@ -329,7 +329,7 @@ class WeightsBench:
                                      job.descriptor.own_mask, rows=rows, row_exp=exps,
                                      corrupt=corrupt)
 
-    def null_job(self, slot, first, plans, end_of_slot=True, misalign=0):
+    def null_job(self, slot, first, plans, end_of_slot=True, misalign=0, control=NULL_CONTROL):
         """One descriptor over nulling groups (NullPlan of the nulling bench), with
         every record of it computed by the nulling model."""
         head = plans[0]
@@ -337,7 +337,7 @@ class WeightsBench:
             plan.group = first + index
             plan.dl_reg, plan.ul_noise = head.dl_reg, head.ul_noise
             plan.layer_map = list(head.layer_map)
-            plan.compute(NULL_CONTROL)
+            plan.compute(control)
         descriptor = Descriptor(slot=slot, first_group=first, last_group=first + len(plans) - 1,
                                 own_mask=head.own_mask, null_mask=head.null_mask,
                                 end_of_slot=end_of_slot, dl_reg=head.dl_reg,
