@@ -33,8 +33,9 @@ The group is solved in the following order.
    (section 4).
 5. ``ivm_chol`` factors ``G + alpha I`` (downlink) and ``G + sigma^2 I``
    (uplink) with the reciprocal square root of section 5 (section 6).
-6. ``ivm_solve`` runs the forward and backward substitutions on the row file
-   for both sets (section 7), normalizes the downlink set (section 8), forms
+6. ``ivm_solve`` measures the largest lane of every own row, runs the
+   forward and backward substitutions on the row file for both sets
+   (section 7), normalizes the downlink set (section 8), forms
    the uplink gains (section 9) and writes the weight store (section 10).
 
 Steps 2 and 3 run only for an unmuted group with at least one active layer
@@ -302,22 +303,40 @@ both sets for each finished group.
 7. Triangular Solves
 ====================
 
-Both sets run the same four steps on their own working rows ``R_k``
+Both sets run the same steps on their own working rows ``R_k``
 (``ROW_DL + k`` or ``ROW_UL + k``), with ``L``, ``y``, ``k``, ``sh`` and
 ``kmin`` of that set: a prescale, the forward substitution, a headroom shift
 and the backward substitution. Every step is a ``VOP_SCALE`` or
 ``VOP_UPDATE`` on whole rows, so each lane (antenna) is solved on its own.
+The prescale of each row is set by the largest lane of its own row, which is
+measured once for both sets.
 
 7.1 Prescale
 ------------
 
 ``D`` is the largest diagonal entry of ``A`` of the set (section 6.1), before
-the block normalization. The prescale exponent is
+the block normalization. The set prescale exponent is
 ``pre = floor((33 - bitlen(D)) / 2)``. It equals ``-sh/2`` when ``bitlen(D)``
 is odd and ``-sh/2 - 1`` when it is even, and it keeps ``2^pre sqrt(D)`` below
-``2^16.5``. ``R_k`` is set to ``h_k 2^pre`` by ``VOP_SCALE`` with ``a`` the
-own row of layer ``k``. The coefficient is ``c = (2^pre, 0)`` with ``s = 0``
-for ``pre >= 0``, and ``c = (1, 0)`` with ``s = -pre`` otherwise.
+``2^16.5``.
+
+Before either set is prescaled, the row peak ``P_k`` of every layer is taken
+as ``power_max`` of one ``VOP_POWER`` request on the own row of layer ``k``
+alone, with ``first`` and ``last`` both set, in ascending ``k``. ``P_k`` is
+the largest lane power ``|h_k[a]|^2`` of the row. Its exponent is
+``q_k = floor((32 - bitlen(P_k)) / 2)``, the largest ``q`` with
+``2^(2q) P_k < 2^32``, and it lies between -2 and 16.
+
+Each set gives row ``k`` the gain ``g_k = min(max(q_k - pre, 0), 2)`` and the
+row prescale exponent ``pre_k = pre + g_k``, which never exceeds 16. ``R_k``
+is set to ``h_k 2^pre_k`` by ``VOP_SCALE`` with ``a`` the own row of layer
+``k``. The coefficient is ``c = (2^pre_k, 0)`` with ``s = 0`` for
+``pre_k >= 0``, and ``c = (1, 0)`` with ``s = -pre_k`` otherwise.
+
+The gain raises the largest lane of a row by up to two bits, towards
+``[2^15, 2^16)`` in magnitude, where ``pre`` alone leaves a Rayleigh row near
+``2^14``. The forward partial sums are rounded in units of the prescaled row,
+so the gain lowers their rounding error by the same factor.
 
 7.2 Substitutions
 -----------------
@@ -330,9 +349,9 @@ The shifts of a set are listed below.
    * - Shift
      - Value
    * - forward scale of row ``j``
-     - ``fs_j = k_j + sh/2 + pre``
-   * - forward update
-     - ``fu = 16 - pre - sh/2``
+     - ``fs_j = k_j + sh/2 + pre_j``
+   * - forward update of row ``i``
+     - ``fu_i = 16 - pre_i - sh/2``
    * - headroom
      - ``hs = 4``
    * - backward exponent
@@ -342,19 +361,28 @@ The shifts of a set are listed below.
    * - backward update
      - ``bu = Fb - 12 + sh/2``
 
-``fs_j`` is never negative, because ``sh/2 + pre`` is 0 or -1 and ``k_j`` is
-at least 1.
+``fs_j`` is never negative, because ``sh/2 + pre`` is 0 or -1, ``g_j`` is not
+negative and ``k_j`` is at least 1. ``fu_i`` is at least 14.
 
 Forward substitution solves ``Ln Y = h`` with ``Ln Ln^H = An``. For ``j``
 from 0 to ``K - 1``:
 
 1. ``VOP_SCALE`` of ``R_j`` in place with ``c = (y_j, 0)`` and ``s = fs_j``.
 2. For every ``i > j``, ``VOP_UPDATE`` with ``a = R_j``, ``b = R_i``,
-   ``c = L[i][j]`` and ``s = fu``.
+   ``c = L[i][j]`` and ``s = fu_i``.
 
-``R_k`` then holds ``Y_k 2^(16 - sh/2)``. Every ``R_k`` is then scaled in
-place by ``VOP_SCALE`` with ``c = (1, 0)`` and ``s = hs``, so that it holds
-``Y_k 2^(12 - sh/2)``.
+``R_k`` then holds ``Y_k 2^(16 - sh/2)``, whatever its gain.
+
+When the response of any ``VOP_SCALE`` or ``VOP_UPDATE`` of the prescale or
+of the forward substitution of a set carries ``sat``, the prescale and the
+forward substitution of that set are run once more from the start, with
+``g_k = 0`` for every row. The own rows are never written by the solve, so
+the repeat starts from the same ``h``. The responses of the repeat do not
+start another one, so a set is repeated at most once, and its result is then
+that of the prescale ``pre`` for every row.
+
+Every ``R_k`` is then scaled in place by ``VOP_SCALE`` with ``c = (1, 0)``
+and ``s = hs``, so that it holds ``Y_k 2^(12 - sh/2)``.
 
 Backward substitution solves ``Ln^H X = Y``. For ``j`` from ``K - 1`` down to
 0:
@@ -368,11 +396,14 @@ Backward substitution solves ``Ln^H X = Y``. For ``j`` from ``K - 1`` down to
 The updates of one step may be issued in any order, because they write
 different rows. ``ivm_solve`` interleaves the operations of the two sets and
 issues the measurements of sections 8 and 9 as soon as their rows are final.
-The results equal those of the order given here, because every row sees its
-own operations in this order and the sums of a power sweep are exact. The
-power accumulators of section 3 are shared, so the downlink sweep of section 8
-runs from its ``first`` to its ``last`` request with no other ``VOP_POWER``
-request between them, and each uplink request of section 9 stands alone.
+The headroom shift of a set is issued only after every response of its
+forward pass has returned, because the repeat depends on them. The results
+equal those of the order given here, because every row sees its own
+operations in this order and the sums of a power sweep are exact. The power
+accumulators of section 3 are shared, so the downlink sweep of section 8 runs
+from its ``first`` to its ``last`` request with no other ``VOP_POWER``
+request between them, and each row peak request of section 7.1 and each
+uplink request of section 9 stands alone.
 
 7.3 Lane bounds
 ---------------
@@ -389,14 +420,18 @@ lane, in exact arithmetic on the computed factor.
    * - Value
      - Bound
      - Limit kept
-   * - prescaled rows ``h_k 2^pre``
-     - ``|h_k[a]| <= sqrt(G[k][k]) <= sqrt(D)``
+   * - row peaks ``P_k``
+     - ``|h_k[a]|^2`` of 18-bit lanes
+     - below ``2^35``, within the 40-bit ``power_max``
+   * - prescaled rows ``h_k 2^pre_k``
+     - ``|h_k[a]| <= sqrt(G[k][k]) <= sqrt(D)`` for ``g_k = 0``, and
+       ``|h_k[a]| 2^pre_k <= sqrt(P_k) 2^q_k`` for ``g_k > 0``
      - below ``2^16.5``, for every channel
    * - forward partial sums of row ``i``
-     - the partial sum is ``2^pre sum_{m=j..i} Ln[i][m] Y_m[a]``, at most
-       ``2^pre sqrt(An'[i][i] 2^sh) |Yh_a|``
-     - below ``2^16.7`` for every channel, with a floor of at most
-       ``2^30``
+     - the partial sum is ``2^pre_i sum_{m=j..i} Ln[i][m] Y_m[a]``, at most
+       ``2^pre_i sqrt(An'[i][i] 2^sh) |Yh_a|``
+     - below ``2^(16.7 + g_i)`` for every channel, with a floor of at most
+       ``2^30``, so below ``2^17`` for ``g_i = 0``
    * - forward rows
      - ``|Yh_k[a]| <= 1``
      - ``2^16`` before and ``2^12`` after the headroom shift, for every
@@ -418,10 +453,18 @@ backward sums, ``Ln^-1 v`` is ``e_i`` followed by ``-Ln22^-1 Ln21 e_i``, where
 at least that of ``An'``. Without floor hits ``cond(An')`` is at most that of
 ``G``, because the regularization only lowers it. Every channel of the class
 of section 12 (``cond(h) < 30``, so ``cond(G) < 900``) therefore keeps every
-lane of the prescale, of the forward substitution and of the backward partial
-sums inside 18 bits. The backward rows can exceed their bound only where the
-smallest pivot ``d_min`` lies far above the smallest eigenvalue and one
-antenna carries most of the weak direction (``|Yh_a|`` near 1).
+lane of the prescale and of the backward partial sums inside 18 bits. The
+backward rows can exceed their bound only where the smallest pivot ``d_min``
+lies far above the smallest eigenvalue and one antenna carries most of the
+weak direction (``|Yh_a|`` near 1).
+
+The forward partial sums of a row with ``g_i > 0`` are not bounded inside 18
+bits. They start below ``2^16`` and exceed the largest lane of ``h_i 2^pre_i``
+only by the part that the earlier rows take out of that lane, which the
+bound allows to reach ``2^(16.7 + g_i)`` where one antenna carries most of a
+direction. A pass that clips a lane is repeated with ``g = 0``, where the
+bound holds for every channel, so the weights never depend on a clipped
+forward lane.
 
 The margins cover the rounding of the steps, a few units of the last place
 per operation. Outside the class the backward bounds do not hold. An
@@ -436,8 +479,49 @@ Every ``VOP_SCALE`` and ``VOP_UPDATE`` response carries ``sat``, set when the
 result clipped a lane part of the written row (section 3). The weight engine
 reports each solve response with ``sat`` set in its status, and
 ``CNT_SOLVE_SAT`` counts them (Ivinghoe-MIMO Interface Specification,
-section 3). The count of a group includes the downlink normalization and the
-common factor of section 8, which cannot clip.
+section 3). The count of a group includes the clipped operations of a forward
+pass that was repeated, and the downlink normalization and the common factor
+of section 8, which cannot clip. A group whose only clipped operations lie in
+a repeated forward pass has the weights of the prescale ``pre``.
+
+7.5 Operation count and schedule
+--------------------------------
+
+The solve of an unmuted group with ``K`` active layers issues the requests
+listed below to the vector engine. The count does not depend on the number
+of neighbor rows, because the basis and the projection run before the solve.
+
+.. list-table:: Solve requests of one group
+   :header-rows: 1
+
+   * - Step
+     - Section
+     - Requests
+   * - row peaks
+     - 7.1
+     - ``K``
+   * - prescale, forward, headroom and backward of both sets
+     - 7.1, 7.2
+     - ``2 K^2 + 6 K``
+   * - a repeated forward pass, for each set that repeats
+     - 7.2
+     - ``(K^2 + 3 K) / 2``
+   * - downlink layer powers, normalization and power sweep
+     - 8
+     - ``3 K``
+   * - common factor, only when ``pmax > PL``
+     - 8
+     - ``K``
+   * - uplink gains and lane peaks
+     - 9
+     - ``2 K``
+   * - weight reads of both sets
+     - 10
+     - ``K N / 8``
+
+Without a repeat and with a common factor of one, a group therefore issues
+``2 K^2 + 12 K + K N / 8`` requests, which is 832 at ``N = 64`` and
+``K = 16`` and 88 at ``N = 16`` and ``K = 4``. A muted group issues none.
 
 8. Downlink Weights
 ===================
@@ -635,8 +719,8 @@ channel. The error of the fixed-point path has the sources listed below.
        grows with the condition number of ``G + r I``
    * - forward partial sums and rows (18-bit lanes)
      - 7
-     - partial sums at the scale of ``h 2^pre``, below ``2^16.7``, finished
-       rows ``Y 2^16``
+     - partial sums at the scale of ``h_k 2^pre_k``, whose largest lane lies
+       near ``2^15`` or above, finished rows ``Y 2^16``
    * - backward partial sums and rows (18-bit lanes)
      - 7
      - partial sums at ``Y 2^12`` with ``sqrt(1 + cond)`` of headroom,
@@ -677,13 +761,14 @@ float64, and gives the worst uplink SINR difference from float64.
    * - factor entries, pivots and reciprocal square roots (sections 5, 6.2)
      - 0.067 dB
    * - substitutions (section 7)
-     - 0.270 dB
+     - 0.122 dB
    * - 12-bit weights with their layer exponents (section 9)
-     - 0.281 dB
+     - 0.136 dB
 
-No pivot of these groups reaches the floor. The substitutions add the largest
-term, through the rounding of the forward partial sums at the scale of
-``h 2^pre``.
+No pivot of these groups reaches the floor, and no forward pass is repeated.
+The factor entries add the largest term. The substitutions add the
+rounding of the forward partial sums at the scale of ``h_k 2^pre_k`` and of
+the backward partial sums at ``Y 2^12``.
 
 13. Neighbor Basis
 ==================
