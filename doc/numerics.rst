@@ -308,8 +308,9 @@ Both sets run the same steps on their own working rows ``R_k``
 ``kmin`` of that set: a prescale, the forward substitution, a headroom shift
 and the backward substitution. Every step is a ``VOP_SCALE`` or
 ``VOP_UPDATE`` on whole rows, so each lane (antenna) is solved on its own.
-The prescale of each row is set by the largest lane of its own row, which is
-measured once for both sets.
+The uplink set raises the prescale of each row according to the largest lane
+of its own row, and repeats its forward pass in the rare case that this
+clips a lane.
 
 7.1 Prescale
 ------------
@@ -320,17 +321,18 @@ the block normalization. The set prescale exponent is
 is odd and ``-sh/2 - 1`` when it is even, and it keeps ``2^pre sqrt(D)`` below
 ``2^16.5``.
 
-Before either set is prescaled, the row peak ``P_k`` of every layer is taken
-as ``power_max`` of one ``VOP_POWER`` request on the own row of layer ``k``
-alone, with ``first`` and ``last`` both set, in ascending ``k``. ``P_k`` is
-the largest lane power ``|h_k[a]|^2`` of the row. Its exponent is
+Before the uplink set is prescaled, the row peak ``P_k`` of every layer is
+taken as ``power_max`` of one ``VOP_POWER`` request on the own row of layer
+``k`` alone, with ``first`` and ``last`` both set, in ascending ``k``.
+``P_k`` is the largest lane power ``|h_k[a]|^2`` of the row. Its exponent is
 ``q_k = floor((32 - bitlen(P_k)) / 2)``, the largest ``q`` with
 ``2^(2q) P_k < 2^32``, and it lies between -2 and 16.
 
-Each set gives row ``k`` the gain ``g_k = min(max(q_k - pre, 0), 2)`` and the
-row prescale exponent ``pre_k = pre + g_k``, which never exceeds 16. ``R_k``
-is set to ``h_k 2^pre_k`` by ``VOP_SCALE`` with ``a`` the own row of layer
-``k``. The coefficient is ``c = (2^pre_k, 0)`` with ``s = 0`` for
+The uplink set gives row ``k`` the gain ``g_k = min(max(q_k - pre, 0), 2)``,
+and the downlink set gives every row ``g_k = 0``. The row prescale exponent
+is ``pre_k = pre + g_k``, which never exceeds 16. ``R_k`` is set to
+``h_k 2^pre_k`` by ``VOP_SCALE`` with ``a`` the own row of layer ``k``. The
+coefficient is ``c = (2^pre_k, 0)`` with ``s = 0`` for
 ``pre_k >= 0``, and ``c = (1, 0)`` with ``s = -pre_k`` otherwise.
 
 The gain raises the largest lane of a row by up to two bits, towards
@@ -374,12 +376,14 @@ from 0 to ``K - 1``:
 ``R_k`` then holds ``Y_k 2^(16 - sh/2)``, whatever its gain.
 
 When the response of any ``VOP_SCALE`` or ``VOP_UPDATE`` of the prescale or
-of the forward substitution of a set carries ``sat``, the prescale and the
-forward substitution of that set are run once more from the start, with
-``g_k = 0`` for every row. The own rows are never written by the solve, so
-the repeat starts from the same ``h``. The responses of the repeat do not
-start another one, so a set is repeated at most once, and its result is then
-that of the prescale ``pre`` for every row.
+of the forward substitution of the uplink set carries ``sat``, the prescale
+and the forward substitution of that set are run once more from the start,
+with ``g_k = 0`` for every row. The clipped pass is issued to its end, and the
+repeat is issued only after every response of that pass has returned. The
+own rows are never written by the solve, so the repeat starts from the same
+``h``. The responses of the repeat do not start another one, so the set is
+repeated at most once, and its result is then that of the prescale ``pre``
+for every row. The downlink set is never repeated.
 
 Every ``R_k`` is then scaled in place by ``VOP_SCALE`` with ``c = (1, 0)``
 and ``s = hs``, so that it holds ``Y_k 2^(12 - sh/2)``.
@@ -396,8 +400,8 @@ Backward substitution solves ``Ln^H X = Y``. For ``j`` from ``K - 1`` down to
 The updates of one step may be issued in any order, because they write
 different rows. ``ivm_solve`` interleaves the operations of the two sets and
 issues the measurements of sections 8 and 9 as soon as their rows are final.
-The headroom shift of a set is issued only after every response of its
-forward pass has returned, because the repeat depends on them. The results
+The headroom shift of the uplink set is issued only after every response of
+its forward pass has returned, because the repeat depends on them. The results
 equal those of the order given here, because every row sees its own
 operations in this order and the sums of a power sweep are exact. The power
 accumulators of section 3 are shared, so the downlink sweep of section 8 runs
@@ -431,7 +435,8 @@ lane, in exact arithmetic on the computed factor.
      - the partial sum is ``2^pre_i sum_{m=j..i} Ln[i][m] Y_m[a]``, at most
        ``2^pre_i sqrt(An'[i][i] 2^sh) |Yh_a|``
      - below ``2^(16.7 + g_i)`` for every channel, with a floor of at most
-       ``2^30``, so below ``2^17`` for ``g_i = 0``
+       ``2^30``, so below ``2^17`` for ``g_i = 0`` (every downlink row and
+       every row of a repeated pass)
    * - forward rows
      - ``|Yh_k[a]| <= 1``
      - ``2^16`` before and ``2^12`` after the headroom shift, for every
@@ -462,9 +467,10 @@ The forward partial sums of a row with ``g_i > 0`` are not bounded inside 18
 bits. They start below ``2^16`` and exceed the largest lane of ``h_i 2^pre_i``
 only by the part that the earlier rows take out of that lane, which the
 bound allows to reach ``2^(16.7 + g_i)`` where one antenna carries most of a
-direction. A pass that clips a lane is repeated with ``g = 0``, where the
-bound holds for every channel, so the weights never depend on a clipped
-forward lane.
+direction. A pass that clips a lane is repeated with ``g = 0``, so a clipped
+lane of the first pass never reaches the weights. The repeat can clip only
+where the bound at ``g = 0`` fails as well, which needs ``|Yh_a| > 1`` (see
+below).
 
 The margins cover the rounding of the steps, a few units of the last place
 per operation. Outside the class the backward bounds do not hold. An
@@ -479,10 +485,12 @@ Every ``VOP_SCALE`` and ``VOP_UPDATE`` response carries ``sat``, set when the
 result clipped a lane part of the written row (section 3). The weight engine
 reports each solve response with ``sat`` set in its status, and
 ``CNT_SOLVE_SAT`` counts them (Ivinghoe-MIMO Interface Specification,
-section 3). The count of a group includes the clipped operations of a forward
-pass that was repeated, and the downlink normalization and the common factor
-of section 8, which cannot clip. A group whose only clipped operations lie in
-a repeated forward pass has the weights of the prescale ``pre``.
+section 3). The count of a group includes every clipped operation of both
+uplink forward passes when the pass was repeated, and the downlink
+normalization and the common factor of section 8, which cannot clip. A group
+whose only clipped operations lie in a repeated pass has the weights of the
+prescale ``pre``, so a nonzero count does not by itself mean that a weight
+depends on a clipped lane.
 
 7.5 Operation count and schedule
 --------------------------------
@@ -503,7 +511,7 @@ of neighbor rows, because the basis and the projection run before the solve.
    * - prescale, forward, headroom and backward of both sets
      - 7.1, 7.2
      - ``2 K^2 + 6 K``
-   * - a repeated forward pass, for each set that repeats
+   * - a repeated uplink forward pass
      - 7.2
      - ``(K^2 + 3 K) / 2``
    * - downlink layer powers, normalization and power sweep
