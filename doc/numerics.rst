@@ -375,10 +375,12 @@ from 0 to ``K - 1``:
 
 ``R_k`` then holds ``Y_k 2^(16 - sh/2)``, whatever its gain.
 
-When the response of any ``VOP_SCALE`` or ``VOP_UPDATE`` of the prescale or
-of the forward substitution of the uplink set carries ``sat``, the prescale
-and the forward substitution of that set are run once more from the start,
-with ``g_k = 0`` for every row. The clipped pass is issued to its end, and the
+When at least one row of the uplink set has ``g_k > 0`` and the response of
+any ``VOP_SCALE`` or ``VOP_UPDATE`` of the prescale or of the forward
+substitution of that set carries ``sat``, the prescale and the forward
+substitution of that set are run once more from the start, with ``g_k = 0``
+for every row. A pass in which every ``g_k`` is already 0 is not repeated,
+because the repeat would give the same rows. The clipped pass is issued to its end, and the
 repeat is issued only after every response of that pass has returned. The
 own rows are never written by the solve, so the repeat starts from the same
 ``h``. The responses of the repeat do not start another one, so the set is
