@@ -72,7 +72,9 @@ package ivm_num_pkg;
     RESULT_LAYER_POWER = 3'd1,
     RESULT_GAIN        = 3'd2,
     RESULT_UL_PEAK     = 3'd3,
-    RESULT_DL_PEAK     = 3'd4
+    RESULT_DL_PEAK     = 3'd4,
+    RESULT_FWD         = 3'd5,
+    RESULT_ROW_PEAK    = 3'd6
   } result_kind_e;
 
   typedef struct packed {
@@ -88,9 +90,13 @@ package ivm_num_pkg;
     logic [1:0]         quarter;
   } read_tag_t;
 
-  // Shifts of one set, fixed for the group
+  // Row gain of the uplink forward pass, 0 to ROW_GAIN_MAX bits above the set prescale
+  localparam int ROW_GAIN_W = 2;
+  localparam int ROW_GAIN_MAX = 2;
+
+  // Shifts of one set at a row gain of zero, fixed for the group
   typedef struct packed {
-    logic [VEC_ELEM_W-1:0]        prescale_coef;
+    logic signed [SHIFT_SH_W-1:0] pre;
     logic [VEC_SHIFT_W-1:0]       prescale_shift;
     logic signed [SHIFT_SH_W-1:0] fwd_scale_offset;
     logic [VEC_SHIFT_W-1:0]       fwd_update;
@@ -112,16 +118,17 @@ package ivm_num_pkg;
   } coef_kind_e;
 
   typedef struct packed {
-    ivm_vop_e             op;
-    logic [VEC_ROW_W-1:0] row_a;
-    logic [VEC_ROW_W-1:0] row_b;
-    logic                 first;
-    logic                 last;
-    logic [1:0]           quarter;
-    logic [VEC_TAG_W-1:0] tag;
-    coef_kind_e           coef;
-    logic                 set;
-    logic [LAYER_W-1:0]   layer;
+    ivm_vop_e              op;
+    logic [VEC_ROW_W-1:0]  row_a;
+    logic [VEC_ROW_W-1:0]  row_b;
+    logic                  first;
+    logic                  last;
+    logic [1:0]            quarter;
+    logic [VEC_TAG_W-1:0]  tag;
+    coef_kind_e            coef;
+    logic                  set;
+    logic [LAYER_W-1:0]    layer;
+    logic [ROW_GAIN_W-1:0] gain;
   } solve_step_t;
 
   function automatic logic step_reads_b(ivm_vop_e op);

@@ -76,7 +76,7 @@ module ivm_solve
     logic        [VEC_SHIFT_W-1:0] base;
     half = sh >>> 1;
     base = (kmin > k_t'(2)) ? VEC_SHIFT_W'(14) + VEC_SHIFT_W'(kmin) : VEC_SHIFT_W'(16);
-    shifts.prescale_coef = (pre > 0) ? VEC_ELEM_W'(1) << pre : VEC_ELEM_W'(1);
+    shifts.pre = pre;
     shifts.prescale_shift = (pre < 0) ? VEC_SHIFT_W'(-pre) : '0;
     shifts.fwd_scale_offset = half + pre + SHIFT_SH_W'(16 - FWD_ROW_BITS);
     shifts.fwd_update = VEC_SHIFT_W'(SHIFT_SH_W'(FWD_ROW_BITS) - pre - half);
@@ -312,6 +312,70 @@ module ivm_solve
   end
 
   // --------------------------------------------------------------------------
+  // Row peaks and gains
+  // --------------------------------------------------------------------------
+
+  // The largest lane power P of every own row sets the uplink forward gain of
+  // that row, min(max(q - pre, 0), 2) with q = floor((32 - bitlen(P)) / 2)
+  localparam int PEAK_SHIFT_W = SHIFT_SH_W;
+
+  typedef logic [ROW_GAIN_W-1:0] gain_t;
+
+  result_tag_t                    rsp_tag;
+  logic                           row_peak;
+  logic                           fwd_rsp;
+  logic signed [PEAK_SHIFT_W-1:0] peak_shift;
+  logic        [   MAX_LAYER-1:0] peak_ready_q;
+  logic                           gained_q;
+  gain_t       [   MAX_LAYER-1:0] row_gain_q;
+  gain_t                          peak_gain;
+
+  assign rsp_tag  = result_tag_t'(vop_rsp_i.tag);
+  assign row_peak = vop_rsp_i.valid && !rsp_tag.read && (rsp_tag.kind == RESULT_ROW_PEAK);
+  assign fwd_rsp  = vop_rsp_i.valid && !rsp_tag.read && (rsp_tag.kind == RESULT_FWD);
+
+  function automatic logic signed [PEAK_SHIFT_W-1:0] peak_exponent(logic [VEC_POWER_W-1:0] peak);
+    logic signed [PEAK_SHIFT_W-1:0] length;
+    length = '0;
+    for (int position = 0; position < VEC_POWER_W; position++) begin
+      if (peak[position]) begin
+        length = PEAK_SHIFT_W'(position + 1);
+      end
+    end
+    return (PEAK_SHIFT_W'(32) - length) >>> 1;
+  endfunction
+
+  function automatic gain_t row_gain(logic signed [PEAK_SHIFT_W-1:0] exponent,
+                                     logic signed [SHIFT_SH_W-1:0] pre);
+    logic signed [PEAK_SHIFT_W:0] excess;
+    excess = (PEAK_SHIFT_W + 1)'(exponent) - (PEAK_SHIFT_W + 1)'(pre);
+    if (excess < 0) begin
+      return '0;
+    end else if (excess > (PEAK_SHIFT_W + 1)'(ROW_GAIN_MAX)) begin
+      return gain_t'(ROW_GAIN_MAX);
+    end
+    return gain_t'(excess);
+  endfunction
+
+  assign peak_shift = peak_exponent(vop_rsp_i.power_max);
+  assign peak_gain  = row_gain(peak_shift, shift_q[SET_UL].pre);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_ready_q <= '0;
+      row_gain_q   <= '0;
+      gained_q     <= 1'b0;
+    end else if (factor_start) begin
+      peak_ready_q <= '0;
+      gained_q     <= 1'b0;
+    end else if (row_peak) begin
+      peak_ready_q[rsp_tag.layer] <= 1'b1;
+      row_gain_q[rsp_tag.layer]   <= peak_gain;
+      gained_q                    <= gained_q || (peak_gain != '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Substitution streams
   // --------------------------------------------------------------------------
 
@@ -327,6 +391,7 @@ module ivm_solve
   localparam int UL_LAG = 5;
 
   logic        [NUM_SET-1:0] stream_valid;
+  logic        [NUM_SET-1:0] stream_busy;
   solve_step_t [NUM_SET-1:0] stream_step;
   logic        [NUM_SET-1:0] stream_fac_read;
   tri_addr_t   [NUM_SET-1:0] stream_fac_addr;
@@ -374,7 +439,13 @@ module ivm_solve
         .start_i     (stream_start[set]),
         .last_layer_i(last_layer_q),
         .own_row_i   (own_rows),
+        .peak_ready_i(peak_ready_q),
+        .gain_i      (row_gain_q),
+        .fwd_rsp_i   (fwd_rsp && (set == SET_UL)),
+        .fwd_sat_i   (vop_rsp_i.sat),
+        .gained_i    (gained_q),
         .advance_i   (stream_advance[set]),
+        .busy_o      (stream_busy[set]),
         .valid_o     (stream_valid[set]),
         .step_o      (stream_step[set]),
         .fac_read_o  (stream_fac_read[set]),
@@ -501,7 +572,7 @@ module ivm_solve
         unique case (phase_q)
           PH_STREAMS: begin
             // The last coefficient read has been issued
-            if (!(|stream_valid) && (ul_start_q == '0)) begin
+            if (!(|stream_busy) && (ul_start_q == '0)) begin
               phase_q       <= PH_WAIT_NORM;
               fac_release_q <= 1'b1;
             end
@@ -556,6 +627,7 @@ module ivm_solve
   logic        [MAX_LAYER-1:0]                norm_zero;
   logic        [RSQRT_Y_W-1:0]                beta;
   logic signed [ SHIFT_SH_W:0]                fwd_scale;
+  logic signed [ SHIFT_SH_W:0]                row_pre;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -575,7 +647,9 @@ module ivm_solve
   assign diag_y = entry[RSQRT_Y_W-1:0];
   assign diag_k = entry[RSQRT_Y_W+:RSQRT_K_W];
   assign fwd_scale = (SHIFT_SH_W + 1)'(diag_k)
-                   + (SHIFT_SH_W + 1)'(shift_q[r_step_q.set].fwd_scale_offset);
+                   + (SHIFT_SH_W + 1)'(shift_q[r_step_q.set].fwd_scale_offset)
+                   + (SHIFT_SH_W + 1)'(r_step_q.gain);
+  assign row_pre = (SHIFT_SH_W + 1)'(shift_q[r_step_q.set].pre) + (SHIFT_SH_W + 1)'(r_step_q.gain);
 
   always_comb begin
     request         = '0;
@@ -595,7 +669,7 @@ module ivm_solve
       COEF_FWD_UPDATE: begin
         request.coef_re = entry.re;
         request.coef_im = entry.im;
-        request.shift   = shift_q[r_step_q.set].fwd_update;
+        request.shift   = shift_q[r_step_q.set].fwd_update - VEC_SHIFT_W'(r_step_q.gain);
       end
       COEF_BWD_SCALE: begin
         request.coef_re = VEC_ELEM_W'(diag_y);
@@ -617,8 +691,9 @@ module ivm_solve
         request.shift   = VEC_SHIFT_W'(16);
       end
       COEF_PRESCALE: begin
-        request.coef_re = shift_q[r_step_q.set].prescale_coef;
-        request.shift   = shift_q[r_step_q.set].prescale_shift;
+        request.coef_re = (row_pre > 0) ? VEC_ELEM_W'(1) << row_pre : VEC_ELEM_W'(1);
+        request.shift   = (shift_q[r_step_q.set].prescale_shift > VEC_SHIFT_W'(r_step_q.gain))
+                        ? shift_q[r_step_q.set].prescale_shift - VEC_SHIFT_W'(r_step_q.gain) : '0;
       end
       COEF_RESCALE: begin
         request.coef_re = VEC_ELEM_W'(1);

@@ -12,16 +12,22 @@ module ivm_solve_stream
     localparam int       TRI    = tri_size(CFG.NUM_LAYER),
     localparam int       TRI_AW = $clog2(TRI)
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       start_i,
-    input  logic        [  LAYER_W-1:0]                last_layer_i,
-    input  logic        [MAX_LAYER-1:0][VEC_ROW_W-1:0] own_row_i,
-    input  logic                                       advance_i,
-    output logic                                       valid_o,
-    output solve_step_t                                step_o,
-    output logic                                       fac_read_o,
-    output logic        [   TRI_AW-1:0]                fac_addr_o
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        start_i,
+    input  logic        [  LAYER_W-1:0]                 last_layer_i,
+    input  logic        [MAX_LAYER-1:0][ VEC_ROW_W-1:0] own_row_i,
+    input  logic        [MAX_LAYER-1:0]                 peak_ready_i,
+    input  logic        [MAX_LAYER-1:0][ROW_GAIN_W-1:0] gain_i,
+    input  logic                                        fwd_rsp_i,
+    input  logic                                        fwd_sat_i,
+    input  logic                                        gained_i,
+    input  logic                                        advance_i,
+    output logic                                        busy_o,
+    output logic                                        valid_o,
+    output solve_step_t                                 step_o,
+    output logic                                        fac_read_o,
+    output logic        [   TRI_AW-1:0]                 fac_addr_o
 );
 
   // --------------------------------------------------------------------------
@@ -39,12 +45,17 @@ module ivm_solve_stream
   localparam int LAST_FILL = UPLINK ? 2 : 1;
 
   typedef enum logic [2:0] {
-    STEP_PRESCALE = 3'd0,
-    STEP_FWD      = 3'd1,
-    STEP_RESCALE  = 3'd2,
-    STEP_BWD      = 3'd3,
-    STEP_END      = 3'd4
+    STEP_PEAK     = 3'd0,
+    STEP_PRESCALE = 3'd1,
+    STEP_FWD      = 3'd2,
+    STEP_CHECK    = 3'd3,
+    STEP_RESCALE  = 3'd4,
+    STEP_BWD      = 3'd5,
+    STEP_END      = 3'd6
   } stream_phase_e;
+
+  // Prescale and forward ops still waiting for their response
+  localparam int FLIGHT_W = 5;
 
   function automatic tri_addr_t lower_index(layer_t row, layer_t col);
     tri_addr_t base;
@@ -61,19 +72,38 @@ module ivm_solve_stream
     return (UPLINK ? row_t'(ROW_UL) : row_t'(ROW_DL)) + row_t'(layer);
   endfunction
 
-  stream_phase_e       phase_q;
-  layer_t              col_q;
-  layer_t              row_q;
-  logic          [1:0] fill_q;
-  logic                last_row;
+  stream_phase_e                  phase_q;
+  layer_t                         col_q;
+  layer_t                         row_q;
+  logic          [           1:0] fill_q;
+  logic                           last_row;
+  logic                           safe_q;
+  logic                           sat_q;
+  logic          [  FLIGHT_W-1:0] flight_q;
+  logic                           fwd_issue;
+  logic                           check_done;
+  logic          [ROW_GAIN_W-1:0] row_gain;
 
-  assign valid_o  = (phase_q != STEP_END);
+  assign busy_o   = (phase_q != STEP_END);
   assign last_row = (row_q == last_layer_i);
+  assign row_gain = (UPLINK && !safe_q) ? gain_i[row_q] : '0;
 
-  // Layer power tag
+  // The prescale of a row waits for its peak, and the check for the last
+  // forward response of the set
+  always_comb begin
+    unique case (phase_q)
+      STEP_PRESCALE:        valid_o = !UPLINK || peak_ready_i[row_q];
+      STEP_CHECK, STEP_END: valid_o = 1'b0;
+      default:              valid_o = 1'b1;
+    endcase
+  end
+
+  // Result tags
   result_tag_t power_tag;
+  result_tag_t fwd_tag;
 
   assign power_tag = '{read: 1'b0, kind: RESULT_LAYER_POWER, layer: col_q};
+  assign fwd_tag   = UPLINK ? '{read: 1'b0, kind: RESULT_FWD, layer: row_q} : '0;
 
   always_comb begin
     step_o       = '0;
@@ -82,15 +112,26 @@ module ivm_solve_stream
     fac_read_o   = 1'b0;
     fac_addr_o   = '0;
     unique case (phase_q)
+      STEP_PEAK: begin
+        step_o.op    = VOP_POWER;
+        step_o.row_a = own_row_i[row_q];
+        step_o.first = 1'b1;
+        step_o.last  = 1'b1;
+        step_o.tag   = VEC_TAG_W'(result_tag_t'{read: 1'b0, kind: RESULT_ROW_PEAK, layer: row_q});
+      end
       STEP_PRESCALE: begin
         step_o.op    = VOP_SCALE;
         step_o.coef  = COEF_PRESCALE;
         step_o.row_a = own_row_i[row_q];
         step_o.row_b = work_row(row_q);
+        step_o.tag   = VEC_TAG_W'(fwd_tag);
+        step_o.gain  = row_gain;
       end
       STEP_FWD: begin
         step_o.row_a = work_row(col_q);
         step_o.row_b = work_row(row_q);
+        step_o.tag   = VEC_TAG_W'(fwd_tag);
+        step_o.gain  = row_gain;
         fac_read_o   = 1'b1;
         if (row_q == col_q) begin
           step_o.op   = VOP_SCALE;
@@ -144,19 +185,59 @@ module ivm_solve_stream
   // Counters
   // --------------------------------------------------------------------------
 
+  // Uplink prescale and forward steps carry the forward tag, so the check
+  // can count their responses
+  assign fwd_issue  = UPLINK && advance_i && ((phase_q == STEP_PRESCALE) || (phase_q == STEP_FWD));
+  assign check_done = (phase_q == STEP_CHECK) && (flight_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+      sat_q    <= 1'b0;
+    end else begin
+      flight_q <= flight_q + FLIGHT_W'(fwd_issue) - FLIGHT_W'(fwd_rsp_i);
+      if (start_i || check_done) begin
+        sat_q <= 1'b0;
+      end else if (fwd_rsp_i && fwd_sat_i) begin
+        sat_q <= 1'b1;
+      end
+    end
+  end
+
+  // A forward pass that clipped a lane with a row gain is run once more at
+  // the set prescale
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= STEP_END;
       col_q   <= '0;
       row_q   <= '0;
       fill_q  <= '0;
+      safe_q  <= 1'b0;
     end else if (start_i) begin
-      phase_q <= STEP_PRESCALE;
+      phase_q <= UPLINK ? STEP_PEAK : STEP_PRESCALE;
       col_q   <= '0;
       row_q   <= '0;
       fill_q  <= '0;
+      safe_q  <= 1'b0;
+    end else if (check_done) begin
+      row_q <= '0;
+      if (sat_q && gained_i && !safe_q) begin
+        phase_q <= STEP_PRESCALE;
+        col_q   <= '0;
+        safe_q  <= 1'b1;
+      end else begin
+        phase_q <= STEP_RESCALE;
+      end
     end else if (advance_i) begin
       unique case (phase_q)
+        STEP_PEAK: begin
+          if (last_row) begin
+            phase_q <= STEP_PRESCALE;
+            row_q   <= '0;
+          end else begin
+            row_q <= row_q + 1'b1;
+          end
+        end
         STEP_PRESCALE: begin
           if (last_row) begin
             phase_q <= STEP_FWD;
@@ -169,7 +250,7 @@ module ivm_solve_stream
           if (!last_row) begin
             row_q <= row_q + 1'b1;
           end else if (col_q == last_layer_i) begin
-            phase_q <= STEP_RESCALE;
+            phase_q <= UPLINK ? STEP_CHECK : STEP_RESCALE;
             row_q   <= '0;
           end else begin
             col_q <= col_q + 1'b1;
@@ -216,6 +297,17 @@ module ivm_solve_stream
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    fill_q != '0 |-> (phase_q == STEP_BWD) && (row_q == col_q));
+
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_rsp_i |-> (flight_q != '0) || fwd_issue);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(&flight_q));
+
+  // One repeat at most
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_done && safe_q |=> (phase_q == STEP_RESCALE));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((phase_q != STEP_PEAK) && (phase_q != STEP_CHECK)) || UPLINK);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

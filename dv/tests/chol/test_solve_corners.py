@@ -1,12 +1,13 @@
 # ============================================================================
 # test_solve_corners.py
-# Uplink exponent clamp through ivm_solve
+# Uplink exponent clamp and forward repeat through ivm_solve
 # ============================================================================
 
 import os
 import pathlib
 import sys
 
+import numpy as np
 import pytest
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -63,6 +64,41 @@ async def ul_exp_clamp(dut):
     assert all(max(values) > EXP_MAX for values in raw), \
         f"uplink exponents {raw} no longer pass {EXP_MAX}"
     await run_cases(dut, cases, seed=31)
+
+
+def repeat_rows(num_ant):
+    """A row with one antenna turned against a flat row, without terms. The
+    rows differ mostly at that antenna, so the forward sums of the flat row
+    crowd into it and clip at the raised prescale of section 7.1."""
+    spike = np.array([-32767] + [6000] * (num_ant - 1), dtype=np.int64)
+    flat = np.full(num_ant, 16000, dtype=np.int64)
+    zeros = np.zeros(num_ant, dtype=np.int64)
+    return num.normalize_group([(spike, zeros), (flat, zeros)], [-12, -12])
+
+
+@cocotb.test()
+async def forward_repeat(dut):
+    """The uplink set clips a forward lane and runs its forward pass again at
+    the set prescale, between two random groups."""
+    num_ant, max_layer = sizes()
+    maker = CaseMaker(33, num_ant, max_layer)
+    rows, group_exp = repeat_rows(num_ant)
+    cases = [maker.random(),
+             maker.make("forward repeat", rows, 0b11, 0, 0, group_exp),
+             maker.random()]
+    floor, limit = RESET_CTRL["pivot_floor"], RESET_CTRL["dl_power_limit"]
+    weights = cases[1].expected(floor, limit)
+    detail = weights.result.detail
+    assert detail["ul_shifts"]["repeated"] and not detail["dl_shifts"]["repeated"], \
+        "the directed rows no longer clip an uplink forward lane"
+    assert weights.solve_sat > 0, "the model counts no clipped operation"
+    bench = await run_cases(dut, cases, seed=33)
+    layers = [len(case.rows) for case in cases]
+    repeat = (2 * 2 + 3 * 2) // 2
+    want = sum(2 * k * k + 12 * k + k * num_ant // 8 for k in layers) + repeat
+    want += sum(k for case, k in zip(cases, layers)
+                if case.expected(floor, limit).result.detail["cb"] != 1 << 16)
+    assert bench.requests == want, f"{bench.requests} solve requests, stated {want}"
 
 
 # ----------------------------------------------------------------------------
