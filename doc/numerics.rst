@@ -533,6 +533,33 @@ Without a repeat and with a common factor of one, a group therefore issues
 ``2 K^2 + 12 K + K N / 8`` requests, which is 832 at ``N = 64`` and
 ``K = 16`` and 88 at ``N = 16`` and ``K = 4``. A muted group issues none.
 
+The issue order of the solve is fixed, so the length of a solve is fixed as
+well when the vector engine accepts every request that its hazard rules
+allow. The table below gives the cycles from the cycle in which the solve
+takes the factorization of its group to ``done_o``, for groups at the preset
+maximum of layers without a repeat and with a common factor of one.
+
+.. list-table:: Solve cycles per group
+   :header-rows: 1
+
+   * - ``N``
+     - ``K``
+     - Requests
+     - Cycles
+   * - 64
+     - 16
+     - 832
+     - 919
+   * - 16
+     - 4
+     - 88
+     - 153
+
+``dv/tests/engine/test_solve_schedule.py`` compares the requests and the
+cycles of every group with this table on the weight engine of each preset,
+with no tolerance. A change of the issue rules of ``ivm_solve`` that moves
+either figure must change the table.
+
 8. Downlink Weights
 ===================
 
