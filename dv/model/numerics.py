@@ -404,44 +404,83 @@ BWD_HEADROOM = 4
 BWD_ROW_BITS = FWD_ROW_BITS - BWD_HEADROOM
 
 
+ROW_GAIN_MAX = 2
+
+
 def prescale_coef(pre):
     """Coefficient and shift of the VOP_SCALE that forms h 2^pre."""
     return (1 << pre, 0) if pre >= 0 else (1, -pre)
 
 
-def solve_shifts(factor):
+def peak_exponent(power):
+    """Largest q with 2^(2q) power below 2^32."""
+    return (32 - bitlen(power)) // 2
+
+
+def row_peak_exponents(engine, own_rows):
+    """q_k of every own row from its largest lane power, in ascending k."""
+    return [peak_exponent(engine.power(row, first=True)) for row in own_rows]
+
+
+def row_prescales(factor, exponents):
+    """pre_k of every row: the set prescale raised by at most two bits."""
+    return [factor.pre + min(max(q - factor.pre, 0), ROW_GAIN_MAX) for q in exponents]
+
+
+def solve_shifts(factor, prescales):
     half = factor.sh // 2
-    pre = factor.pre
     fb = max(14 + factor.kmin, 16) - half
     return {
-        "pre": pre,
-        "fs": [k_j + half + pre + 16 - FWD_ROW_BITS for k_j in factor.k],
-        "fu": FWD_ROW_BITS - pre - half,
+        "pre": factor.pre,
+        "prescales": list(prescales),
+        "fs": [k_j + half + pre_j + 16 - FWD_ROW_BITS for k_j, pre_j in zip(factor.k, prescales)],
+        "fu": [FWD_ROW_BITS - pre_i - half for pre_i in prescales],
         "rs": BWD_HEADROOM,
         "fb": fb,
         "bs": [16 + BWD_ROW_BITS - half + k_j - fb for k_j in factor.k],
         "bu": fb - BWD_ROW_BITS + half,
+        "repeated": False,
     }
 
 
-def substitute(engine, rows, factor):
-    """Forward substitution, headroom rescale and backward substitution, in place."""
-    shifts = solve_shifts(factor)
-    num_layer = len(rows)
+def forward_pass(engine, own_rows, rows, factor, shifts):
+    """Prescale and forward substitution of one set; True when any operation clipped."""
     lower = factor.lower
+    clipped = False
+    for k, pre_k in enumerate(shifts["prescales"]):
+        coef, shift = prescale_coef(pre_k)
+        clipped |= engine.scale(own_rows[k], rows[k], coef, 0, shift)
+    for j in range(len(rows)):
+        clipped |= engine.scale(rows[j], rows[j], factor.y[j], 0, shifts["fs"][j])
+        for i in range(j + 1, len(rows)):
+            clipped |= engine.update(rows[j], rows[i], lower[i][j][0], lower[i][j][1],
+                                     shifts["fu"][i])
+    return clipped
 
-    # Forward
-    for j in range(num_layer):
-        engine.scale(rows[j], rows[j], factor.y[j], 0, shifts["fs"][j])
-        for i in range(j + 1, num_layer):
-            engine.update(rows[j], rows[i], lower[i][j][0], lower[i][j][1], shifts["fu"])
+
+def solve_set(engine, own_rows, rows, factor, exponents=None):
+    """Prescale, forward substitution, headroom shift and backward substitution
+    of one set, in place. The uplink set passes q_k of row_peak_exponents, and
+    the downlink set None, which keeps every row at the set prescale."""
+    if exponents is None:
+        shifts = solve_shifts(factor, [factor.pre] * len(rows))
+    else:
+        shifts = solve_shifts(factor, row_prescales(factor, exponents))
+
+    # One repeat at the set prescale when an uplink pass with a row gain clipped
+    gained = any(pre_k != factor.pre for pre_k in shifts["prescales"])
+    if forward_pass(engine, own_rows, rows, factor, shifts) and gained:
+        shifts = solve_shifts(factor, [factor.pre] * len(rows))
+        shifts["repeated"] = True
+        forward_pass(engine, own_rows, rows, factor, shifts)
 
     # Backward headroom
-    for j in range(num_layer):
+    for j in range(len(rows)):
         engine.scale(rows[j], rows[j], 1, 0, shifts["rs"])
 
     # Backward
-    for j in reversed(range(num_layer)):
+    lower = factor.lower
+    for j in reversed(range(len(rows))):
         engine.scale(rows[j], rows[j], factor.y[j], 0, shifts["bs"][j])
         for i in range(j):
             engine.update(rows[j], rows[i], lower[j][i][0], -lower[j][i][1], shifts["bu"])
@@ -584,14 +623,10 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
     dl_factor = cholesky(gram, alpha, pivot_floor, collapsed)
     ul_factor = cholesky(gram, sigma2, pivot_floor, collapsed)
 
-    # Solves on working rows at h 2^pre of their set
-    dl_coef, dl_shift = prescale_coef(dl_factor.pre)
-    ul_coef, ul_shift = prescale_coef(ul_factor.pre)
-    for k in range(num_layer):
-        engine.scale(own_rows[k], dl_rows[k], dl_coef, 0, dl_shift)
-        engine.scale(own_rows[k], ul_rows[k], ul_coef, 0, ul_shift)
-    dl_shifts = substitute(engine, dl_rows, dl_factor)
-    ul_shifts = substitute(engine, ul_rows, ul_factor)
+    # Solves, the uplink set with its row gains
+    dl_shifts = solve_set(engine, own_rows, dl_rows, dl_factor)
+    exponents = row_peak_exponents(engine, own_rows)
+    ul_shifts = solve_set(engine, own_rows, ul_rows, ul_factor, exponents)
 
     # Weights
     layer_power = downlink_weights(engine, dl_rows)

@@ -76,10 +76,8 @@ def stage_weights(case):
     weights["factor"] = np.linalg.solve(lower @ lower.conj().T, h) * 2.0 ** -factor.sh
 
     # Substitution in the lanes, before the 12-bit quantization
-    coef, shift = num.prescale_coef(factor.pre)
-    for k in range(num_layer):
-        engine.scale(own_rows[k], ul_rows[k], coef, 0, shift)
-    shifts = num.substitute(engine, ul_rows, factor)
+    exponents = num.row_peak_exponents(engine, own_rows)
+    shifts = num.solve_set(engine, own_rows, ul_rows, factor, exponents)
     rows = np.array([engine.re[row] + 1j * engine.im[row] for row in ul_rows])
     weights["substitution"] = rows * 2.0 ** (-shifts["fb"] - factor.sh)
 
