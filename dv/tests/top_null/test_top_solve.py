@@ -54,14 +54,14 @@ def channel_plan(group, channel):
 
 
 # Seed of each class group, the one of the 69 seeds of make accuracy-tail with
-# the largest solve lane in the model (74,437 at condition number 29 with one
-# weak direction, below 31,000 elsewhere)
+# the largest solve lane in the model (75,902 at most, against a lane limit of
+# 131,071)
 CLASS_SEEDS = {
-    ("natural", 0.0, 0): 9,  ("10", 0.0, 0): 22, ("20", 0.0, 0): 23,
-    ("29", 0.0, 0): 55,      ("29weak", 0.0, 0): 31,
-    ("natural", 0.0, 8): 19, ("10", 0.0, 8): 52, ("20", 0.0, 8): 5,
-    ("29", 0.0, 8): 34,      ("29weak", 0.0, 8): 12,
-    ("natural", 10.0, 0): 51, ("natural", 20.0, 8): 46,
+    ("natural", 0.0, 0): 65, ("10", 0.0, 0): 8,  ("20", 0.0, 0): 3,
+    ("29", 0.0, 0): 53,      ("29weak", 0.0, 0): 31,
+    ("natural", 0.0, 8): 1,  ("10", 0.0, 8): 61, ("20", 0.0, 8): 39,
+    ("29", 0.0, 8): 67,      ("29weak", 0.0, 8): 36,
+    ("natural", 10.0, 0): 35, ("natural", 20.0, 8): 46,
 }
 
 
