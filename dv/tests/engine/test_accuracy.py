@@ -104,15 +104,8 @@ async def accuracy_sweep(dut):
 # Buckets that miss their target, with the worst case that this module measured
 KNOWN_MISSES = {
     "ci": {},
-    "full": {
-        ("ul", "cond29weak-spread0-null8"):
-            "one weak direction at condition number 29 with 8 nulls: one of 24 points (20 dB "
-            "downlink SNR, seed 3) misses float64 uplink SINR by 0.344 dB against 0.3 dB. The "
-            "target lies in the tail of this channel class, where about 0.5% of groups miss "
-            "under either neighbor normalization, mostly from the substitution rounding",
-    },
+    "full": {},
 }
-
 
 @pytest.fixture(scope="module")
 def sweep():
