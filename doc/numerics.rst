@@ -328,8 +328,9 @@ taken as ``power_max`` of one ``VOP_POWER`` request on the own row of layer
 ``q_k = floor((32 - bitlen(P_k)) / 2)``, the largest ``q`` with
 ``2^(2q) P_k < 2^32``, and it lies between -2 and 16.
 
-The uplink set gives row ``k`` the gain ``g_k = min(max(q_k - pre, 0), 2)``,
-and the downlink set gives every row ``g_k = 0``. The row prescale exponent
+The uplink set gives row ``k`` the gain ``g_k = min(max(q_k - pre, 0), 2)``
+when ``P_k > 0`` and ``g_k = 0`` when ``P_k = 0`` (a collapsed layer). The
+downlink set gives every row ``g_k = 0``. The row prescale exponent
 is ``pre_k = pre + g_k``, which never exceeds 16. ``R_k`` is set to
 ``h_k 2^pre_k`` by ``VOP_SCALE`` with ``a`` the own row of layer ``k``. The
 coefficient is ``c = (2^pre_k, 0)`` with ``s = 0`` for
@@ -537,27 +538,39 @@ The issue order of the solve is fixed, so the length of a solve is fixed as
 well when the vector engine accepts every request that its hazard rules
 allow. The table below gives the cycles from the cycle in which the solve
 takes the factorization of its group to ``done_o``, for groups at the preset
-maximum of layers without a repeat and with a common factor of one.
+maximum of layers with a common factor of one.
 
 .. list-table:: Solve cycles per group
    :header-rows: 1
 
    * - ``N``
      - ``K``
+     - Uplink pass
      - Requests
      - Cycles
    * - 64
      - 16
+     - not repeated
      - 832
      - 919
+   * - 64
+     - 16
+     - repeated
+     - 984
+     - 1,131
    * - 16
      - 4
+     - not repeated
      - 88
      - 153
 
+A repeat therefore adds 212 cycles to a group at ``N = 64`` and ``K = 16``,
+152 of them for its requests.
+
 ``dv/tests/engine/test_solve_schedule.py`` compares the requests and the
 cycles of every group with this table on the weight engine of each preset,
-with no tolerance. A change of the issue rules of ``ivm_solve`` that moves
+with no tolerance. Its repeated groups carry two flat rows, one with an
+antenna turned against it, beside Rayleigh rows and 8 neighbor rows. A change of the issue rules of ``ivm_solve`` that moves
 either figure must change the table.
 
 8. Downlink Weights
@@ -800,7 +813,7 @@ float64, and gives the worst uplink SINR difference from float64.
    * - substitutions (section 7)
      - 0.122 dB
    * - 12-bit weights with their layer exponents (section 9)
-     - 0.136 dB
+     - 0.135 dB
 
 No pivot of these groups reaches the floor, and no forward pass is repeated.
 The factor entries add the largest term. The substitutions add the

@@ -358,7 +358,8 @@ module ivm_solve
   endfunction
 
   assign peak_shift = peak_exponent(vop_rsp_i.power_max);
-  assign peak_gain  = row_gain(peak_shift, shift_q[SET_UL].pre);
+  // A collapsed layer has no peak and takes no gain, so it cannot call a repeat
+  assign peak_gain  = (vop_rsp_i.power_max == '0) ? '0 : row_gain(peak_shift, shift_q[SET_UL].pre);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -21,17 +21,52 @@ for path in (DV, HERE, DV / "tests" / "chol"):
 import cocotb  # noqa: E402
 from cocotb.triggers import ClockCycles  # noqa: E402
 
+import engine_bench as bench  # noqa: E402
 import test_weight_engine as engine  # noqa: E402
 from common import runner  # noqa: E402
+from model import numerics as num  # noqa: E402
+from solve_bench import GroupCase  # noqa: E402
 
-# Solve cycles per group at (antennas, layers), without a repeated forward pass
-# and with a common factor of one (Numerics Specification, section 7.5)
-STATED_CYCLES = {(64, 16): 919, (16, 4): 153}
-GROUPS = 6
+# Solve cycles per group at (antennas, layers) with a common factor of one,
+# without and with a repeated uplink pass (Numerics Specification, section 7.5)
+STATED_CYCLES = {(64, 16): {"plain": 919, "repeat": 1131}, (16, 4): {"plain": 153}}
+PLAIN_GROUPS = 6
+REPEAT_SEEDS = {(64, 16): [1, 3], (16, 4): []}
+NULLS = 8
 
 
-def stated_requests(num_ant, num_layer):
-    return 2 * num_layer ** 2 + 12 * num_layer + num_layer * num_ant // 8
+def stated_requests(num_ant, num_layer, kind):
+    requests = 2 * num_layer ** 2 + 12 * num_layer + num_layer * num_ant // 8
+    if kind == "repeat":
+        requests += (num_layer ** 2 + 3 * num_layer) // 2
+    return requests
+
+
+def quantize(vector):
+    return (np.clip(np.round(vector.real), -32767, 32767).astype(np.int64),
+            np.clip(np.round(vector.imag), -32767, 32767).astype(np.int64))
+
+
+def repeat_case(index, seed, num_ant, num_layer):
+    """Two flat rows, one with an antenna turned against it, beside Rayleigh
+    rows and neighbors. The projection leaves the flat row small beside the
+    turned antenna, so its raised uplink prescale clips a forward lane."""
+    rng = np.random.default_rng(seed)
+    spike = np.full(num_ant, 4600.0) + 0j
+    spike[0] = -32767
+    own = [spike, np.full(num_ant, 4600.0) + 0j]
+    own += [(rng.standard_normal(num_ant) + 1j * rng.standard_normal(num_ant)) * 4096 / np.sqrt(2)
+            for _ in range(num_layer - 2)]
+    neighbors = [(rng.standard_normal(num_ant) + 1j * rng.standard_normal(num_ant)) * 4096
+                 / np.sqrt(2) for _ in range(NULLS)]
+    rows, group_exp = num.normalize_group([quantize(v) for v in neighbors + own],
+                                          [-12] * (NULLS + num_layer), neighbors=NULLS)
+    entry = np.mean(np.abs(np.array(own)) ** 2) * 2.0 ** -24
+    return GroupCase(slot=7, group=index, bank=index % 2, own_mask=(1 << num_layer) - 1,
+                     dl_reg=bench.descriptor_term(entry * num_layer * 0.01),
+                     ul_noise=bench.descriptor_term(entry * 0.01), group_exp=group_exp,
+                     rows=dict(enumerate(rows[NULLS:])), layer_map=list(range(16)),
+                     neighbors=dict(enumerate(rows[:NULLS])), label=f"repeat seed {seed}")
 
 
 # ----------------------------------------------------------------------------
@@ -70,7 +105,9 @@ async def solve_schedule(dut):
     rng = np.random.default_rng(91)
     full = (1 << max_layer) - 1
     cases = [engine.make_case(rng, index, full, num_ant, row_exp=[0] * max_layer)
-             for index in range(GROUPS)]
+             for index in range(PLAIN_GROUPS)]
+    cases += [repeat_case(len(cases) + index, seed, num_ant, max_layer)
+              for index, seed in enumerate(REPEAT_SEEDS[(num_ant, max_layer)])]
     ctrl = dict(engine.RESET_CTRL)
     bench = ScheduleBench(dut, random.Random(91), num_ant)
     await bench.start(ctrl)
@@ -81,18 +118,23 @@ async def solve_schedule(dut):
         bench.stop()
     bench.check(cases, ctrl)
 
-    # The stated figures hold only for groups without a repeat and with cb = 1
-    scope = []
+    # The stated figures hold only for a common factor of one, and the kind of
+    # a group is taken from the model
+    kinds = []
     for case in cases:
-        result = case.expected(ctrl["pivot_floor"], ctrl["dl_power_limit"]).result
-        repeated = result.detail["dl_shifts"]["repeated"] or result.detail["ul_shifts"]["repeated"]
-        scope.append(not repeated and result.detail["cb"] == 1 << 16)
+        result = case.expected(ctrl["pivot_floor"], ctrl["dl_power_limit"],
+                               rank_threshold=ctrl["rank_threshold"],
+                               collapse_ratio=ctrl["collapse_ratio"]).result
+        if result.detail["cb"] != 1 << 16 or result.detail["dl_shifts"]["repeated"]:
+            kinds.append("out of scope")
+        else:
+            kinds.append("repeat" if result.detail["ul_shifts"]["repeated"] else "plain")
     out = pathlib.Path(os.environ["IVM_SCHEDULE_OUT"])
     out.write_text(json.dumps({"num_ant": num_ant, "num_layer": max_layer,
-                               "groups": bench.groups, "in_scope": scope}, indent=1))
-    for index, group in enumerate(bench.groups):
-        dut._log.info("group %d: %d solve requests in %d cycles", index, group["requests"],
-                      group["cycles"])
+                               "groups": bench.groups, "kinds": kinds}, indent=1))
+    for index, (group, kind) in enumerate(zip(bench.groups, kinds)):
+        dut._log.info("group %d (%s): %d solve requests in %d cycles", index, kind,
+                      group["requests"], group["cycles"])
 
 
 # ----------------------------------------------------------------------------
@@ -115,13 +157,14 @@ def schedule(request):
 
 def test_solve_schedule(schedule):
     key = (schedule["num_ant"], schedule["num_layer"])
-    groups = schedule["groups"]
-    assert len(groups) == GROUPS, f"{len(groups)} groups timed of {GROUPS}"
-    assert all(schedule["in_scope"]), "a group repeats its forward pass or scales its rows"
-    want_requests = stated_requests(*key)
-    want_cycles = STATED_CYCLES[key]
-    for index, group in enumerate(groups):
+    groups, kinds = schedule["groups"], schedule["kinds"]
+    want_kinds = ["plain"] * PLAIN_GROUPS + ["repeat"] * len(REPEAT_SEEDS[key])
+    assert kinds == want_kinds, f"groups by kind {kinds}, expected {want_kinds}"
+    assert len(groups) == len(kinds), f"{len(groups)} groups timed of {len(kinds)}"
+    for index, (group, kind) in enumerate(zip(groups, kinds)):
+        want_requests = stated_requests(*key, kind)
+        want_cycles = STATED_CYCLES[key][kind]
         assert group["requests"] == want_requests, \
-            f"group {index}: {group['requests']} solve requests, stated {want_requests}"
+            f"group {index} ({kind}): {group['requests']} solve requests, stated {want_requests}"
         assert group["cycles"] == want_cycles, \
-            f"group {index}: {group['cycles']} solve cycles, stated {want_cycles}"
+            f"group {index} ({kind}): {group['cycles']} solve cycles, stated {want_cycles}"
