@@ -470,8 +470,10 @@ The forward partial sums of a row with ``g_i > 0`` are not bounded inside 18
 bits. They start below ``2^16`` and exceed the largest lane of ``h_i 2^pre_i``
 only by the part that the earlier rows take out of that lane, which the
 bound allows to reach ``2^(16.7 + g_i)`` where one antenna carries most of a
-direction. A pass that clips a lane is repeated with ``g = 0``, so a clipped
-lane of the first pass never reaches the weights. The repeat can clip only
+direction. On the 3,036 groups of the class in ``make accuracy-tail`` no
+forward lane clipped, so no uplink pass was repeated. A pass that clips a lane
+is repeated with ``g = 0``, so a clipped lane of the first pass never reaches
+the weights. The repeat can clip only
 where the bound at ``g = 0`` fails as well, which needs ``|Yh_a| > 1`` (see
 below).
 
