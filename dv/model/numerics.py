@@ -418,13 +418,17 @@ def peak_exponent(power):
 
 
 def row_peak_exponents(engine, own_rows):
-    """q_k of every own row from its largest lane power, in ascending k."""
-    return [peak_exponent(engine.power(row, first=True)) for row in own_rows]
+    """q_k of every own row from its largest lane power, in ascending k, and
+    None for a zero row."""
+    peaks = [engine.power(row, first=True) for row in own_rows]
+    return [peak_exponent(peak) if peak else None for peak in peaks]
 
 
 def row_prescales(factor, exponents):
-    """pre_k of every row: the set prescale raised by at most two bits."""
-    return [factor.pre + min(max(q - factor.pre, 0), ROW_GAIN_MAX) for q in exponents]
+    """pre_k of every row: the set prescale raised by at most two bits, and
+    never for a zero row."""
+    return [factor.pre if q is None else factor.pre + min(max(q - factor.pre, 0), ROW_GAIN_MAX)
+            for q in exponents]
 
 
 def solve_shifts(factor, prescales):
