@@ -59,8 +59,6 @@ module ivm_axi_master_fetch
   index_t cons_d;
   index_t cons_step;
   line_t  line_q;
-  line_t  line_stay;
-  line_t  line_step;
   logic   beat_taken;
   logic   ring_ok;
 
@@ -77,13 +75,10 @@ module ivm_axi_master_fetch
     end
   end
 
-  // The entry address is formed one cycle ahead from the next index, so a
-  // base written after the size is still picked up. Both candidates are
-  // added before the read handshake, which only selects between them, to
-  // keep the port off the adder.
-  assign line_stay = axim_ctrl_i.ring_base + line_t'(cons_q);
-  assign line_step = axim_ctrl_i.ring_base + line_t'(cons_step);
-
+  // The entry address is added from the registered index, so it trails the
+  // index by one cycle after a beat and the read handshake stays off the
+  // 58-bit adder. A burst starts no earlier than two cycles after its last
+  // beat (settle_q), when the address has caught up.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cons_q <= '0;
@@ -92,10 +87,8 @@ module ivm_axi_master_fetch
       cons_q <= cons_d;
       if (axim_ctrl_i.ring_reset) begin
         line_q <= axim_ctrl_i.ring_base;
-      end else if (beat_taken) begin
-        line_q <= line_step;
       end else begin
-        line_q <= line_stay;
+        line_q <= axim_ctrl_i.ring_base + line_t'(cons_q);
       end
     end
   end
