@@ -1493,7 +1493,10 @@ every ``PM_COLUMN`` of the weights-only build. ``FORCE_ON`` is for debug. It
 changes no output bit and makes every enable count in every cycle.
 
 While the core is in reset, every column reports no activity and every column
-gate is closed. The unit enables follow the engine's own reset.
+gate is closed. The engine unit gates are open while the core is in reset
+and for one cycle after it, so that every flop behind them is reset. The
+enables that ``PM_STATUS`` and the counters report do not include these
+cycles.
 
 7.10.4 Power target
 ^^^^^^^^^^^^^^^^^^^
@@ -2032,9 +2035,14 @@ SoC whose interconnect is not reset with ``rst_n``, software sets ``STOP``,
 waits for ``AXI_STATUS[7]``, and only then asserts ``rst_n``. Slots without a
 status record at that point must be posted again after the reset.
 
-While ``rst_n`` is asserted and until the cycle after its release has been
-seen, the master holds ``m_axi_awvalid``, ``m_axi_wvalid``,
-``m_axi_arvalid``, ``m_axi_bready`` and ``m_axi_rready`` low. The registers
+While ``rst_n`` is asserted, the master holds ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready`` and ``m_axi_rready``
+low and ignores ``m_axi_awready``, ``m_axi_wready``, ``m_axi_arready``,
+``m_axi_bvalid`` and ``m_axi_rvalid``. This lasts until one ``clk`` cycle
+after the core has left reset, because the port is enabled by a register
+that the core reset clears. The core leaves reset at the second ``clk`` edge
+after the release of ``rst_n`` is seen, so no transfer completes before the
+fourth edge. The registers
 of section 8.2 return to zero, the banks and the queue are emptied, and the
 memory written by an abandoned burst is undefined. After the reset the master
 issues nothing until the ring has been set up again and ``CTRL.ENABLE`` has

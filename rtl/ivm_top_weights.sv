@@ -219,9 +219,25 @@ module ivm_top_weights
       .side_rd_rsp_i   (side_rd_rsp)
   );
 
-  // Handshakes are also gated with the core reset, so none completes in reset.
-  // The write queue head is not reset, so its last flag is qualified by the
-  // valid to keep the port known from reset on.
+  // --------------------------------------------------------------------------
+  // Memory port
+  // --------------------------------------------------------------------------
+
+  // Every handshake is gated, in both directions, with a registered copy of
+  // the core reset, so none completes in reset and the reset net reaches flop
+  // reset pins only. The copy releases one cycle after the core. The write
+  // queue head is not reset, so its last flag is qualified by the valid to
+  // keep the port known from reset on.
+  logic port_enable_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      port_enable_q <= 1'b0;
+    end else begin
+      port_enable_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     m_axi_awid       = axi_req.aw.id;
     m_axi_awaddr     = axi_req.aw.addr;
@@ -232,12 +248,12 @@ module ivm_top_weights
     m_axi_awcache    = axi_req.aw.cache;
     m_axi_awprot     = axi_req.aw.prot;
     m_axi_awqos      = axi_req.aw.qos;
-    m_axi_awvalid    = axi_req.aw_valid && core_rst_n;
+    m_axi_awvalid    = axi_req.aw_valid && port_enable_q;
     m_axi_wdata      = axi_req.w.data;
     m_axi_wstrb      = axi_req.w.strb;
-    m_axi_wvalid     = axi_req.w_valid && core_rst_n;
+    m_axi_wvalid     = axi_req.w_valid && port_enable_q;
     m_axi_wlast      = axi_req.w.last && m_axi_wvalid;
-    m_axi_bready     = axi_req.b_ready && core_rst_n;
+    m_axi_bready     = axi_req.b_ready && port_enable_q;
     m_axi_arid       = axi_req.ar.id;
     m_axi_araddr     = axi_req.ar.addr;
     m_axi_arlen      = axi_req.ar.len;
@@ -247,17 +263,17 @@ module ivm_top_weights
     m_axi_arcache    = axi_req.ar.cache;
     m_axi_arprot     = axi_req.ar.prot;
     m_axi_arqos      = axi_req.ar.qos;
-    m_axi_arvalid    = axi_req.ar_valid && core_rst_n;
-    m_axi_rready     = axi_req.r_ready && core_rst_n;
+    m_axi_arvalid    = axi_req.ar_valid && port_enable_q;
+    m_axi_rready     = axi_req.r_ready && port_enable_q;
 
     axi_rsp          = '0;
-    axi_rsp.aw_ready = m_axi_awready;
-    axi_rsp.w_ready  = m_axi_wready;
-    axi_rsp.b_valid  = m_axi_bvalid && core_rst_n;
+    axi_rsp.aw_ready = m_axi_awready && port_enable_q;
+    axi_rsp.w_ready  = m_axi_wready && port_enable_q;
+    axi_rsp.b_valid  = m_axi_bvalid && port_enable_q;
     axi_rsp.b_id     = m_axi_bid;
     axi_rsp.b_resp   = m_axi_bresp;
-    axi_rsp.ar_ready = m_axi_arready;
-    axi_rsp.r_valid  = m_axi_rvalid && core_rst_n;
+    axi_rsp.ar_ready = m_axi_arready && port_enable_q;
+    axi_rsp.r_valid  = m_axi_rvalid && port_enable_q;
     axi_rsp.r_id     = m_axi_rid;
     axi_rsp.r_data   = m_axi_rdata;
     axi_rsp.r_resp   = m_axi_rresp;

@@ -294,10 +294,21 @@ module ivm_weight_engine
 
   // The gates also open while reset is asserted. A reset that starts low
   // gives no falling edge, so the flops behind a closed gate would otherwise
-  // never see it in simulation.
+  // never see it in simulation. A registered copy of the reset opens them,
+  // because the reset net itself must reach flop reset pins only. The copy
+  // holds the gates open for one cycle after the release.
+  logic                    gate_reset_q;
   logic [NUM_ENG_UNIT-1:0] gate_en;
 
-  assign gate_en = unit_clk_en_i | {NUM_ENG_UNIT{!rst_n}};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_reset_q <= 1'b1;
+    end else begin
+      gate_reset_q <= 1'b0;
+    end
+  end
+
+  assign gate_en = unit_clk_en_i | {NUM_ENG_UNIT{gate_reset_q}};
 
   // The Cholesky gate sits inside the solve, behind the solve gate
   logic [NUM_ENG_UNIT-1:0] unit_clk;
