@@ -119,22 +119,29 @@ accuracy:
 # ----------------------------------------------------------------------------
 
 # read_slang flattens the design, so the latches of ivm_clock_gate are told
-# apart by their source file rather than by their instance path
+# apart by their source file rather than by their instance path. The reset
+# nets are checked at the layout preset only, because the netlist of the full
+# preset takes a minute to write and the reset wiring does not depend on it.
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for top in $(TOPS); do for preset in $(PRESETS); do \
 	  if [ $$preset = FULL ]; then cfg="$(CFG_FULL)"; else cfg="$(CFG_LAYOUT)"; fi; \
 	  log=$(BUILD)/elab/$${top}_$$preset; \
+	  json=""; if [ $$preset = LAYOUT ]; then json="write_json $${log}.json"; fi; \
 	  echo "elab: yosys $$top $$preset"; \
-	  rm -f $${log}_latches.txt $${log}_gate_latches.txt; \
+	  rm -f $${log}_latches.txt $${log}_gate_latches.txt $${log}.json; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $${log}_yosys.log \
 	    -p "read_slang -D SYNTHESIS -F rtl/$$top.f --top $$top -G CFG=$$cfg; \
 	        hierarchy -check -top $$top; proc; opt_clean; check; \
 	        tee -o $${log}_latches.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	        tee -o $${log}_gate_latches.txt select -list t:\$$dlatch a:src=*ivm_clock_gate.sv:* %i" \
+	        tee -o $${log}_gate_latches.txt select -list t:\$$dlatch a:src=*ivm_clock_gate.sv:* %i; \
+	        $$json" \
 	    > /dev/null 2>&1; \
 	  $(PYTHON) syn/elab_check.py $${log}_yosys.log $${log}_latches.txt \
 	    $${log}_gate_latches.txt || exit 1; \
+	  if [ $$preset = LAYOUT ]; then \
+	    $(PYTHON) syn/reset_check.py $${log}.json || exit 1; rm -f $${log}.json; \
+	  fi; \
 	done; done
 
 # ----------------------------------------------------------------------------
