@@ -467,6 +467,39 @@ async def weak_neighbor_rows(dut):
     await check_solve_saturation(env, plans)
 
 
+@cocotb.test()
+async def ports_only_slot(dut):
+    """One slot of three groups with 0, 3 and 8 nulls, then one downlink and
+    one uplink symbol, every output beat against the model. The test reads
+    the ports alone, so it also runs on the gate netlist."""
+    rng = np.random.default_rng(72)
+    groups = 3
+    env = await nb.start_env(dut, seed=72, num_groups=groups, sink_ready=0.9, source_gap=0.05)
+    plans = []
+    for group, nulls in enumerate((0, 3, 8)):
+        layers = int(rng.integers(1, env.num_layer + 1))
+        plans.append(nb.plan_group(rng, group, own_masks(rng, env, layers),
+                                   nb.random_mask(rng, nulls, 8), env.num_ant,
+                                   label=f"K={layers} L={nulls}"))
+    for plan in plans:
+        plan.compute(env.control)
+    run = nb.SlotRun(env, None, 16, plans, groups)
+    await run.load()
+    errors = await run.stream(rng)
+
+    drops = sum(len(p.neighbors) - p.weights.rank for p in plans if p.computed)
+    collapsed = sum(bin(p.weights.collapsed).count("1") for p in plans if p.computed)
+    pivots = sum(p.weights.pivot_hits for p in plans if p.computed)
+    for name, want in (("ERR_STATUS", 0), ("CNT_DESC_REJECT", 0), ("CNT_RANK_DROP", drops),
+                       ("CNT_LAYER_COLLAPSE", collapsed), ("CNT_PIVOT_FLOOR", pivots)):
+        seen = await env.read(name)
+        if seen != want:
+            errors.append(f"{name} reads {seen:#x}, model {want:#x}")
+    dut._log.info("%d groups, %d subcarriers per symbol on %d antenna ports checked",
+                  groups, groups * nb.GROUP_SC, env.ports)
+    nb.report(dut._log, errors)
+
+
 @cocotb.test(skip=preset() != "full")
 async def engine_rate(dut):
     """68 groups of 16 layers and 8 nulls: cycles per group in steady state and
@@ -494,7 +527,7 @@ async def engine_rate(dut):
 
 CASES = ["null_depth", "empty_null_set", "collinear_neighbor", "rank_deficient_full_load",
          "dependent_neighbors", "extreme_exponents", "line_of_sight", "pass_sweep",
-         "basis_edges", "weak_neighbor_rows", "engine_rate"]
+         "basis_edges", "weak_neighbor_rows", "ports_only_slot", "engine_rate"]
 
 KNOWN_ISSUES = {}
 
