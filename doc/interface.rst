@@ -883,12 +883,18 @@ leave neighbor 2 as zero.
 6. Resets
 =========
 
-The core reset ``rst_n`` clears every register and unit on ``clk``. While it
-is asserted and until the cycle after its release has been seen, every stream
-port holds ``tready`` low and ``m_layer``, ``m_ant`` hold ``tvalid`` low.
+The core reset ``rst_n`` clears every register and unit on ``clk``.
 In-flight subcarriers and estimates are dropped. Both banks become free, both
 stream pointers become invalid, the descriptor queue is emptied and every
 register returns to its reset value.
+
+The release of ``rst_n`` passes a two-flop synchronizer. The ``clk`` edges
+are counted from the first one at which the synchronizer samples ``rst_n``
+high (e1). The core leaves reset at e2, and its registers take their first
+update at e3. Up to and including e2, every stream port holds ``tready`` low
+and ``m_layer``, ``m_ant`` hold ``tvalid`` low, so no stream transfer
+completes before e3. The first transfer on the ``m_axi`` port of the
+weights-only build is at e4 at the earliest (section 8.7).
 
 After a core reset, the apply array ignores beats until the next
 ``symbol_start`` on each stream, and every symbol leaves as zeros until a bank
@@ -2038,11 +2044,10 @@ status record at that point must be posted again after the reset.
 While ``rst_n`` is asserted, the master holds ``m_axi_awvalid``,
 ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready`` and ``m_axi_rready``
 low and ignores ``m_axi_awready``, ``m_axi_wready``, ``m_axi_arready``,
-``m_axi_bvalid`` and ``m_axi_rvalid``. This lasts until one ``clk`` cycle
-after the core has left reset, because the port is enabled by a register
-that the core reset clears. The core leaves reset at the second ``clk`` edge
-after the release of ``rst_n`` is seen, so no transfer completes before the
-fourth edge. The registers
+``m_axi_bvalid`` and ``m_axi_rvalid``. The port is enabled by a register
+that the core reset clears and that is set at e3, one edge after the core
+has left reset (section 6), so no ``m_axi`` transfer completes before e4.
+The registers
 of section 8.2 return to zero, the banks and the queue are emptied, and the
 memory written by an abandoned burst is undefined. After the reset the master
 issues nothing until the ring has been set up again and ``CTRL.ENABLE`` has
