@@ -216,9 +216,9 @@ undecided proof, a failed bounded check and an unreached cover.
 ====================
 
 ``make gls`` runs two checks on the netlist that the flow's synthesis step
-writes for the weights-only build at the layout preset
-(``make synth-ivm_top_weights PRESET=LAYOUT``). The reset check also runs on
-the inline build with ``make gls-reset GLS_TOP=ivm_top``, after
+writes for one build at the layout preset. The weights-only build is the
+default (``make synth-ivm_top_weights PRESET=LAYOUT``), and
+``make gls GLS_TOP=ivm_top`` checks the inline build after
 ``make synth-ivm_top PRESET=LAYOUT``. This netlist is taken before
 placement, so it has no clock tree, no repair buffers and no scan. The macros
 are simulated with the models in ``syn/asap7`` in both checks, and timing is
@@ -236,9 +236,9 @@ The target fails when a tool, a cell model or the netlist is missing, or when
 the port widths of the reset testbench differ from those of the netlist. It
 is run outside CI, because it needs the synthesized netlist.
 
-The two checks are listed below. The top-level test exists for the
-weights-only build only, so ``make gls-test GLS_TOP=ivm_top`` fails with a
-message and the inline build is covered by the reset check alone.
+The two checks are listed below. Each top-level test is a case of the RTL
+suite that drives and reads the top ports only, so the same case also runs
+in ``make test``.
 
 .. list-table:: Gate-level checks
    :header-rows: 1
@@ -250,12 +250,16 @@ message and the inline build is covered by the reset check alone.
      - Pass rule
    * - Top-level test (``make gls-test``)
      - Verilator, two-state, random initial values
-     - Case ``zero_noise`` of the records test of the weights-only build,
-       one slot of five groups in three descriptors, driven through the top
-       ports only
-     - Every word of every group record and the status record equal the
-       Python model, the error registers and ``irq`` are as expected, and
-       the ``m_axi`` checks of the testbench see no violation
+     - Weights-only build: case ``zero_noise`` of the records test, one
+       slot of five groups in three descriptors. Inline build: case
+       ``ports_only_slot`` of the nulling test, one slot of three groups
+       with 0, 3 and 8 nulls, then one downlink and one uplink symbol
+     - Weights-only build: every word of every group record and the status
+       record equal the Python model, the error registers and ``irq`` are
+       as expected, and the ``m_axi`` checks of the testbench see no
+       violation. Inline build: every beat of ``m_ant`` and ``m_layer``
+       (data, ``tuser`` with the SINR codes, ``tlast``) equals the model,
+       and the error and rank counters read the model values
    * - Reset from unknown state (``make gls-reset``)
      - Icarus Verilog, four-state, every flop, latch and RAM word starting
        at X
@@ -334,6 +338,14 @@ in the following table.
 matching ``tvalid`` is low (Interface Specification, section 2.3). On the
 netlist synthesized with this change (851,844 cells) the reset check passes,
 with all 20 control outputs known in each of the 1,000 cycles.
+
+The top-level test of the inline build, case ``ports_only_slot``, passes on
+the RTL at both presets. Through ``dv/gls/test_gate.py`` it also passes on
+a netlist that Yosys flattened from the RTL at the layout preset, with the
+top ports as the only visible signals (not a make target). It has not been
+run on a gate netlist at this release, because the synthesis of the inline
+build with the registered reset copies (Interface Specification, section 6)
+did not finish in time.
 
 ``make gls-test GLS_SIM=icarus`` runs the same test case on Icarus Verilog
 with the PDK models, starting from X. It is not part of ``make gls``, because

@@ -66,10 +66,10 @@ $(GLS_FUNCTIONAL): $(GLS_NETLIST) | gls-inputs
 	  || { tail -20 $(GLS_FUNCTIONAL:.v=.log); rm -f $(GLS_FUNCTIONAL); exit 1; }
 
 GLS_TEST_NETLIST = $(if $(filter verilator,$(GLS_SIM)),$(GLS_FUNCTIONAL),$(GLS_NETLIST))
+GLS_PORTS        := dv/gls/$(GLS_TOP)_ports.vlt
 
 gls-test-top:
-	@test "$(GLS_TOP)" = ivm_top_weights \
-	  || { echo "gls: no top-level test on gates for $(GLS_TOP), only the reset check"; exit 1; }
+	@test -f $(GLS_PORTS) || { echo "gls: no top-level test on gates for $(GLS_TOP)"; exit 1; }
 
 gls-test: gls-test-top gls-inputs $(if $(filter verilator,$(GLS_SIM)),$(GLS_FUNCTIONAL))
 	IVM_GLS_SIM=$(GLS_SIM) IVM_GLS_TOP=$(GLS_TOP) IVM_GLS_PRESET=$(GLS_PRESET) \

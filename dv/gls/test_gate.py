@@ -12,17 +12,21 @@ from cocotb_tools.check_results import get_results
 
 HERE = pathlib.Path(__file__).resolve().parent
 DV = HERE.parent
-TESTS = DV / "tests" / "top_weights"
-for path in (DV, TESTS):
-    if str(path) not in sys.path:
-        sys.path.insert(0, str(path))
+if str(DV) not in sys.path:
+    sys.path.insert(0, str(DV))
 
 from common import runner  # noqa: E402
 
-# One slot of five groups from the RTL suite, every record word against the model
-TEST_MODULE = "test_weights_records"
-TEST_CASE   = "zero_noise"
-SEED        = 2
+# A top-level test of the RTL suite that reads the ports alone, for each top:
+# test directory, module, case, simulator seed and the preset variable it reads
+GATE_TESTS = {
+    # One slot of five groups, every record word against the model
+    "ivm_top_weights": ("top_weights", "test_weights_records", "zero_noise", 2,
+                        "VWEIGHTS_PRESET"),
+    # One slot of three groups with nulls, both symbols, every output beat
+    # against the model
+    "ivm_top":         ("top_null", "test_top_null", "ports_only_slot", 2, "VNULL_PRESET"),
+}
 
 # cocotb builds with four make jobs unless told otherwise
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("IVM_BUILD_JOBS", "2"))
@@ -36,17 +40,20 @@ def existing(variable):
     return [str(pathlib.Path(path).resolve()) for path in paths]
 
 
-def run_icarus(top, preset):
+def run_icarus(top, preset, test):
+    _, module, case, seed, _ = test
     build_dir = runner.BUILD / "sim" / f"gls_{top}_{preset}_icarus"
     tools = cocotb_runner.get_runner("icarus")
     tools.build(sources=existing("IVM_GLS_NETLIST") + existing("IVM_GLS_CELLS")
                 + existing("IVM_GLS_MACROS"),
                 hdl_toplevel=top, build_dir=build_dir, timescale=("1ps", "1ps"), always=True)
-    return tools.test(test_module=TEST_MODULE, hdl_toplevel=top, build_dir=build_dir,
-                      test_dir=build_dir / "run", testcase=TEST_CASE, seed=SEED)
+    return tools.test(test_module=module, hdl_toplevel=top, build_dir=build_dir,
+                      test_dir=build_dir / "run", testcase=case, seed=seed)
 
 
-def run_verilator(top, preset):
+def run_verilator(top, preset, test):
+    _, module, case, seed, _ = test
+
     # cocotb takes the language of the top from the last source
     sources = [str(HERE / f"{top}_ports.vlt")] + existing("IVM_GLS_NETLIST") \
         + existing("IVM_GLS_MACROS")
@@ -57,8 +64,8 @@ def run_verilator(top, preset):
         [os.environ.get("MAKEFLAGS", ""), "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"])
     extra_args = ["--no-public-flat-rw", "--output-groups", "0", "--timescale-override",
                   "1ps/1ps"]
-    return runner.run(top, TEST_MODULE, sources, preset=preset,
-                      build_name=f"gls_{top}_{preset}", testcase=TEST_CASE, seed=SEED,
+    return runner.run(top, module, sources, preset=preset,
+                      build_name=f"gls_{top}_{preset}", testcase=case, seed=seed,
                       extra_args=extra_args, arm=None, netlist=True)
 
 
@@ -66,12 +73,18 @@ def test_gate():
     top = os.environ.get("IVM_GLS_TOP", "ivm_top_weights")
     preset = os.environ.get("IVM_GLS_PRESET", "layout").lower()
     simulator = os.environ.get("IVM_GLS_SIM", "verilator")
-    assert top == "ivm_top_weights", f"no gate-level test for {top}"
-    os.environ["VWEIGHTS_PRESET"] = preset
+    assert top in GATE_TESTS, f"no gate-level test for {top}"
+    test = GATE_TESTS[top]
+
+    # cocotb hands sys.path to the simulator, which imports the test module
+    tests = str(DV / "tests" / test[0])
+    if tests not in sys.path:
+        sys.path.insert(0, tests)
+    os.environ[test[4]] = preset
     if simulator == "icarus":
-        results = run_icarus(top, preset)
+        results = run_icarus(top, preset, test)
     elif simulator == "verilator":
-        results = run_verilator(top, preset)
+        results = run_verilator(top, preset, test)
     else:
         raise AssertionError(f"IVM_GLS_SIM {simulator} is neither icarus nor verilator")
     tests, failed = get_results(pathlib.Path(results))
