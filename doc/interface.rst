@@ -1007,12 +1007,18 @@ leave neighbor 2 as zero.
 6. Resets
 =========
 
-The core reset ``rst_n`` clears every register and unit on ``clk``. While it
-is asserted and until the cycle after its release has been seen, every stream
-port holds ``tready`` low and ``m_layer``, ``m_ant`` hold ``tvalid`` low.
+The core reset ``rst_n`` clears every register and unit on ``clk``.
 In-flight subcarriers and estimates are dropped. Both banks become free, both
 stream pointers become invalid, the descriptor queue is emptied and every
 register returns to its reset value.
+
+The release of ``rst_n`` passes a two-flop synchronizer. The ``clk`` edges
+are counted from the first one at which the synchronizer samples ``rst_n``
+high (e1). The core leaves reset at e2, and its registers take their first
+update at e3. Up to and including e2, every stream port holds ``tready`` low
+and ``m_layer``, ``m_ant`` hold ``tvalid`` low, so no stream transfer
+completes before e3. The first transfer on the ``m_axi`` port of the
+weights-only build is at e4 at the earliest (section 8.7).
 
 After a core reset, the apply array ignores beats until the next
 ``symbol_start`` on each stream, and every symbol leaves as zeros until a bank
@@ -1617,7 +1623,10 @@ every ``PM_COLUMN`` of the weights-only build. ``FORCE_ON`` is for debug. It
 changes no output bit and makes every enable count in every cycle.
 
 While the core is in reset, every column reports no activity and every column
-gate is closed. The unit enables follow the engine's own reset.
+gate is closed. The engine unit gates are open while the core is in reset
+and for one cycle after it, so that every flop behind them is reset. The
+enables that ``PM_STATUS`` and the counters report do not include these
+cycles.
 
 7.10.4 Power target
 ^^^^^^^^^^^^^^^^^^^
@@ -2158,9 +2167,13 @@ SoC whose interconnect is not reset with ``rst_n``, software sets ``STOP``,
 waits for ``AXI_STATUS[7]``, and only then asserts ``rst_n``. Slots without a
 status record at that point must be posted again after the reset.
 
-While ``rst_n`` is asserted and until the cycle after its release has been
-seen, the master holds ``m_axi_awvalid``, ``m_axi_wvalid``,
-``m_axi_arvalid``, ``m_axi_bready`` and ``m_axi_rready`` low. The registers
+While ``rst_n`` is asserted, the master holds ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready`` and ``m_axi_rready``
+low and ignores ``m_axi_awready``, ``m_axi_wready``, ``m_axi_arready``,
+``m_axi_bvalid`` and ``m_axi_rvalid``. The port is enabled by a register
+that the core reset clears and that is set at e3, one edge after the core
+has left reset (section 6), so no ``m_axi`` transfer completes before e4.
+The registers
 of section 8.2 return to zero, the banks and the queue are emptied, and the
 memory written by an abandoned burst is undefined. After the reset the master
 issues nothing until the ring has been set up again and ``CTRL.ENABLE`` has
