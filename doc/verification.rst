@@ -159,6 +159,24 @@ section 5.2).
        their stream, and the bank of a stream never changes inside a
        symbol.
 
+The port rules below are proved in the environment files and assumed by
+the equivalence proofs of the Mutation Table (section 3), where the
+neighbouring unit is not part of the model.
+
+.. list-table:: Port rules proved for the mutation table
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Property
+   * - ``ivm_job_seq``
+     - A bank leaves the free state only in a cycle in which its ``clear`` is
+       asserted, and no rejection is answered in a cycle with a ``clear``.
+       Both builds.
+   * - ``ivm_weight_store``
+     - A side read is answered exactly two cycles after its request, and the
+       answer holds its value until the next answer.
+
 The following properties are not in an unbounded proof.
 
 * The order checks of the intake (the followed descriptor, and the push

@@ -225,6 +225,31 @@ module ivm_job_seq_env
   ));
 
   // --------------------------------------------------------------------------
+  // Bank rules of the master's record sequencer
+  // --------------------------------------------------------------------------
+
+  logic [NUM_BANK-1:0] free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '1;
+    end else begin
+      for (int b = 0; b < NUM_BANK; b++) begin
+        free_q[b] <= (bank_ctrl[b].state == BANK_FREE);
+      end
+    end
+  end
+
+  // A bank leaves the free state with its clear, and no rejection is answered
+  // in a clear cycle. The mutation table assumes both.
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_clear_rule
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (bank_ctrl[b].state == BANK_FREE) || !free_q[b] || bank_ctrl[b].clear);
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_ctrl[b].clear
+                     || !(desc_take.valid && (desc_take.outcome != TAKE_ACCEPTED)));
+  end
+
+  // --------------------------------------------------------------------------
   // Reachability of every antecedent
   // --------------------------------------------------------------------------
 

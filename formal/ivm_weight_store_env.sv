@@ -84,6 +84,32 @@ module ivm_weight_store_env
   assume property (@(posedge clk) !ws_wr_i.valid || u_dut.ws_wr_in_range);
 
   // --------------------------------------------------------------------------
+  // Side read answers
+  // --------------------------------------------------------------------------
+
+  // The master's record fields rely on an answer two cycles after its read,
+  // held until the next answer
+  logic [1:0] side_asked_q;
+  ivm_side_t  side_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_asked_q <= '0;
+    end else begin
+      side_asked_q <= {side_asked_q[0], side_rd_req_i.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    side_held_q <= side_rd_rsp.side;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) side_rd_rsp.valid == side_asked_q[1]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   side_rd_rsp.valid || (side_rd_rsp.side == side_held_q));
+
+  // --------------------------------------------------------------------------
   // Reachability
   // --------------------------------------------------------------------------
 

@@ -8,7 +8,8 @@ Lines are drawn once with shuf from the files given. Each line's fault is the
 first operator of the fixed list below that applies to it, and that operator
 also decides the line's kind: an arithmetic operator marks a data or counter
 line, any other a control line. Only lines of the kind asked for are drawn.
-Existing rows are never rewritten.
+Existing rows are never rewritten, and the id of a row that has left the
+table, found in its git history, is never used again.
 """
 
 import argparse
@@ -97,6 +98,13 @@ def shuf(lines, count, seed):
     return result.stdout.split()
 
 
+def removed_ids():
+    """Ids of rows that have left the table, so that none is used again."""
+    history = subprocess.run(["git", "log", "-p", "--format=", "--", str(TABLE)], cwd=ROOT,
+                             capture_output=True, text=True, check=True).stdout
+    return [int(match) for match in re.findall(r"^-(\d+),", history, re.M)]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True, help="unit name for the new rows")
@@ -112,7 +120,7 @@ def main():
             if tuple(entry.split(":")) not in taken]
     if len(pool) < args.count:
         raise SystemExit(f"draw: {len(pool)} {args.kind} lines left, {args.count} asked for")
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    next_id = max([int(row["id"]) for row in rows] + removed_ids(), default=0) + 1
 
     for entry in shuf(pool, args.count, f"{args.seed}-{args.unit}"):
         name, number = entry.split(":")

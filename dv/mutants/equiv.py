@@ -6,29 +6,38 @@
 
 The row's note names the module and the RTL files that it needs, as
 "equivalent TOP file ... [nomatch=net,...] [define=NAME] [param=NAME=VALUE]
-[blackbox=FILE] [cut=MODULE] [seq=N] [twostate] [short]". A file named with
-a folder is read from that path of the repository, a file list (.f) stands
-for the files that it lists, and a model named by blackbox (a RAM macro, for
-example) is read as its ports only, the same black box on both sides. A unit
-named by cut is read as a black box on both sides, and all its instances
-must have the same port widths. The nets named by nomatch are left out of
-the matching because the mutant changes them only where nothing reads them.
-A range such as g_lane[{0..15}].u_lane.sum stands for one net per index. seq
-sets the time steps of equiv_simple. twostate drops the modelling of
-undefined values, so that a register without reset starts from an arbitrary
-0 or 1 and not from x. short stops the input cones of equiv_simple at nodes
-that gold and gate share. Gold is the unchanged RTL and gate the mutated
-copy, both at the layout preset and with the defines and parameters named.
-RAM wrappers are the same black box on both sides unless the mutant is in
-the wrapper itself, and async2sync models the asynchronous resets.
+[blackbox=FILE] [cut=MODULE] [seq=N] [twostate] [short] [pdr] [multiclock]".
+A file named with a folder is read from that path of the repository, a file
+list (.f) stands for the files that it lists, and a model named by blackbox
+(a RAM macro, for example) is read as its ports only, the same black box on
+both sides. A unit named by cut is read as a black box on both sides, and
+all its instances must have the same port widths. The nets named by nomatch
+are left out of the matching because the mutant changes them only where
+nothing reads them. A range such as g_lane[{0..15}].u_lane.sum stands for
+one net per index. seq sets the time steps of equiv_simple. twostate drops
+the modelling of undefined values, so that a register without reset starts
+from an arbitrary 0 or 1 and not from x. short stops the input cones of
+equiv_simple at nodes that gold and gate share. Gold is the unchanged RTL
+and gate the mutated copy, both at the layout preset and with the defines
+and parameters named. RAM wrappers are the same black box on both sides
+unless the mutant is in the wrapper itself or is named with its folder, and
+async2sync models the asynchronous resets.
 equiv_make pairs the nets by name, equiv_simple and equiv_induct prove the
 pairs, and equiv_status must report none unproven.
+
+With pdr, TOP is an environment module that holds the unit, its reset in the
+first step and the rules of its inputs as assumptions. equiv_struct and a
+one-step equiv_simple settle what they can, every pair left is turned into an
+assertion, and SymbiYosys proves them all with abc pdr. A pair of registers
+without reset starts equal, as both copies power up with the same contents.
+multiclock lets each clock of a unit with two domains run at any rate.
 """
 
 import csv
 import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 
@@ -39,6 +48,23 @@ CFG = "192'h000000100000000400000008000000440000000200000030"
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "2400"))
 BLACKBOX = {"ivm_ram_1rw.sv": "ivm_ram_1rw_blackbox.sv",
             "ivm_ram_1r1w.sv": "ivm_ram_1r1w_blackbox.sv"}
+
+SBY = """[options]
+mode prove
+multiclock {multiclock}
+timeout {timeout}
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil miter.il
+hierarchy -top equiv
+prep -top equiv
+
+[files]
+miter.il
+"""
 
 
 def mutated_text(row, text):
@@ -92,7 +118,7 @@ def prove(row, work):
     words = row["note"].split()
     top = words[1]
     options = ("nomatch=", "define=", "param=", "blackbox=", "cut=", "seq=")
-    flags = ("twostate", "short")
+    flags = ("twostate", "short", "pdr", "multiclock")
     names = [word for word in words[2:] if not word.startswith(options) and word not in flags]
     names = [line.split("//")[0].strip() for name in names
              for line in ((ROOT / "rtl" / name).read_text().splitlines()
@@ -108,6 +134,7 @@ def prove(row, work):
     seq = f" -seq {int(steps[0])}" if steps else ""
     undef = "" if "twostate" in words[2:] else " -undef"
     short = " -short" if "short" in words[2:] else ""
+    pdr = "pdr" in words[2:]
     work = work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     mutated = pathlib.Path(row["file"]).name
@@ -137,19 +164,33 @@ def prove(row, work):
         gate.append(gold[-1])
     blacklist = work / "nomatch.txt"
     blacklist.write_text("".join(f"{name}\n" for name in nomatch))
+    if pdr:
+        # equiv_induct has no base case, so only the one-step proof is kept
+        settle = [
+            f"equiv_simple{short}",
+            "equiv_remove",
+            "tee -o unproven.txt select -count t:$equiv",
+            "select -set started t:$dff %co2:+[Q,A] t:$equiv %i t:$dff %co2:+[Q,B] t:$equiv %i %i",
+            f"techmap -map {HERE / 'equiv' / 'equiv_start.il'} @started",
+            f"techmap -map {HERE / 'equiv' / 'equiv_assert.il'} t:$equiv",
+            "cutpoint -blackbox",
+            "opt_clean",
+            "write_rtlil miter.il"]
+    else:
+        settle = [
+            f"equiv_simple{undef}{short}{seq}",
+            f"equiv_induct{undef}",
+            "equiv_status -assert"]
     script = work / "proof.ys"
     script.write_text("\n".join(
         read_side(gold, top, "gold", defines, params, cuts)
         + read_side(gate, top, "gate", defines, params, cuts) + [
             "design -copy-from gold -as gold gold",
-            "design -copy-from gate -as gate gate",
+            "design -copy-from gate -as gate gate"]
+        + (["design -copy-from gold =A:blackbox"] if pdr else []) + [
             f"equiv_make -blacklist {blacklist} gold gate equiv",
             "hierarchy -top equiv",
-            "equiv_struct",
-            f"equiv_simple{undef}{short}{seq}",
-            f"equiv_induct{undef}",
-            "equiv_status -assert",
-            ""]))
+            "equiv_struct"] + settle + [""]))
     try:
         result = subprocess.run(["yosys", "-q", "-l", str(work / "proof.log"), str(script)],
                                 cwd=work, capture_output=True, text=True, timeout=TIMEOUT)
@@ -157,9 +198,26 @@ def prove(row, work):
         return "proof time-out"
     log = (work / "proof.log").read_text() if (work / "proof.log").exists() else ""
     # A port resized by hierarchy would drop bits from the comparison
-    proven = (result.returncode == 0 and "Equivalence successfully proven" in log
-              and "Resizing cell port" not in log)
-    return "equivalent" if proven else "not proved"
+    if result.returncode != 0 or "Resizing cell port" in log:
+        return "not proved"
+    if pdr:
+        return prove_pdr(work, "multiclock" in words[2:])
+    return "equivalent" if "Equivalence successfully proven" in log else "not proved"
+
+
+def prove_pdr(work, multiclock):
+    """Outcome of the SymbiYosys run over the pairs that equiv_simple left."""
+    (work / "miter.sby").write_text(SBY.format(timeout=TIMEOUT,
+                                               multiclock="on" if multiclock else "off"))
+    shutil.rmtree(work / "miter", ignore_errors=True)
+    try:
+        subprocess.run(["sby", "-f", "miter.sby"], cwd=work, capture_output=True,
+                       timeout=TIMEOUT + 60)
+    except subprocess.TimeoutExpired:
+        return "proof time-out"
+    status = work / "miter" / "status"
+    verdict = status.read_text().split()[0] if status.exists() else "ERROR"
+    return "equivalent" if verdict == "PASS" else "not proved"
 
 
 def main():
