@@ -89,8 +89,8 @@ module ivm_weight_store_env
 
   // The master's record fields rely on an answer two cycles after its read,
   // held until the next answer
-  logic [1:0] side_asked_q;
-  ivm_side_t  side_held_q;
+  logic      [1:0] side_asked_q;
+  ivm_side_t       side_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
