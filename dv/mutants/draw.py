@@ -7,7 +7,8 @@
 Lines are drawn once with shuf from the files given. Each line's fault is the
 first operator of the fixed list below that applies to it, and that operator
 also decides the line's kind: an arithmetic operator marks a data or counter
-line, any other a control line. Only lines of the kind asked for are drawn.
+line, any other a control line. Only lines of the kind asked for are drawn,
+and with --since only the lines added or changed after that git revision.
 Existing rows are never rewritten, and the id of a row that has left the
 table, found in its git history, is never used again.
 """
@@ -67,10 +68,21 @@ def mutation(text):
     return None
 
 
-def candidates(files, kind):
+def changed_lines(name, since):
+    """Numbers of the lines of a file added or changed after a git revision."""
+    diff = subprocess.run(["git", "diff", "--unified=0", since, "--", name], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        lines.update(range(int(start), int(start) + int(count or "1")))
+    return lines
+
+
+def candidates(files, kind, since=None):
     rows = []
     for name in files:
         path = ROOT / name
+        changed = changed_lines(name, since) if since else None
         checker = 0
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             # Simulation-only checker logic is not part of the product
@@ -80,6 +92,8 @@ def candidates(files, kind):
                 checker += 1
             elif checker and text.startswith("`endif"):
                 checker -= 1
+            elif changed is not None and number not in changed:
+                continue
             elif not checker and mutation(text) and mutation(text)[2] == kind:
                 rows.append(f"{name}:{number}")
     return rows
@@ -111,12 +125,13 @@ def main():
     parser.add_argument("--kind", choices=["control", "data"], required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="ivinghoe")
+    parser.add_argument("--since", help="draw only lines changed after this git revision")
     parser.add_argument("files", nargs="+", help="RTL files of the unit")
     args = parser.parse_args()
 
     rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [entry for entry in candidates(args.files, args.kind)
+    pool = [entry for entry in candidates(args.files, args.kind, args.since)
             if tuple(entry.split(":")) not in taken]
     if len(pool) < args.count:
         raise SystemExit(f"draw: {len(pool)} {args.kind} lines left, {args.count} asked for")

@@ -6,7 +6,8 @@
 
 The row's note names the module and the RTL files that it needs, as
 "equivalent TOP file ... [nomatch=net,...] [define=NAME] [param=NAME=VALUE]
-[blackbox=FILE] [cut=MODULE] [seq=N] [twostate] [short] [pdr] [multiclock]".
+[blackbox=FILE] [cut=MODULE] [seq=N] [twostate] [short] [pdr] [multiclock]
+[depth=N]".
 A file named with a folder is read from that path of the repository, a file
 list (.f) stands for the files that it lists, and a model named by blackbox
 (a RAM macro, for example) is read as its ports only, the same black box on
@@ -31,6 +32,8 @@ one-step equiv_simple settle what they can, every pair left is turned into an
 assertion, and SymbiYosys proves them all with abc pdr. A pair of registers
 without reset starts equal, as both copies power up with the same contents.
 multiclock lets each clock of a unit with two domains run at any rate.
+depth replaces pdr by k-induction of that depth with smtbmc, so that lemmas
+written as assertions in the environment take part in the induction.
 """
 
 import csv
@@ -53,9 +56,9 @@ SBY = """[options]
 mode prove
 multiclock {multiclock}
 timeout {timeout}
-
+{depth}
 [engines]
-abc pdr
+{engine}
 
 [script]
 read_rtlil miter.il
@@ -117,7 +120,7 @@ def read_side(files, top, name, defines=(), params=(), cuts=()):
 def prove(row, work):
     words = row["note"].split()
     top = words[1]
-    options = ("nomatch=", "define=", "param=", "blackbox=", "cut=", "seq=")
+    options = ("nomatch=", "define=", "param=", "blackbox=", "cut=", "seq=", "depth=")
     flags = ("twostate", "short", "pdr", "multiclock")
     names = [word for word in words[2:] if not word.startswith(options) and word not in flags]
     names = [line.split("//")[0].strip() for name in names
@@ -201,14 +204,17 @@ def prove(row, work):
     if result.returncode != 0 or "Resizing cell port" in log:
         return "not proved"
     if pdr:
-        return prove_pdr(work, "multiclock" in words[2:])
+        depths = [word.split("=", 1)[1] for word in words[2:] if word.startswith("depth=")]
+        return prove_pdr(work, "multiclock" in words[2:], int(depths[0]) if depths else 0)
     return "equivalent" if "Equivalence successfully proven" in log else "not proved"
 
 
-def prove_pdr(work, multiclock):
+def prove_pdr(work, multiclock, depth):
     """Outcome of the SymbiYosys run over the pairs that equiv_simple left."""
-    (work / "miter.sby").write_text(SBY.format(timeout=TIMEOUT,
-                                               multiclock="on" if multiclock else "off"))
+    (work / "miter.sby").write_text(SBY.format(
+        timeout=TIMEOUT, multiclock="on" if multiclock else "off",
+        depth=f"depth {depth}\n" if depth else "",
+        engine="smtbmc yices" if depth else "abc pdr"))
     shutil.rmtree(work / "miter", ignore_errors=True)
     try:
         subprocess.run(["sby", "-f", "miter.sby"], cwd=work, capture_output=True,
