@@ -33,7 +33,9 @@ assertion, and SymbiYosys proves them all with abc pdr. A pair of registers
 without reset starts equal, as both copies power up with the same contents.
 multiclock lets each clock of a unit with two domains run at any rate.
 depth replaces pdr by k-induction of that depth with smtbmc, so that lemmas
-written as assertions in the environment take part in the induction.
+written as assertions in the environment take part in the induction. The
+mutated side is read with IVM_MUTANT_GATE defined, for a lemma that holds on
+one side only.
 """
 
 import csv
@@ -187,7 +189,8 @@ def prove(row, work):
     script = work / "proof.ys"
     script.write_text("\n".join(
         read_side(gold, top, "gold", defines, params, cuts)
-        + read_side(gate, top, "gate", defines, params, cuts) + [
+        + read_side(gate, top, "gate", defines + (["IVM_MUTANT_GATE"] if pdr else []), params,
+                    cuts) + [
             "design -copy-from gold -as gold gold",
             "design -copy-from gate -as gate gate"]
         + (["design -copy-from gold =A:blackbox"] if pdr else []) + [
