@@ -145,9 +145,9 @@ elab:
 mutants:
 	$(PYTHON) dv/mutants/run.py
 
-# The rows marked for CI in the ci column of the table
+# The rows marked for CI in the ci column of the table, eight at a time
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --ci
+	MUTANT_JOBS=$${MUTANT_JOBS:-8} $(PYTHON) dv/mutants/run.py --ci
 
 # ----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs, bounded checks and covers
