@@ -74,15 +74,18 @@ export GDS_ALLOW_EMPTY   = fake.*
 # Layout
 # ----------------------------------------------------------------------------
 
-export CORE_UTILIZATION  ?= 40
+# Each piece can set its own utilization and placement density in the piece
+# table. An empty field takes the default below.
+PIECE_FLOORPLAN  := $(shell awk -F, -v unit=$(UNIT) \
+                      '$$1 == unit {print ($$3 == "" ? "-" : $$3), ($$4 == "" ? "-" : $$4)}' \
+                      $(SYN_DIR)/pnr_pieces.csv)
+PIECE_UTIL       := $(filter-out -,$(word 1,$(PIECE_FLOORPLAN)))
+PIECE_DENSITY    := $(filter-out -,$(word 2,$(PIECE_FLOORPLAN)))
+
+export CORE_UTILIZATION   = $(or $(PIECE_UTIL),40)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
-export PLACE_DENSITY     ?= 0.60
+export PLACE_DENSITY      = $(or $(PIECE_DENSITY),0.60)
 
 # The last-gasp repair pass is skipped to keep a unit within its hour
 export SKIP_LAST_GASP     = 1
-
-# Macro-bearing units leave room for the macros and their halos
-ifneq ($(filter ivm_weight_store ivm_chan_ingest ivm_chol ivm_proj,$(UNIT)),)
-export CORE_UTILIZATION   = 30
-endif
