@@ -18,6 +18,7 @@ AREA_LINE = re.compile(r"Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.")
 DRC_LINE = re.compile(r"Number of violations = (\d+)\.?$")
 POWER_CORNER = re.compile(r"Corner: (\S+)$")
 POWER_TOTAL = re.compile(r"Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+")
+ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
 class ReportError(Exception):
@@ -114,6 +115,21 @@ def read_piece(work, preset, piece, corners):
     if not drc:
         raise ReportError(f"{piece}: no violation count in 5_2_route.log")
     figures["drc"] = int(drc[-1].group(1))
+
+    # Run time and peak memory over the steps of the flow
+    seconds = 0.0
+    peak_kb = 0
+    for log in sorted(logs.glob("[1-6]_*.log")):
+        for line in read_text(log):
+            match = ELAPSED_LINE.search(line)
+            if match:
+                hours, minutes, secs, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak_kb = max(peak_kb, int(memory))
+    if peak_kb == 0:
+        raise ReportError(f"{piece}: no run time in the flow logs")
+    figures["minutes"] = seconds / 60.0
+    figures["peak_gb"] = peak_kb / 1024.0**2
     return figures
 
 
@@ -151,7 +167,7 @@ def main():
     for corner in corners:
         header += f" {corner + ' setup':>10} {corner + ' tns':>10} {corner + ' hold':>9}"
         header += f" {corner + ' tns':>9} {corner + ' mW':>8}"
-    header += f" {'drc':>5} {'open':>5}  result"
+    header += f" {'drc':>5} {'open':>5} {'min':>6} {'GB':>5}  result"
     print(header)
     for unit in args.units:
         try:
@@ -171,7 +187,8 @@ def main():
             line += f" {values['power_w'] * 1e3:>8.3f}"
         result = "pass" if passes(figures, corners) else "FAIL"
         failed = failed or result != "pass"
-        line += f" {figures['drc']:>5} {figures['unrouted_nets']:>5}  {result}"
+        line += f" {figures['drc']:>5} {figures['unrouted_nets']:>5}"
+        line += f" {figures['minutes']:>6.1f} {figures['peak_gb']:>5.2f}  {result}"
         print(line)
 
     print()
