@@ -439,6 +439,14 @@ reports each solve response with ``sat`` set in its status, and
 section 3). The count of a group includes the downlink normalization and the
 common factor of section 8, which cannot clip.
 
+The responses of ``ivm_orth`` and ``ivm_proj`` with ``sat`` set are reported
+in the same way and counted by ``CNT_BASIS_SAT``. With ``RANK_THRESHOLD`` at
+its reset value or above, the basis meets the bound of section 13.6, and rows
+normalized as in section 2 stay within the bounds of sections 13.1 and 14.
+``CNT_BASIS_SAT`` must then read zero. A lower threshold (0, for example) can
+keep the rounding residue of a dependent neighbor row as a basis row. The
+basis is then not orthonormal, and the projection of section 14 can clip.
+
 8. Downlink Weights
 ===================
 
@@ -707,6 +715,8 @@ leave lane ``l`` of a row ``r`` at up to ``(|r[l]| + ||r||) / 2`` in
 magnitude. Neighbor rows with parts of at most ``2^14`` have
 ``||r|| <= 2^17.5`` at ``N = 64``, so the removals of this section stay below
 ``2^16.7``, up to the rounding of the earlier removals, and do not saturate.
+Rows with larger parts can exceed ``2^17`` in a removal, which is then
+clipped and counted in ``CNT_BASIS_SAT`` (section 7.4).
 
 The values of this section and section 14 have the formats listed below.
 
