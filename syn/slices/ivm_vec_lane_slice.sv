@@ -1,20 +1,22 @@
 // ============================================================================
 // ivm_vec_lane_slice.sv
-// Vector engine layout slice: four lanes, subtrees
+// Vector engine layout slice: two lanes, subtrees
 // ============================================================================
 
-// Stands for the vector engine in layout: four lanes of one row file quarter
-// with both copies of that quarter in macros, and the first register rank of
-// the dot-product and power trees over those lanes. The other twelve lanes of
+// Stands for the vector engine in layout: two lanes of one row file quarter
+// with both copies of that quarter in macros, and the first level of the
+// dot-product and power trees over those lanes. The other fourteen lanes of
 // the quarter write through ports and their read data leaves on ports, so
-// Yosys keeps every macro of both copies.
+// Yosys keeps every macro of both copies. Note that the two-lane subtree
+// registers its one level, where the whole tree registers after two, because
+// four lanes are past 40,000 cells at the layout preset.
 module ivm_vec_lane_slice
   import ivm_pkg::*;
 #(
     /* verilator lint_off UNUSEDPARAM */
     parameter  ivm_cfg_t CFG         = CFG_LAYOUT,
     /* verilator lint_on UNUSEDPARAM */
-    localparam int       SLICE_LANES = 4,
+    localparam int       SLICE_LANES = 2,
     localparam int       ELEM_IQ_W   = 2 * VEC_ELEM_W,
     localparam int       PROD_W      = 2 * VEC_ELEM_W + 1,
     localparam int       SUM_W       = PROD_W + $clog2(SLICE_LANES),
