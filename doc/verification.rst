@@ -343,9 +343,9 @@ The top-level test of the inline build, case ``ports_only_slot``, passes on
 the RTL at both presets. Through ``dv/gls/test_gate.py`` it also passes on
 a netlist that Yosys flattened from the RTL at the layout preset, with the
 top ports as the only visible signals (not a make target). It has not been
-run on a gate netlist at this release, because the synthesis of the inline
-build with the registered reset copies (Interface Specification, section 6)
-did not finish in time.
+run on a gate netlist at this release, because the synthesis and the
+Verilator build of the inline netlist with the registered reset copies
+(Interface Specification, section 6) did not fit in the time available.
 
 ``make gls-test GLS_SIM=icarus`` runs the same test case on Icarus Verilog
 with the PDK models, starting from X. It is not part of ``make gls``, because
