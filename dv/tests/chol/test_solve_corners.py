@@ -1,6 +1,6 @@
 # ============================================================================
 # test_solve_corners.py
-# Uplink exponent clamp and forward repeat through ivm_solve
+# Exponent clamp, forward repeat and prescale corners of ivm_solve
 # ============================================================================
 
 import os
@@ -20,7 +20,7 @@ import cocotb  # noqa: E402
 
 from common import runner  # noqa: E402
 from model import numerics as num  # noqa: E402
-from test_chol import RESET_CTRL, CaseMaker, run_cases, sizes, solve_sources  # noqa: E402
+from test_chol import RESET_CTRL, CaseMaker, run_cases, sizes, solve_sources, term_for  # noqa: E402
 
 EXP_MAX = (1 << (num.EXP_W - 1)) - 1
 
@@ -99,6 +99,29 @@ async def forward_repeat(dut):
     want += sum(k for case, k in zip(cases, layers)
                 if case.expected(floor, limit).result.detail["cb"] != 1 << 16)
     assert bench.requests == want, f"{bench.requests} solve requests, stated {want}"
+
+
+@cocotb.test()
+async def prescale_minus_one(dut):
+    """Strong flat rows whose largest diagonal gives the set prescale -1 in
+    both sets, so that the prescale shifts each row right by one, between two
+    random groups."""
+    num_ant, max_layer = sizes()
+    maker = CaseMaker(35, num_ant, max_layer)
+    amplitude = 20000 if num_ant == 64 else 32767
+    signs = maker.rng.choice([-1, 1], size=(max_layer, num_ant))
+    zeros = np.zeros(num_ant, dtype=np.int64)
+    rows = [((amplitude * signs[k]).astype(np.int64), zeros) for k in range(max_layer)]
+    group_exp = -14
+    cases = [maker.random(),
+             maker.make("prescale -1", rows, (1 << max_layer) - 1,
+                        term_for(rows, 20, group_exp), term_for(rows, 20, group_exp), group_exp),
+             maker.random()]
+    floor, limit = RESET_CTRL["pivot_floor"], RESET_CTRL["dl_power_limit"]
+    detail = cases[1].expected(floor, limit).result.detail
+    assert detail["dl_shifts"]["pre"] == -1 and detail["ul_shifts"]["pre"] == -1, \
+        "the directed rows no longer give the set prescale -1"
+    await run_cases(dut, cases, seed=35)
 
 
 # ----------------------------------------------------------------------------
