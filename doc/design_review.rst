@@ -648,3 +648,74 @@ against the Interface Specification before the design or the text was changed.
        (Interface Specification, section 5.6). The own rows keep their
        common group exponent.
      - ``test_top_null.py`` case ``weak_neighbor_rows`` on both presets.
+
+8. Solve Prescale and Reset Release Review
+==========================================
+
+The row prescale of the solve (Numerics Specification, section 7) and the
+reset tree that drives only reset pins (Interface Specification, section 6)
+were reviewed before they were merged, by a reviewer who had the requirements
+and the changed specifications only. The reviewer worked the cases with the
+transaction model and read no RTL. The findings are listed below.
+
+.. list-table:: Solve prescale and reset release findings
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - 64 antennas, 16 layers, 8 nulls. Own row 0 holds -32,767 on antenna 0
+       and 4,600 elsewhere, row 1 holds 4,600 on every antenna. Row 1 takes
+       a gain of 2 and its antenna 0 partial sum reaches 144,923, so the
+       forward pass is repeated. With gains on both sets this cost 304
+       requests per group, and a flat line-of-sight pair repeats in every
+       group of a slot.
+     - high
+     - Gains and the repeat are limited to the uplink set, and a pass with
+       no gain is never repeated. The cost of a repeated group is stated
+       (Numerics Specification, section 7.5). Such a slot still takes about
+       2,329 cycles per group, above the one-symbol tolerance of the
+       Interface Specification, section 7.7, which is a known issue.
+     - ``test_solve_schedule.py`` case ``solve_schedule`` (repeated groups
+       of this channel at both presets) and ``test_solve_corners.py`` case
+       ``forward_repeat``.
+   * - 2
+     - The same group adds 1 to ``CNT_SOLVE_SAT`` although its weights never
+       use a clipped lane.
+     - medium
+     - No RTL change. Section 7.4 of the Numerics Specification states that
+       the count includes a repeated pass. A count of repeats of its own is a
+       known issue.
+     - ``test_solve_corners.py`` case ``forward_repeat`` checks the count
+       against the model.
+   * - 3
+     - A collapsed layer has a row peak of 0, which gave it the largest gain.
+       Two live rows without gain whose pass clips then repeat their pass
+       with the same result, and the count grows.
+     - low
+     - A row with a peak of 0 takes no gain (Numerics Specification, section
+       7.1), in the RTL and the model.
+     - No directed test. ``test_solve_corners.py`` and
+       ``test_solve_schedule.py`` were run on the change.
+   * - 4
+     - The start of the repeat was not stated. A repeat that starts at the
+       first clipped response counts fewer operations and writes a row that
+       an older update of the first pass still writes.
+     - low
+     - The clipped pass is issued to its end, and the repeat starts after
+       every response of that pass has returned (section 7.2).
+     - ``test_solve_corners.py`` case ``forward_repeat``.
+   * - 5
+     - Core reset alone with a beat offered on ``s_chan`` from the release.
+       The text counted the release edge in two ways, so a beat could be
+       read as accepted at the edge where the ingest is still in reset.
+     - low
+     - The release timing is stated once, in edges from the first sample of
+       the synchronizer, for the streams and for ``m_axi`` (Interface
+       Specification, section 6).
+     - ``test_top_reset.py`` case ``core_reset_first_access``. No test
+       asserts the exact edge.
