@@ -280,8 +280,9 @@ simulation or by timing, and each fixed at its cause.
      - medium
      - The expiry is decided a cycle ahead and registered, with the limit of
        the cycle before (section 7.4).
-     - ``make synth-ivm_apply_array PRESET=LAYOUT``, and the watchdog cases
-       of ``test_apply_smoke.py``.
+     - ``make synth-ivm_apply_array PRESET=LAYOUT``, and ``test_apply.py``
+       cases ``watchdog_boundary``, ``watchdog_truncated`` and
+       ``watchdog_backpressure``.
 
 5. Weights-Only Build Review
 ============================
