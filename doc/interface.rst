@@ -2232,11 +2232,11 @@ the engine without nulls, and the bank of a slot is then released later
      - Test
    * - 64 antennas, 16 layers, empty nulling set, write latency 50 to 200
        cycles, random stalls on every channel
-     - 1,111
+     - 1,148
      - 2,400 (with 8 nulls)
      - ``test_weights_rate.py`` (``make test``)
    * - 64 antennas, 16 layers, 8 nulls, same memory
-     - 2,079
+     - 2,116
      - 2,400
      - ``test_weights_rate.py`` (``make test``)
 
