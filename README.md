@@ -146,8 +146,8 @@ The figures below were measured by the tests and targets named. Those in
 | Null depth, full-scale neighbor rows 1.2 times above the rank threshold, in pairs and in a chain, 8 nulls | -50.8 dB worst (layout preset -56.8 dB), every direction kept | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`basis_edges`) |
 | Neighbor rows of 0 and 1, 87 to 90 dB below a flat full-scale neighbor row, 8 nulls | downlink weight error -51.0 dB, uplink SINR within 0.085 dB of float64, null depth -48.2 dB worst (layout preset -59.4 dB, 0.011 dB, -53.5 dB) | at most -40 dB, within 0.3 dB, at most -30 dB | `dv/tests/top_null/test_top_null.py` (`weak_neighbor_rows`) |
 | Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -42.4 dB worst without nulls, -44.3 dB with 8 nulls | at most -40 dB | `make accuracy` |
-| Uplink SINR against float64 at 20 dB SNR | 0.161 dB with 8 nulls and 0.135 dB without at condition number 29 with one weak direction, at most 0.140 dB elsewhere and with layer power spreads up to 20 dB | within 0.3 dB | `make accuracy`, short seed set in `make test` |
-| Uplink SINR, downlink EVM and null depth of the transaction model over 3,036 groups of the stated class at 20 dB SNR | 0.249 dB worst, -41.6 dB worst, -40.3 dB worst, no saturated operation and no repeated forward pass | within 0.3 dB, at most -40 dB, at most -30 dB | `make accuracy-tail` |
+| Uplink SINR against float64 at 20 dB SNR | 0.161 dB with 8 nulls and 0.135 dB without at condition number 29 with one weak direction, at most 0.140 dB elsewhere and with layer power spreads up to 20 dB, measured one revision before the rule that an own row of zeros takes no gain | within 0.3 dB | `make accuracy`, short seed set in `make test` |
+| Uplink SINR, downlink EVM and null depth of the transaction model over 3,036 groups of the stated class at 20 dB SNR | 0.249 dB worst, -41.6 dB worst, -40.3 dB worst, no saturated operation and no repeated forward pass, with the model one revision before the zero-row rule | within 0.3 dB, at most -40 dB, at most -30 dB | `make accuracy-tail` |
 | Uplink SINR outside the stated class (condition numbers 20 and 29 with a 20 dB layer power spread) | 0.20 to 0.45 dB, downlink EVM down to -38.8 dB | reported, not asserted | `make accuracy` |
 | Null depth in the accuracy sweep, 8 nulls | -40.6 dB worst | at most -30 dB | `make accuracy` |
 | Solve saturation channels (prescale, forward, backward) | accuracy targets met, no saturated solve operation, `CNT_SOLVE_SAT` reads 0 | at most -40 dB weight error | `dv/tests/engine/test_saturation_cases.py`, `dv/tests/top_null/test_top_solve.py` |
