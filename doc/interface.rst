@@ -327,7 +327,8 @@ zero. All registers are reset by the core reset.
      - ``ID``
      - RO
      - 0x4956_0100
-     - block identifier and version
+     - [31:16] block code 0x4956 (``IV``), [15:8] major version, [7:0]
+       minor version. Release 1.0 reads 0x4956_0100
    * - 0x004
      - ``BUILD``
      - RO
@@ -342,7 +343,7 @@ zero. All registers are reset by the core reset.
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0
+     - 0, weights-only build 0x0000_0020
      - [4:0] descriptor queue level, [5] queue full, [7:6] bank 0 state,
        [9:8] bank 1 state, [10] downlink bank valid, [11] downlink bank,
        [12] uplink bank valid, [13] uplink bank, [14] engine busy
@@ -506,7 +507,10 @@ complete (section 5). A bank slot field of ``SLOT_STATUS`` keeps the last slot
 given to its bank and is meaningful only while the bank is not free. The
 downlink and uplink slot fields hold the current slot of each stream, which
 stays in place after its bank pointer becomes invalid and reads zero until
-the first symbol of that stream after reset.
+the first symbol of that stream after reset. Every field of ``STATUS`` except
+bit 5, and every field of ``SLOT_STATUS``, is registered once on its way from
+the units, so ``STATUS[4:0]`` can trail ``DESC_LEVEL`` and ``STATUS[5]`` by
+one core cycle.
 
 ``RANK_THRESHOLD``, ``COLLAPSE_RATIO``, ``PIVOT_FLOOR`` and
 ``DL_POWER_LIMIT`` are read by the weight engine at the step that uses them.
@@ -1695,65 +1699,87 @@ acceptance rules, the channel ingest and the arithmetic are those of sections
 8.1 Memory port
 ---------------
 
-``m_axi`` is an AXI4 master on ``clk`` with the standard signal names listed
-below. The ID width is 4 bits. The master drives every ID to zero, so the
-write responses and the read data return in issue order.
+``m_axi`` is an AXI4 master on ``clk`` with the standard signal names. The
+ID width is 4 bits. The master drives every ID to zero, so the write
+responses and the read data return in issue order. The signals are listed
+below, with the value that the master drives on each fixed field.
 
 .. list-table:: ``m_axi`` signals
    :header-rows: 1
 
    * - Signals
+     - Dir
      - Width
-     - Value driven by the master
+     - Description
    * - ``m_axi_awid``, ``m_axi_arid``
+     - out
      - 4
      - 0
    * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
      - 64
      - burst address, a multiple of 64
    * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
      - 8
      - beats minus one, at most 15 for writes and 3 for reads
    * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
      - 3
      - 6 (64 bytes per beat)
    * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
      - 2
      - 1 (INCR)
    * - ``m_axi_awlock``, ``m_axi_arlock``
+     - out
      - 1
      - 0
    * - ``m_axi_awcache``
+     - out
      - 4
      - 2 (normal, non-cacheable, non-bufferable)
    * - ``m_axi_arcache``
+     - out
      - 4
      - 3 (normal, non-cacheable, bufferable)
    * - ``m_axi_awprot``, ``m_axi_arprot``
+     - out
      - 3
      - 0
    * - ``m_axi_awqos``, ``m_axi_arqos``
+     - out
      - 4
      - 0
    * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
      - 1
-     - handshake
+     - write address handshake
    * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out
      - 512, 64, 1
      - data, all strobes set, last beat of the burst (``m_axi_wlast`` is low
        while ``m_axi_wvalid`` is low)
    * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
      - 1
-     - handshake
-   * - ``m_axi_bid``, ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
-     - 4, 2, 1, 1
+     - write data handshake
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - 4, 2
      - write response
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - write response handshake
    * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
      - 4, 512, 2, 1
      - read data
    * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
      - 1
-     - handshake
+     - read data handshake
 
 Every burst is INCR with full 64-byte beats and never crosses a 4 KB
 boundary. Bytes are little-endian, so bit ``b`` of a beat is bit ``b mod 8``
