@@ -88,8 +88,23 @@ block as follows.
 5. On an error interrupt, software reads ``ERR_STATUS`` and ``ERR_FIRST``
    and clears the bits that it has handled (section 9).
 
-The weights-only build takes its descriptors from a ring in memory instead
-and writes the weights to memory (section 8.3).
+The weights-only build takes its descriptors from a ring in memory and
+writes the weights to memory. Software drives it as follows.
+
+1. After both resets have been released, software reads ``ID`` and
+   ``BUILD`` (``BUILD[31]`` reads 1), writes the engine parameters as in
+   the inline build, writes ``RING_BASE``, ``RING_SIZE``, ``STATUS_BASE``
+   and ``STATUS_SIZE`` (section 8.2), sets ``IRQ_ENABLE`` and then sets
+   ``CTRL.ENABLE``.
+2. For every slot, software writes each descriptor into the next ring entry,
+   with the address of its group records in words 8 and 9, and then writes
+   the index after the last filled entry to ``RING_PROD`` (section 8.3).
+3. The channel estimates arrive on ``s_chan`` as in the inline build, and
+   the master writes one record for every group (section 8.4).
+4. When every record of a slot has been answered, the master writes the
+   status record of the slot and ``IRQ_STATUS[1]`` is set (section 8.5).
+   Software reads the record and checks its ``status`` field.
+5. Errors are handled as in the inline build.
 
 2. Ports
 ========
@@ -2298,7 +2313,8 @@ data are listed below.
        (section 4.1)
    * - 3
      - ``QUEUE_FULL``
-     - a push into a full queue
+     - a push into a full queue, or any push in the weights-only build
+       (section 8.2)
      - staged slot and first group
      - the push is answered SLVERR and the descriptor is dropped (section 4)
    * - 4
@@ -2354,12 +2370,17 @@ the sequencer in code order and the array downlink first, so none is lost.
 When several sources report in one cycle, ``ERR_COUNT`` adds every event
 and ``ERR_FIRST`` takes the one with the lowest code.
 
+No error stops the block or needs a reset. The outcome in the table applies
+to the slot, group, symbol or descriptor concerned, and the block goes on
+with the next one. A bit of ``ERR_STATUS`` stays set until software writes
+it as 1, and ``ERR_COUNT`` is cleared by any write (section 3.1).
+
 Rank drops, collapsed layers, pivot-floor hits and saturations (including
 those of the basis, the projection and the solve) are counted, not logged as
 errors.
 
 The interrupt sources are listed below. An event sets its bit of
-``IRQ_STATUS``, which stays set until software clears it.
+``IRQ_STATUS``, which stays set until software writes it as 1.
 
 .. list-table:: Interrupt sources
    :header-rows: 1
