@@ -1507,7 +1507,11 @@ cycle after a run of these in which its valid flags return to zero. The gate
 enable of column ``c`` is this activity, or every cycle while
 ``PM_CTRL.FORCE_ON`` is set. Every register of column ``c`` (input registers,
 weights, products, sums, the adder tree and the valid flags) is clocked by
-the output of that gate and by nothing else.
+the output of that gate and by nothing else. A weight, product or sum
+register that is clocked outside the activity of its column (while
+``FORCE_ON`` is set) holds its value, because it is written only under a
+valid flag. The input registers are the exception. They follow their ports
+in every clocked cycle and are read only under their registered valid flags.
 
 A column that no layer of a group uses stays gated for the whole group. With
 ``K`` active layers in one pass, columns ``K`` to ``NUM_COLUMN - 1`` are
