@@ -84,8 +84,9 @@ The findings of the first review are listed below.
      - The tolerated lead plus lag is specified, and the engine aims at about
        1,800 cycles per group.
      - Throughput and slot completion with 8 nulls are measured by
-       ``test_top_null_rate.py`` (2,035 cycles per group, slot complete
-       10,858 cycles after the last estimate). The tolerance is derived in
+       ``test_top_null_rate.py`` in ``make test`` (2,117 cycles per group,
+       slot complete 11,315 cycles after the last estimate). The tolerance
+       is derived in
        Interface Specification section 7.7. ``make test-full-slot`` runs
        three slots of 68 groups with 16 layers and 8 nulls at the stated lead
        and lag, with no late slot and every subcarrier leaving once and in
@@ -112,8 +113,12 @@ The findings of the first review are listed below.
      - high
      - ``make pnr`` lays out unit by unit, and a unit still over 40,000 cells
        as its repeated slice, with cell counts checked before routing.
-     - ``make pnr`` has not been run. Per-unit synthesis at the layout preset
-       is run by ``make synth-<unit>``.
+     - ``make pnr`` laid out 10 of the 22 pieces of ``syn/pnr_pieces.csv``
+       at the layout preset to the end, with every net routed, no router DRC
+       violation and no negative setup or hold slack at either corner. The
+       other pieces are listed among
+       the known issues of the README. Per-unit synthesis at the layout
+       preset is run by ``make synth-<unit>``.
 
 3. Second Reading
 =================
@@ -330,7 +335,9 @@ named here is not part of the committed test suite.
      - high
      - A read burst also stops at ``RING_PROD`` (section 8.3). The RTL
        already bounded the burst and the text was corrected.
-     - Read of ``ivm_axi_master_fetch``. No new test.
+     - Read of ``ivm_axi_master_fetch``. No directed test. The closing
+       check of the weights-only tests compares ``RING_CONS`` with the
+       producer index, which a burst past ``RING_PROD`` would overrun.
    * - 4
      - A status record write fails. Its entry keeps the cleared area, which
        reads as a valid record of slot 0. The error log records slot 0 and
@@ -396,7 +403,10 @@ named here is not part of the committed test suite.
      - No hardware change. The limitation is stated, with the ways out: a
        later group, which mutes the missing ones, or the stop and reset
        sequence (sections 8.6 and 8.7).
-     - Not run.
+     - ``test_weights_corners.py`` case ``ring_queue_room`` holds both banks
+       with slots whose estimates are withheld and releases them when the
+       estimates arrive. The stop and reset sequence is run by
+       ``test_weights_errors.py`` case ``stop_then_reset``.
    * - 10
      - The slot record window moves only when a stream begins a slot, which
        never happens in this build. After a pause of 128 or more slots a new
@@ -501,11 +511,12 @@ is listed among the known issues of the README.
        between two downlink ``VOP_POWER`` requests would restart the shared
        accumulators and corrupt ``pmax`` of the downlink.
      - high
-     - The text must require an unbroken downlink sweep. The bit-exact
-       engine and top-level tests show that the RTL matches the in-order
-       model on every group they run, at up to 16 layers.
+     - The downlink sweep runs from its ``first`` to its ``last`` request
+       with no other ``VOP_POWER`` request between them (Numerics
+       Specification, section 7.2).
      - ``test_weight_engine.py``, ``test_accuracy.py``, ``test_top_null.py``
-       (bit-exact). The text is not yet changed.
+       (bit-exact against the in-order model on every group they run, at up
+       to 16 layers).
    * - 5
      - Full-scale line-of-sight rows. A projected lane can reach
        ``(|h_l| + ||h||) / 2``, above the 18-bit range, so the projection
@@ -549,15 +560,17 @@ is listed among the known issues of the README.
        follows the words, so every write would be dropped.
      - medium
      - The RTL selects the macro for every weight word that the engine
-       writes. The text is to be reworded for writes.
+       writes, and the text now states the write rule that way (Interface
+       Specification, section 7.10.2).
      - ``test_top_power.py`` case ``weight_store_selects`` and the bit-exact
        top-level tests.
    * - 10
      - ``FORCE_ON`` clocks a column outside its activity. A register whose
        only enable is the gate would copy a half-loaded shadow copy.
      - low
-     - The text is to state that every column register holds its value when
-       clocked outside its activity. The input registers of a column are the
+     - The text states that every weight, product and sum register of a
+       column holds its value when clocked outside its activity (Interface
+       Specification, section 7.10). The input registers of a column are the
        exception. They follow their ports in every clocked cycle and are read
        only under their registered valid flags.
      - ``test_top_power.py`` case ``force_on_traffic``: ``FORCE_ON`` set
@@ -567,7 +580,7 @@ is listed among the known issues of the README.
        behind that gate would lose entries that arrive while it is idle.
      - low
      - The solve gate covers the Gram intake and is open whenever the
-       Cholesky gate is (section 9 of the Interface Specification).
+       Cholesky gate is (Interface Specification, section 10).
      - ``test_chol.py`` drops the Cholesky enable at random while it is
        idle.
    * - 12
