@@ -9,6 +9,10 @@ layers on 64 antennas, through a Gram matrix and a Cholesky factorization in
 fixed point with a block exponent per group. Both weight sets therefore place
 nulls toward the protected users.
 
+This is release 1.0. Its `ID` register reads `0x4956_0100`, with the major
+version 1 in bits 15:8 and the minor version 0 in bits 7:0 (Interface
+Specification, section 3).
+
 Two builds are made from the same units. Both tops instantiate `ivm_core`,
 which holds everything the builds share, and add what differs. The inline
 build (`ivm_top`) applies the weights to the layer and antenna sample streams
@@ -84,6 +88,11 @@ antennas, 16 layers) and `CFG_LAYOUT` (16 antennas, 4 layers).
 
 ## Documents
 
+The block is specified and its verification recorded in the files below.
+Software brings the block up and drives it in the order given in the
+Interface Specification, section 1.1, with the offsets and fields of the C
+register header.
+
 | Document | Contents |
 |---|---|
 | doc/interface.rst | Ivinghoe-MIMO Interface Specification: ports, registers, descriptors, slot and bank rules, resets, apply array, power management, weights-only build |
@@ -91,26 +100,38 @@ antennas, 16 layers) and `CFG_LAYOUT` (16 antennas, 4 layers).
 | doc/verification.rst | Ivinghoe-MIMO Formal Verification: formal models, environment, properties and results |
 | doc/design_review.rst | review findings, their fixes and the tests that cover them |
 | include/ivm_regs.h | C register header |
+| dv/mutants/README.rst | Mutation Table: columns, drawing, outcomes, CI set and survivors of the mutation runs |
 | dv/mutants/table.csv | deliberate test bugs of the mutation runs |
 | dv/coverage/exclusions.txt | lines and cover points left out of the coverage figures, each with its reason |
 
 ## Running
 
-The test command is `make ci`, which runs lint, elab, coverage, the CI set of
-the mutant rows and formal. The tests run once, in the coverage build, and a
-failing test fails `make coverage` and so `make ci`. `.ci/run` installs the
-Python packages of `dv/requirements.txt` into a private environment and calls
-it. Verilator 5.052 with `verilator_coverage`, slang, Yosys with read_slang,
-SymbiYosys with its solvers, Verible and GCC must be on the path.
+The test command is `make ci`. The tests run once, in the coverage build, and
+a failing test fails `make coverage` and so `make ci`. Verilator 5.052 with
+`verilator_coverage`, slang, Yosys with read_slang, SymbiYosys with its
+solvers, Verible, GCC, GNU Make and Python 3.11 or later with `venv` must be
+on the path. On a clean clone, `.ci/run` checks the tools, installs the Python
+packages of `dv/requirements.txt` into a private environment under `build/`
+and runs `make ci PYTHON=python` with it. Where those packages are already
+installed, `make ci PYTHON=<interpreter>` can be run directly. The targets
+outside CI also need Icarus Verilog for `make gls`, and an OpenROAD flow
+with the ASAP7 platform, named by `FLOW_HOME`, for synthesis, layout and
+`make gls`.
+
+Builds and results go to `build/` of the clone. `BUILD` moves those of
+lint, elab, coverage, formal, synthesis and layout, and `IVM_BUILD_DIR` those
+of `make test`.
 
 Parallel jobs follow the cores that `nproc` reports, unless `JOBS`,
 `TEST_JOBS`, `COV_JOBS` or `MUTANT_JOBS` is given. Each Verilator build
 compiles with its share of the cores, or with `IVM_BUILD_JOBS`. `TESTS`
 narrows `make test` and `make coverage` to some files or test ids, and
-`MUTANT_ROWS` narrows the mutant targets to some rows.
+`MUTANT_ROWS` narrows the mutant targets to some rows. The targets are
+listed below.
 
 | Target | What it does |
 |---|---|
+| `make ci` | `make lint`, `make elab`, `make coverage`, `make mutants-ci` and `make formal`, in that order |
 | `make lint` | Verilator `-Wall` and slang on both presets of both builds, and the Verible format check of `rtl/` |
 | `make format` | formats `rtl/` with the flags in `verible.flags` |
 | `make test` | every cocotb test in `dv/tests` not marked long, without coverage |
@@ -119,13 +140,18 @@ narrows `make test` and `make coverage` to some files or test ids, and
 | `make mutants` | every row of `dv/mutants/table.csv` (outside CI) |
 | `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order and the bank rules of the weight store and apply loader, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
 | `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines, an unhit cover point or a stale exclusion |
+| `make coverage-report` | the coverage summary of the last coverage run again, without running the tests |
 | `make test-long` | further random seeds (outside CI) |
 | `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI) |
 | `make accuracy` | the whole accuracy sweep on the RTL against float64, with the reported points outside the stated channel class (outside CI) |
 | `make accuracy-tail` | the bit-accurate transaction model over 3,036 groups of the stated channel class against float64. Fails on any group outside a target and prints the worst group of each figure (outside CI) |
-| `make synth`, `make synth-<unit>`, `make synth-full-units` | OpenROAD flow synthesis and slow-corner timing of both builds, of one unit, or of every unit and array slice at the full preset (outside CI, needs `FLOW_HOME`) |
+| `make synth`, `make synth-<unit>`, `make synth-full-units` | OpenROAD flow synthesis and slow-corner timing of both builds, of one unit, or of every unit and array slice at the full preset. `PRESET=FULL` or `PRESET=LAYOUT` selects the preset of `make synth-<unit>` (outside CI, needs `FLOW_HOME`) |
 | `make gls` | the top-level test `zero_noise` of the weights-only build on its synthesized netlist in Verilator, and its reset from X in Icarus with every control output checked (outside CI, needs the netlist of `make synth-ivm_top_weights PRESET=LAYOUT`). `make gls GLS_TOP=ivm_top` runs the top-level test `ports_only_slot` and the reset check on the inline netlist |
+| `make gls-test`, `make gls-reset` | either check of `make gls` alone |
 | `make pnr` | layout of each piece of `syn/pnr_pieces.csv` at the layout preset through the stock flow at both corners, then the summary of `syn/pnr_report.py` (outside CI, needs `FLOW_HOME`) |
+| `make pnr-<piece>`, `make pnr-report` | layout of one piece, or the summary that gives the best figure of each piece and the reason for each piece without one |
+| `make tables` | regenerates the two constant tables of `rtl/`, the reciprocal square root table and the SINR log table |
+| `make clean` | removes `build/`, or `BUILD` |
 
 ## Measured Results
 
