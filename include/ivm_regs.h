@@ -91,6 +91,13 @@
  * ----------------------------------------------------------------------------
  */
 
+#define IVM_ID_BLOCK_SHIFT                  16u
+#define IVM_ID_BLOCK_MASK                   0xFFFF0000u
+#define IVM_ID_MAJOR_SHIFT                  8u
+#define IVM_ID_MAJOR_MASK                   0x0000FF00u
+#define IVM_ID_MINOR_SHIFT                  0u
+#define IVM_ID_MINOR_MASK                   0x000000FFu
+
 #define IVM_BUILD_NUM_ANT_SHIFT             0u
 #define IVM_BUILD_NUM_ANT_MASK              0x000000FFu
 #define IVM_BUILD_NUM_LAYER_SHIFT           8u
