@@ -113,7 +113,7 @@ The findings of the first review are listed below.
      - high
      - ``make pnr`` lays out unit by unit, and a unit still over 40,000 cells
        as its repeated slice, with cell counts checked before routing.
-     - ``make pnr`` laid out 10 of the 22 pieces of ``syn/pnr_pieces.csv``
+     - ``make pnr`` laid out the 10 pieces marked in ``syn/pnr_pieces.csv``
        at the layout preset to the end, with every net routed, no router DRC
        violation and no negative setup or hold slack at either corner. The
        other pieces are listed among
