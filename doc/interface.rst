@@ -88,8 +88,23 @@ block as follows.
 5. On an error interrupt, software reads ``ERR_STATUS`` and ``ERR_FIRST``
    and clears the bits that it has handled (section 9).
 
-The weights-only build takes its descriptors from a ring in memory instead
-and writes the weights to memory (section 8.3).
+The weights-only build takes its descriptors from a ring in memory and
+writes the weights to memory. Software drives it as follows.
+
+1. After both resets have been released, software reads ``ID`` and
+   ``BUILD`` (``BUILD[31]`` reads 1), writes the engine parameters as in
+   the inline build, writes ``RING_BASE``, ``RING_SIZE``, ``STATUS_BASE``
+   and ``STATUS_SIZE`` (section 8.2), sets ``IRQ_ENABLE`` and then sets
+   ``CTRL.ENABLE``.
+2. For every slot, software writes each descriptor into the next ring entry,
+   with the address of its group records in words 8 and 9, and then writes
+   the index after the last filled entry to ``RING_PROD`` (section 8.3).
+3. The channel estimates arrive on ``s_chan`` as in the inline build, and
+   the master writes one record for every group (section 8.4).
+4. When every record of a slot has been answered, the master writes the
+   status record of the slot and ``IRQ_STATUS[1]`` is set (section 8.5).
+   Software reads the record and checks its ``status`` field.
+5. Errors are handled as in the inline build.
 
 2. Ports
 ========
@@ -327,7 +342,8 @@ zero. All registers are reset by the core reset.
      - ``ID``
      - RO
      - 0x4956_0100
-     - block identifier and version
+     - [31:16] block code 0x4956 (``IV``), [15:8] major version, [7:0]
+       minor version. Release 1.0 reads 0x4956_0100
    * - 0x004
      - ``BUILD``
      - RO
@@ -342,7 +358,7 @@ zero. All registers are reset by the core reset.
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0
+     - 0, weights-only build 0x0000_0020
      - [4:0] descriptor queue level, [5] queue full, [7:6] bank 0 state,
        [9:8] bank 1 state, [10] downlink bank valid, [11] downlink bank,
        [12] uplink bank valid, [13] uplink bank, [14] engine busy
@@ -506,7 +522,10 @@ complete (section 5). A bank slot field of ``SLOT_STATUS`` keeps the last slot
 given to its bank and is meaningful only while the bank is not free. The
 downlink and uplink slot fields hold the current slot of each stream, which
 stays in place after its bank pointer becomes invalid and reads zero until
-the first symbol of that stream after reset.
+the first symbol of that stream after reset. Every field of ``STATUS`` except
+bit 5, and every field of ``SLOT_STATUS``, is registered once on its way from
+the units, so ``STATUS[4:0]`` can trail ``DESC_LEVEL`` and ``STATUS[5]`` by
+one core cycle.
 
 ``RANK_THRESHOLD``, ``COLLAPSE_RATIO``, ``PIVOT_FLOOR`` and
 ``DL_POWER_LIMIT`` are read by the weight engine at the step that uses them.
@@ -1488,7 +1507,11 @@ cycle after a run of these in which its valid flags return to zero. The gate
 enable of column ``c`` is this activity, or every cycle while
 ``PM_CTRL.FORCE_ON`` is set. Every register of column ``c`` (input registers,
 weights, products, sums, the adder tree and the valid flags) is clocked by
-the output of that gate and by nothing else.
+the output of that gate and by nothing else. A weight, product or sum
+register that is clocked outside the activity of its column (while
+``FORCE_ON`` is set) holds its value, because it is written only under a
+valid flag. The input registers are the exception. They follow their ports
+in every clocked cycle and are read only under their registered valid flags.
 
 A column that no layer of a group uses stays gated for the whole group. With
 ``K`` active layers in one pass, columns ``K`` to ``NUM_COLUMN - 1`` are
@@ -1695,65 +1718,87 @@ acceptance rules, the channel ingest and the arithmetic are those of sections
 8.1 Memory port
 ---------------
 
-``m_axi`` is an AXI4 master on ``clk`` with the standard signal names listed
-below. The ID width is 4 bits. The master drives every ID to zero, so the
-write responses and the read data return in issue order.
+``m_axi`` is an AXI4 master on ``clk`` with the standard signal names. The
+ID width is 4 bits. The master drives every ID to zero, so the write
+responses and the read data return in issue order. The signals are listed
+below, with the value that the master drives on each fixed field.
 
 .. list-table:: ``m_axi`` signals
    :header-rows: 1
 
    * - Signals
+     - Dir
      - Width
-     - Value driven by the master
+     - Description
    * - ``m_axi_awid``, ``m_axi_arid``
+     - out
      - 4
      - 0
    * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
      - 64
      - burst address, a multiple of 64
    * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
      - 8
      - beats minus one, at most 15 for writes and 3 for reads
    * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
      - 3
      - 6 (64 bytes per beat)
    * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
      - 2
      - 1 (INCR)
    * - ``m_axi_awlock``, ``m_axi_arlock``
+     - out
      - 1
      - 0
    * - ``m_axi_awcache``
+     - out
      - 4
      - 2 (normal, non-cacheable, non-bufferable)
    * - ``m_axi_arcache``
+     - out
      - 4
      - 3 (normal, non-cacheable, bufferable)
    * - ``m_axi_awprot``, ``m_axi_arprot``
+     - out
      - 3
      - 0
    * - ``m_axi_awqos``, ``m_axi_arqos``
+     - out
      - 4
      - 0
    * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
      - 1
-     - handshake
+     - write address handshake
    * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out
      - 512, 64, 1
      - data, all strobes set, last beat of the burst (``m_axi_wlast`` is low
        while ``m_axi_wvalid`` is low)
    * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
      - 1
-     - handshake
-   * - ``m_axi_bid``, ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
-     - 4, 2, 1, 1
+     - write data handshake
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - 4, 2
      - write response
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - write response handshake
    * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
      - 4, 512, 2, 1
      - read data
    * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
      - 1
-     - handshake
+     - read data handshake
 
 Every burst is INCR with full 64-byte beats and never crosses a 4 KB
 boundary. Bytes are little-endian, so bit ``b`` of a beat is bit ``b mod 8``
@@ -2272,7 +2317,8 @@ data are listed below.
        (section 4.1)
    * - 3
      - ``QUEUE_FULL``
-     - a push into a full queue
+     - a push into a full queue, or any push in the weights-only build
+       (section 8.2)
      - staged slot and first group
      - the push is answered SLVERR and the descriptor is dropped (section 4)
    * - 4
@@ -2328,12 +2374,17 @@ the sequencer in code order and the array downlink first, so none is lost.
 When several sources report in one cycle, ``ERR_COUNT`` adds every event
 and ``ERR_FIRST`` takes the one with the lowest code.
 
+No error stops the block or needs a reset. The outcome in the table applies
+to the slot, group, symbol or descriptor concerned, and the block goes on
+with the next one. A bit of ``ERR_STATUS`` stays set until software writes
+it as 1, and ``ERR_COUNT`` is cleared by any write (section 3.1).
+
 Rank drops, collapsed layers, pivot-floor hits and saturations (including
 those of the basis, the projection and the solve) are counted, not logged as
 errors.
 
 The interrupt sources are listed below. An event sets its bit of
-``IRQ_STATUS``, which stays set until software clears it.
+``IRQ_STATUS``, which stays set until software writes it as 1.
 
 .. list-table:: Interrupt sources
    :header-rows: 1
