@@ -105,17 +105,31 @@ class Beat:
         return f"Beat(user={self.user:#x}, last={int(self.last)})"
 
 
-class StreamSource:
+class StreamPort:
+    """Handles of one AXI4-Stream port, found by prefix."""
+
+    def __init__(self, env, prefix):
+        self.env = env
+        self.name = prefix
+        for signal in ("valid", "ready", "data", "user", "last"):
+            setattr(self, signal, getattr(env.dut, f"{prefix}_t{signal}"))
+
+
+class PortArray(StreamPort):
+    """Handles of a packed array of antenna ports."""
+
+    def __init__(self, env, prefix, ports, width, user_width):
+        super().__init__(env, prefix)
+        self.ports = ports
+        self.width = width
+        self.user_width = user_width
+
+
+class StreamSource(StreamPort):
     """AXI4-Stream source for one port, with random idle cycles between beats."""
 
     def __init__(self, env, prefix, gap=0.0):
-        self.env = env
-        self.name = prefix
-        self.valid = getattr(env.dut, f"{prefix}_tvalid")
-        self.ready = getattr(env.dut, f"{prefix}_tready")
-        self.data = getattr(env.dut, f"{prefix}_tdata")
-        self.user = getattr(env.dut, f"{prefix}_tuser")
-        self.last = getattr(env.dut, f"{prefix}_tlast")
+        super().__init__(env, prefix)
         self.gap = gap
         self.queue = deque()
         self.current = None
@@ -141,8 +155,12 @@ class StreamSource:
         raise AssertionError(f"{self.name}: {len(self.queue) + 1} beats not taken "
                              f"within {timeout} cycles")
 
+    def due(self):
+        """Whether the head of the queue goes on the bus this cycle."""
+        return self.env.rng.random() >= self.gap
+
     def drive(self):
-        if self.current is None and self.queue and self.env.rng.random() >= self.gap:
+        if self.current is None and self.queue and self.due():
             self.current = self.queue.popleft()
         if self.current is None:
             self.valid.value = 0
@@ -158,7 +176,7 @@ class StreamSource:
             self.sent += 1
 
 
-class StreamSink:
+class StreamSink(StreamPort):
     """AXI4-Stream sink for one port with random backpressure.
 
     Beats are collected into symbols, a new symbol starting at every beat with
@@ -167,12 +185,7 @@ class StreamSink:
     """
 
     def __init__(self, env, prefix, ready_rate=1.0):
-        self.env = env
-        self.valid = getattr(env.dut, f"{prefix}_tvalid")
-        self.ready = getattr(env.dut, f"{prefix}_tready")
-        self.data = getattr(env.dut, f"{prefix}_tdata")
-        self.user = getattr(env.dut, f"{prefix}_tuser")
-        self.last = getattr(env.dut, f"{prefix}_tlast")
+        super().__init__(env, prefix)
         self.ready_rate = ready_rate
         self.beats = []
         self.symbols = []
@@ -194,7 +207,7 @@ class StreamSink:
         self.symbols.clear()
 
 
-class PortArraySource:
+class PortArraySource(PortArray):
     """Lockstep source on a packed array of antenna ports.
 
     Every port gets the same subcarriers. ``skew`` holds a port back by a
@@ -203,16 +216,7 @@ class PortArraySource:
     """
 
     def __init__(self, env, prefix, ports, width=256, user_width=16, gap=0.0):
-        self.env = env
-        self.name = prefix
-        self.ports = ports
-        self.width = width
-        self.user_width = user_width
-        self.valid = getattr(env.dut, f"{prefix}_tvalid")
-        self.ready = getattr(env.dut, f"{prefix}_tready")
-        self.data = getattr(env.dut, f"{prefix}_tdata")
-        self.user = getattr(env.dut, f"{prefix}_tuser")
-        self.last = getattr(env.dut, f"{prefix}_tlast")
+        super().__init__(env, prefix, ports, width, user_width)
         self.gap = gap
         self.skew = [0] * ports
         self.queues = [deque() for _ in range(ports)]
@@ -243,18 +247,24 @@ class PortArraySource:
             await RisingEdge(self.env.dut.clk)
         raise AssertionError(f"{self.name}: beats not taken within {timeout} cycles")
 
+    def due(self, port):
+        """Whether the head of the queue of ``port`` goes on the bus this cycle."""
+        head = self.queues[port][0]
+        if head.user >> 8 & 1 and self.hold[port] == 0 and self.skew[port]:
+            self.hold[port] = self.skew[port] + 1
+        if self.hold[port] > 1:
+            self.hold[port] -= 1
+            return False
+        if self.env.rng.random() >= self.gap:
+            self.hold[port] = 0
+            return True
+        return False
+
     def drive(self):
         valid = data = user = last = 0
         for port in range(self.ports):
-            if self.current[port] is None and self.queues[port]:
-                head = self.queues[port][0]
-                if head.user >> 8 & 1 and self.hold[port] == 0 and self.skew[port]:
-                    self.hold[port] = self.skew[port] + 1
-                if self.hold[port] > 1:
-                    self.hold[port] -= 1
-                elif self.env.rng.random() >= self.gap:
-                    self.hold[port] = 0
-                    self.current[port] = self.queues[port].popleft()
+            if self.current[port] is None and self.queues[port] and self.due(port):
+                self.current[port] = self.queues[port].popleft()
             beat = self.current[port]
             if beat is None:
                 continue
@@ -275,19 +285,11 @@ class PortArraySource:
                 self.sent[port] += 1
 
 
-class PortArraySink:
+class PortArraySink(PortArray):
     """Sink on a packed array of antenna ports with random backpressure per port."""
 
     def __init__(self, env, prefix, ports, width=256, user_width=16, ready_rate=1.0):
-        self.env = env
-        self.ports = ports
-        self.width = width
-        self.user_width = user_width
-        self.valid = getattr(env.dut, f"{prefix}_tvalid")
-        self.ready = getattr(env.dut, f"{prefix}_tready")
-        self.data = getattr(env.dut, f"{prefix}_tdata")
-        self.user = getattr(env.dut, f"{prefix}_tuser")
-        self.last = getattr(env.dut, f"{prefix}_tlast")
+        super().__init__(env, prefix, ports, width, user_width)
         self.ready_rate = ready_rate
         self.beats = [[] for _ in range(ports)]
         self.symbols = [[] for _ in range(ports)]

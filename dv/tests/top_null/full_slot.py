@@ -55,36 +55,13 @@ class PacedBeat(Beat):
 
 
 class PacedSource(StreamSource):
-    def drive(self):
-        if self.current is None and self.queue and self.queue[0].release <= self.env.cycle:
-            self.current = self.queue.popleft()
-        if self.current is None:
-            self.valid.value = 0
-            return
-        self.valid.value = 1
-        self.data.value = self.current.data
-        self.user.value = self.current.user
-        self.last.value = int(self.current.last)
+    def due(self):
+        return self.queue[0].release <= self.env.cycle
 
 
 class PacedPortSource(PortArraySource):
-    def drive(self):
-        valid = data = user = last = 0
-        for port in range(self.ports):
-            queue = self.queues[port]
-            if self.current[port] is None and queue and queue[0].release <= self.env.cycle:
-                self.current[port] = queue.popleft()
-            beat = self.current[port]
-            if beat is None:
-                continue
-            valid |= 1 << port
-            data |= beat.data << (self.width * port)
-            user |= beat.user << (self.user_width * port)
-            last |= int(beat.last) << port
-        self.valid.value = valid
-        self.data.value = data
-        self.user.value = user
-        self.last.value = last
+    def due(self, port):
+        return self.queues[port][0].release <= self.env.cycle
 
 
 def pace_streams(env):

@@ -41,16 +41,8 @@ class PacedSource(StreamSource):
         self.next_cycle = 0
         self.accepted = []
 
-    def drive(self):
-        if self.current is None and self.queue and self.env.cycle + 1 >= self.next_cycle:
-            self.current = self.queue.popleft()
-        if self.current is None:
-            self.valid.value = 0
-            return
-        self.valid.value = 1
-        self.data.value = self.current.data
-        self.user.value = self.current.user
-        self.last.value = int(self.current.last)
+    def due(self):
+        return self.env.cycle + 1 >= self.next_cycle
 
     def sample(self):
         if self.current is not None and int(self.ready.value):
@@ -68,23 +60,8 @@ class PacedPortSource(PortArraySource):
         self.next_cycle = [0] * ports
         self.accepted = []
 
-    def drive(self):
-        valid = data = user = last = 0
-        for port in range(self.ports):
-            if self.current[port] is None and self.queues[port] and \
-                    self.env.cycle + 1 >= self.next_cycle[port]:
-                self.current[port] = self.queues[port].popleft()
-            beat = self.current[port]
-            if beat is None:
-                continue
-            valid |= 1 << port
-            data |= beat.data << (self.width * port)
-            user |= beat.user << (self.user_width * port)
-            last |= int(beat.last) << port
-        self.valid.value = valid
-        self.data.value = data
-        self.user.value = user
-        self.last.value = last
+    def due(self, port):
+        return self.env.cycle + 1 >= self.next_cycle[port]
 
     def sample(self):
         ready = int(self.ready.value)
