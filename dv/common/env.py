@@ -409,12 +409,24 @@ class IvmEnv:
 
     def __init__(self, dut, seed=1, preset=None, bus_period_ps=BUS_SLOW_PS,
                  sink_ready=0.8, source_gap=0.1):
+        ports = len(dut.s_ant_tvalid)
+        if preset is None:
+            preset = "full" if ports == 8 else "layout"
+        self.init_state(dut, seed, preset, bus_period_ps, ports)
+
+        self.chan_source = StreamSource(self, "s_chan", gap=source_gap)
+        self.layer_source = StreamSource(self, "s_layer", gap=source_gap)
+        self.ant_source = PortArraySource(self, "s_ant", self.ports, gap=source_gap)
+        self.layer_sink = StreamSink(self, "m_layer", ready_rate=sink_ready)
+        self.ant_sink = PortArraySink(self, "m_ant", self.ports, ready_rate=sink_ready)
+        self.chan = ChanSender(self, self.chan_source)
+
+    def init_state(self, dut, seed, preset, bus_period_ps, ports):
+        """Everything but the stream agents, which differ between the builds."""
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
-        self.ports = len(dut.s_ant_tvalid)
-        if preset is None:
-            preset = "full" if self.ports == 8 else "layout"
+        self.ports = ports
         self.preset = preset
         self.cfg = dict(PRESETS[preset])
         self.num_ant = self.cfg["NUM_ANT"]
@@ -423,13 +435,6 @@ class IvmEnv:
         self.components = []
         self.staged = [None] * DESC_WORDS
         self.cycle = 0
-
-        self.chan_source = StreamSource(self, "s_chan", gap=source_gap)
-        self.layer_source = StreamSource(self, "s_layer", gap=source_gap)
-        self.ant_source = PortArraySource(self, "s_ant", self.ports, gap=source_gap)
-        self.layer_sink = StreamSink(self, "m_layer", ready_rate=sink_ready)
-        self.ant_sink = PortArraySink(self, "m_ant", self.ports, ready_rate=sink_ready)
-        self.chan = ChanSender(self, self.chan_source)
         self.axil = None
 
     # ---- clocks and resets -------------------------------------------------

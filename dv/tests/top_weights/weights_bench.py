@@ -4,7 +4,6 @@
 # ============================================================================
 
 import pathlib
-import random
 import sys
 from collections import deque
 
@@ -21,8 +20,8 @@ import engine_bench as plans_lib  # noqa: E402
 import null_bench  # noqa: E402
 from common import regmap  # noqa: E402
 from common.axi_mem import SlaveMemory  # noqa: E402
-from common.descriptor import DESC_WORDS, Descriptor  # noqa: E402
-from common.env import BUS_SLOW_PS, PRESETS, ChanSender, IvmEnv, StreamSource  # noqa: E402
+from common.descriptor import Descriptor  # noqa: E402
+from common.env import BUS_SLOW_PS, ChanSender, IvmEnv, StreamSource  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model.control import ERR_GROUP_MALFORMED  # noqa: E402
 from model.ring import RingModel  # noqa: E402
@@ -174,21 +173,9 @@ class WeightsEnv(IvmEnv):
 
     def __init__(self, dut, seed=1, preset="layout", bus_period_ps=BUS_SLOW_PS,
                  source_gap=0.1, latency=(20, 60), stall=0.25, memory_reset=True):
-        self.dut = dut
-        self.log = dut._log
-        self.rng = random.Random(seed)
-        self.ports = 0
-        self.preset = preset
-        self.cfg = dict(PRESETS[preset])
-        self.num_ant = self.cfg["NUM_ANT"]
-        self.num_layer = self.cfg["NUM_LAYER"]
-        self.bus_period_ps = bus_period_ps
-        self.components = []
-        self.staged = [None] * DESC_WORDS
-        self.cycle = 0
+        self.init_state(dut, seed, preset, bus_period_ps, ports=0)
         self.chan_source = StreamSource(self, "s_chan", gap=source_gap)
         self.chan = ChanSender(self, self.chan_source)
-        self.axil = None
         self.checker = MasterChecker(self)
         self.components.append(self.checker)
         # Without memory_reset the slave stands for an interconnect that rst_n does not reset
