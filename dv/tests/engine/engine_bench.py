@@ -5,7 +5,9 @@
 
 from dataclasses import dataclass, field
 
+import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from common.descriptor import Descriptor
 from common.env import Beat, pack_iq, symbol_tuser
@@ -130,6 +132,69 @@ def descriptors(slot, plans, num_dl_symbols, num_ul_symbols):
 def same_job(a, b):
     return (a.own_mask, a.dl_reg, a.ul_noise, a.layer_map) == \
         (b.own_mask, b.dl_reg, b.ul_noise, b.layer_map)
+
+
+# ----------------------------------------------------------------------------
+# Slot runner
+# ----------------------------------------------------------------------------
+
+class SlotRun:
+    """One slot on ivm_top: descriptors, estimates, completion and group starts."""
+
+    def __init__(self, env, slot, plans, num_groups):
+        self.env = env
+        self.slot = slot
+        self.plans = plans
+        self.num_groups = num_groups
+        self.group_cycles = []
+        self.last_estimate = None
+        self.ready_cycle = None
+        self.sent_before = 0
+
+    def descriptors(self, dl_symbols, ul_symbols):
+        return descriptors(self.slot, self.plans, dl_symbols, ul_symbols)
+
+    def send_group(self, plan):
+        rows, exponents = plan.chan_rows()
+
+        # A group sent without one of its rows is malformed, so the ingest mutes it
+        corrupt = {"missing_row": ("u", plan.users[-1])} if plan.muted else None
+        return self.env.chan.send_group(self.slot, plan.group, 0, plan.own_mask, rows=rows,
+                                        row_exp=exponents, corrupt=corrupt)
+
+    async def watch_chan(self, beats_per_group):
+        """Cycle of every accepted group start and of the last estimate beat."""
+        env = self.env
+        bounds = np.cumsum([0] + beats_per_group[:-1]).tolist()
+        total = sum(beats_per_group)
+        while True:
+            await FallingEdge(env.dut.clk)
+            sent = env.chan_source.sent - self.sent_before
+            while bounds and sent > bounds[0]:
+                self.group_cycles.append(env.cycle)
+                bounds.pop(0)
+            if sent >= total:
+                break
+        self.last_estimate = env.cycle
+
+    async def wait_ready(self, limit):
+        env = self.env
+        for _ in range(limit):
+            await RisingEdge(env.dut.clk)
+            if int(env.dut.irq.value):
+                self.ready_cycle = env.cycle
+                return
+        raise AssertionError(f"slot {self.slot} not ready after {limit} cycles")
+
+    async def load(self, dl_symbols=1, ul_symbols=1, limit=400000):
+        env = self.env
+        for descriptor in self.descriptors(dl_symbols, ul_symbols):
+            await env.push_descriptor(descriptor)
+        self.sent_before = env.chan_source.sent
+        counts = [len(self.send_group(plan)) for plan in self.plans]
+        watcher = cocotb.start_soon(self.watch_chan(counts))
+        await self.wait_ready(limit)
+        await watcher
 
 
 # ----------------------------------------------------------------------------

@@ -16,7 +16,7 @@ for path in (DV, HERE):
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
-from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
+from cocotb.triggers import RisingEdge  # noqa: E402
 
 import engine_bench as bench  # noqa: E402
 from common import runner  # noqa: E402
@@ -41,57 +41,7 @@ SIM_SEED       = 2
 # Slot runner
 # ----------------------------------------------------------------------------
 
-class SlotRun:
-    def __init__(self, env, slot, plans, num_groups):
-        self.env = env
-        self.slot = slot
-        self.plans = plans
-        self.num_groups = num_groups
-        self.group_cycles = []
-        self.last_estimate = None
-        self.ready_cycle = None
-
-    async def watch_chan(self, beats_per_group):
-        """Cycle of every accepted group start and of the last estimate beat."""
-        env = self.env
-        total = sum(beats_per_group)
-        bounds = np.cumsum([0] + beats_per_group[:-1]).tolist()
-        seen = 0
-        while seen < total:
-            await FallingEdge(env.dut.clk)
-            sent = env.chan_source.sent
-            while bounds and sent > bounds[0]:
-                self.group_cycles.append(env.cycle)
-                bounds.pop(0)
-            seen = sent
-        self.last_estimate = env.cycle
-
-    async def wait_ready(self, limit):
-        env = self.env
-        for _ in range(limit):
-            await RisingEdge(env.dut.clk)
-            if int(env.dut.irq.value):
-                self.ready_cycle = env.cycle
-                return
-        raise AssertionError(f"slot {self.slot} not ready after {limit} cycles")
-
-    async def load(self, dl_symbols=1, ul_symbols=1, limit=400000):
-        env = self.env
-        for descriptor in bench.descriptors(self.slot, self.plans, dl_symbols, ul_symbols):
-            await env.push_descriptor(descriptor)
-        counts = []
-        for plan in self.plans:
-            rows, exps = plan.chan_rows()
-
-            # A group sent without one of its rows is malformed, so the ingest mutes it
-            corrupt = {"missing_row": ("u", plan.users[-1])} if plan.muted else None
-            beats = env.chan.send_group(self.slot, plan.group, 0, plan.own_mask, rows=rows,
-                                        row_exp=exps, corrupt=corrupt)
-            counts.append(len(beats))
-        watcher = cocotb.start_soon(self.watch_chan(counts))
-        await self.wait_ready(limit)
-        await watcher
-
+class SlotRun(bench.SlotRun):
     async def stream(self, dl_symbol, ul_symbol, limit=200000):
         env = self.env
         length = len(dl_symbol.inputs)

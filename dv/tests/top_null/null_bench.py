@@ -521,57 +521,24 @@ async def start_env(dut, seed, num_groups, control=None, sink_ready=1.0, source_
     return env
 
 
-class SlotRun:
+class SlotRun(engine_bench.SlotRun):
     """One slot: descriptors, estimates with neighbor rows, completion and rates."""
 
     def __init__(self, env, tap, slot, plans, num_groups):
-        self.env = env
+        super().__init__(env, slot, plans, num_groups)
         self.tap = tap
-        self.slot = slot
-        self.plans = plans
-        self.num_groups = num_groups
-        self.group_cycles = []
-        self.last_estimate = None
-        self.ready_cycle = None
 
-    async def watch_chan(self, beats_per_group):
-        env = self.env
-        bounds = np.cumsum([0] + beats_per_group[:-1]).tolist()
-        total = sum(beats_per_group)
-        while True:
-            await FallingEdge(env.dut.clk)
-            sent = env.chan_source.sent - self.sent_before
-            while bounds and sent > bounds[0]:
-                self.group_cycles.append(env.cycle)
-                bounds.pop(0)
-            if sent >= total:
-                break
-        self.last_estimate = env.cycle
+    def descriptors(self, dl_symbols, ul_symbols):
+        return descriptors(self.slot, self.plans, dl_symbols, ul_symbols)
 
-    async def wait_ready(self, limit):
-        env = self.env
-        for _ in range(limit):
-            await RisingEdge(env.dut.clk)
-            if int(env.dut.irq.value):
-                self.ready_cycle = env.cycle
-                return
-        raise AssertionError(f"slot {self.slot} not ready after {limit} cycles")
+    def send_group(self, plan):
+        rows, exponents = plan.chan_rows()
+        return self.env.chan.send_group(self.slot, plan.group, plan.null_mask, plan.own_mask,
+                                        rows=rows, row_exp=exponents)
 
     async def load(self, dl_symbols=1, ul_symbols=1, limit=400000):
-        env = self.env
-        for descriptor in descriptors(self.slot, self.plans, dl_symbols, ul_symbols):
-            await env.push_descriptor(descriptor)
-        counts = []
-        self.sent_before = env.chan_source.sent
-        for plan in self.plans:
-            rows, exponents = plan.chan_rows()
-            beats = env.chan.send_group(self.slot, plan.group, plan.null_mask, plan.own_mask,
-                                        rows=rows, row_exp=exponents)
-            counts.append(len(beats))
-        watcher = cocotb.start_soon(self.watch_chan(counts))
-        await self.wait_ready(limit)
-        await watcher
-        await env.write("IRQ_STATUS", IRQ_SLOT_READY)
+        await super().load(dl_symbols, ul_symbols, limit)
+        await self.env.write("IRQ_STATUS", IRQ_SLOT_READY)
 
     def steady_rate(self, first, last):
         starts = self.group_cycles
