@@ -97,8 +97,7 @@ async def many_slots(dut):
         [bench.job(15, 3, 4, layers, muted={4})],
     ]
     for jobs in slots:
-        bench.queue(jobs)
-        bench.expect_ok(jobs)
+        bench.queue_ok(jobs)
     bench.start_feeder()
     await bench.wait_status(len(slots))
     await bench.feeder
@@ -151,9 +150,7 @@ async def rejected_in_ring(dut):
         raise ScoreboardError(f"ring not consumed; {await bench.snapshot()}")
     for job in (first, second, later):
         bench.send_groups(job)
-    await bench.wait_status(2)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.finish(2)
 
 
 # ----------------------------------------------------------------------------
@@ -171,8 +168,7 @@ async def axi_errors(dut):
 
     # A good slot first
     jobs = [bench.job(20, 0, 2, layers)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     await bench.fill_ring()
     await bench.wait_status(1)
 
@@ -188,8 +184,7 @@ async def axi_errors(dut):
                                            ring_index=bench.prod, resp=SLVERR))
     bench.errors.append((ERR_AXI, 0, GROUP_FETCH_FAILED))
     jobs = [bench.job(22, 1, 3, layers)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     await bench.fill_ring()
     await bench.wait_status(3)
     assert fetch_fault.hits, "the ring entry of slot 21 was never read"
@@ -200,10 +195,7 @@ async def axi_errors(dut):
     await bench.check()
 
     # Clear the error log so that the write failure is the first error again
-    await env.write("ERR_STATUS", 0xFFF)
-    await env.write("ERR_COUNT", 0)
-    await env.write("IRQ_STATUS", 0xF)
-    bench.errors = []
+    await bench.clear_errors()
 
     # Slot 23 fails on a write inside the record of group 2, slot 24 goes on
     jobs = [bench.job(23, 0, 1, layers, end_of_slot=False), bench.job(23, 2, 4, layers)]
@@ -219,8 +211,7 @@ async def axi_errors(dut):
     bench.errors.append((ERR_AXI, 23, 2))
     bench.queue(jobs)
     later = [bench.job(24, 0, 3, layers)]
-    bench.queue(later)
-    bench.expect_ok(later)
+    bench.queue_ok(later)
     await bench.fill_ring()
     await bench.wait_status(5)
     assert write_fault.hits, "the record of slot 23 group 2 was never written"
@@ -229,19 +220,14 @@ async def axi_errors(dut):
     await bench.check()
 
     # The status record of slot 25 is refused, and it still counts as written
-    await env.write("ERR_STATUS", 0xFFF)
-    await env.write("ERR_COUNT", 0)
-    await env.write("IRQ_STATUS", 0xF)
-    bench.errors = [(ERR_AXI, 25, GROUP_STATUS_FAILED)]
+    await bench.clear_errors([(ERR_AXI, 25, GROUP_STATUS_FAILED)])
     jobs = [bench.job(25, 0, 1, layers)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     bench.status[-1].written = False
     bench.lost_status.add(len(bench.status) - 1)
     status_fault = bench.memory.fail_write(STATUS_BASE + 64 * 5, STATUS_BASE + 64 * 5 + 63)
     later = [bench.job(26, 2, 3, layers)]
-    bench.queue(later)
-    bench.expect_ok(later)
+    bench.queue_ok(later)
     await bench.fill_ring()
     await bench.wait_status(7)
     assert status_fault.hits, "the status record of slot 25 was never written"
@@ -295,8 +281,7 @@ async def bus_reset(dut):
     layers = bench.num_layer
     for slot in (40, 41, 42):
         jobs = [bench.job(slot, 0, 3, layers)]
-        bench.queue(jobs)
-        bench.expect_ok(jobs)
+        bench.queue_ok(jobs)
     await bench.fill_ring()
     await wait_cycles_until(env, lambda: env.checker.write_bursts >= 1, 200000,
                             "no write burst outstanding")
@@ -320,12 +305,9 @@ async def bus_reset(dut):
 
     # A doorbell after the bus reset is taken as before
     jobs = [bench.job(43, 0, 1, layers)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     await bench.fill_ring()
-    await bench.wait_status(4)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.finish(4)
 
 
 # ----------------------------------------------------------------------------
@@ -342,19 +324,13 @@ async def stop_port(dut):
     checker = env.checker
     for slot in (60, 61, 62):
         jobs = [bench.job(slot, 0, 3, bench.num_layer)]
-        bench.queue(jobs)
-        bench.expect_ok(jobs)
+        bench.queue_ok(jobs)
     await bench.fill_ring()
     await wait_cycles_until(env, lambda: checker.write_bursts >= 2, 200000,
                             "no two write bursts outstanding")
 
     await env.write(AXI_CTRL, AXI_STOP)
-    for _ in range(100):
-        if await env.read("AXI_STATUS") >> 7 & 1:
-            break
-        await env.core_cycles(50)
-    else:
-        raise ScoreboardError(f"port not quiet after STOP; {await bench.snapshot()}")
+    await bench.wait_quiet(tries=100)
     assert checker.write_bursts == 0 and checker.read_bursts == 0, \
         f"{checker.write_bursts} writes and {checker.read_bursts} reads outstanding when quiet"
     bursts = (len(checker.aw_log), len(checker.ar_log))
@@ -366,9 +342,7 @@ async def stop_port(dut):
                   stopped_at, *bursts)
 
     await env.write(AXI_CTRL, 0)
-    await bench.wait_status(3)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.finish(3)
 
 
 # ----------------------------------------------------------------------------
@@ -384,8 +358,7 @@ async def throughput(dut):
     env = bench.env
     groups = env.cfg["NUM_GROUP"]
     jobs = [bench.job(50, 0, groups - 1, bench.num_layer, row_exp=[-12] * bench.num_layer)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     await bench.fill_ring()
 
     # The rate is taken as soon as record 60 is out, ahead of the end-of-slot checks
@@ -402,9 +375,7 @@ async def throughput(dut):
                   "outstanding", preset(), bench.num_ant, bench.num_layer, steady, GROUP_TARGET,
                   env.checker.peak_writes)
 
-    await bench.wait_status(1, timeout=200000, period=1000)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.finish(1, timeout=200000, period=1000)
     assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
 
 

@@ -69,9 +69,7 @@ async def settled_cons(bench, period=1000, timeout=100000):
 
 async def check_all(bench):
     bench.expect_model()
-    await bench.wait_status(len(bench.status), timeout=200000)
-    await bench.env.core_cycles(300)
-    await bench.check()
+    await bench.finish(len(bench.status), timeout=200000)
     errors = await bench.check_model_counters()
     assert not errors, errors
 
@@ -305,12 +303,9 @@ async def numeric_clamps(dut):
 
     jobs = [plan_job(bench, 50, plan, index == len(plans) - 1)
             for index, plan in enumerate(plans)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     await bench.fill_ring()
-    await bench.wait_status(1)
-    await bench.env.core_cycles(300)
-    await bench.check()
+    await bench.finish(1)
 
 
 # ----------------------------------------------------------------------------

@@ -25,7 +25,7 @@ from common.descriptor import Descriptor  # noqa: E402
 from common.env import BUS_FAST_PS, CLK_PERIOD_PS, OKAY  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model.control import ERR_DESC_REJECT  # noqa: E402
-from weights_bench import ScoreboardError, WeightsBench, wait_cycles_until  # noqa: E402
+from weights_bench import WeightsBench, wait_cycles_until  # noqa: E402
 
 RING_BASE   = 0x2_0000_0F00
 STATUS_BASE = 0x3_0000_0000
@@ -37,24 +37,6 @@ AXI_QUIET = 1 << 7
 
 def preset():
     return os.environ.get("VWEIGHTS_PRESET", "layout")
-
-
-async def wait_fetched(bench, timeout=20000):
-    env = bench.env
-    for _ in range(timeout // 50):
-        if await env.read("RING_CONS") == bench.prod:
-            return
-        await env.core_cycles(50)
-    raise ScoreboardError(f"ring entries not fetched; {await bench.snapshot()}")
-
-
-async def wait_quiet(bench):
-    env = bench.env
-    for _ in range(200):
-        if await env.read("AXI_STATUS") & AXI_QUIET:
-            return
-        await env.core_cycles(50)
-    raise ScoreboardError(f"port not quiet after STOP; {await bench.snapshot()}")
 
 
 async def handshake_after(dut, kind):
@@ -88,9 +70,7 @@ def rejected(bench, descriptor):
 
 async def check_all(bench):
     bench.expect_model()
-    await bench.wait_status(len(bench.status), timeout=100000)
-    await bench.env.core_cycles(300)
-    await bench.check()
+    await bench.finish(len(bench.status), timeout=100000)
     errors = await bench.check_model_counters()
     assert not errors, errors
 
@@ -154,7 +134,7 @@ async def ring_rejects(dut):
 
     # Every entry is read before any estimate arrives
     await bench.fill_ring()
-    await wait_fetched(bench)
+    await bench.wait_fetched()
     send_slot(bench, [head, tail])
     send_slot(bench, [other])
     await check_all(bench)
@@ -188,7 +168,7 @@ async def distance_128(dut):
     rejected(bench, Descriptor(slot=near, first_group=4, last_group=4, own_mask=1,
                                end_of_slot=True))
     await bench.fill_ring()
-    await wait_fetched(bench)
+    await bench.wait_fetched()
 
     # Both rejections come before any estimate arrives
     await bench.env.core_cycles(500)
@@ -333,8 +313,7 @@ async def stop_then_reset(dut):
     layers = bench.num_layer
     slots = {slot: [bench.job(slot, 0, 3, layers)] for slot in (60, 61, 62)}
     for jobs in slots.values():
-        bench.queue(jobs)
-        bench.expect_ok(jobs)
+        bench.queue_ok(jobs)
     await bench.fill_ring()
     await bench.wait_status(1, period=100)
     await wait_cycles_until(env, lambda: checker.write_bursts >= 2, 200000,
@@ -342,7 +321,7 @@ async def stop_then_reset(dut):
 
     # Stop, and keep the records of the slots that have their status record
     await env.write(AXI_CTRL, AXI_STOP)
-    await wait_quiet(bench)
+    await bench.wait_quiet()
     assert checker.write_bursts == 0 and checker.read_bursts == 0
     done = await env.read("STATUS_COUNT")
     assert 1 <= done < 3, f"{done} status records at the stop"
@@ -372,12 +351,9 @@ async def stop_then_reset(dut):
     bench.status, bench.slot_jobs, bench.errors = [], [], []
     await bench.setup(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=8)
     for slot in list(slots)[done:]:
-        bench.queue(slots[slot])
-        bench.expect_ok(slots[slot])
+        bench.queue_ok(slots[slot])
     await bench.fill_ring()
-    await bench.wait_status(3 - done)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.finish(3 - done)
     for key, (address, data) in kept.items():
         assert bench.memory.read(address, len(data)) == before[key], \
             f"record of slot {key[0]} group {key[1]} changed after the reset"
@@ -393,8 +369,7 @@ async def stop_doorbell(dut):
     checker = env.checker
     layers = bench.num_layer
     jobs = [bench.job(70, 0, 3, layers)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     await bench.fill_ring()
     await wait_cycles_until(env, lambda: checker.write_bursts >= 1, 200000,
                             "no write burst outstanding")
@@ -402,13 +377,12 @@ async def stop_doorbell(dut):
     # The doorbell follows STOP at once, before the port is quiet
     await env.write(AXI_CTRL, AXI_STOP)
     jobs = [bench.job(71, 0, 1, layers)]
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     entry = bench.ring_address(bench.prod)
     await bench.fill_ring()
     pending = await env.read("AXI_STATUS")
     dut._log.info("AXI_STATUS %#x just after the doorbell", pending)
-    await wait_quiet(bench)
+    await bench.wait_quiet()
     await env.core_cycles(2000)
     reads = [address for _, address, _ in bench.memory.reads if address == entry]
     assert not reads, "the new ring entry was read while STOP was set"
@@ -416,9 +390,7 @@ async def stop_doorbell(dut):
     assert await env.read("AXI_STATUS") & AXI_QUIET
 
     await env.write(AXI_CTRL, 0)
-    await bench.wait_status(2)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.finish(2)
 
 
 # ----------------------------------------------------------------------------
@@ -464,8 +436,7 @@ async def bus_reset_doorbell(dut):
     layers = bench.num_layer
     for slot in (45, 46):
         jobs = [bench.job(slot, 0, 3, layers)]
-        bench.queue(jobs)
-        bench.expect_ok(jobs)
+        bench.queue_ok(jobs)
     await bench.fill_ring()
     await wait_cycles_until(env, lambda: env.checker.write_bursts >= 1, 200000,
                             "no write burst outstanding")
@@ -489,9 +460,7 @@ async def bus_reset_doorbell(dut):
     assert resp == OKAY, f"doorbell answered {resp} after the bus reset"
     delay = await accepted
     assert delay <= ready_bound(env), f"doorbell taken {delay} ps after the bus reset"
-    await bench.wait_status(3)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.finish(3)
 
 
 # ----------------------------------------------------------------------------

@@ -18,7 +18,7 @@ for path in (DV, HERE):
 import cocotb  # noqa: E402
 
 from common import runner  # noqa: E402
-from weights_bench import ScoreboardError, WeightsBench  # noqa: E402
+from weights_bench import WeightsBench  # noqa: E402
 
 RING_BASE   = 0x2_0000_0F00
 STATUS_BASE = 0x3_0000_0000
@@ -29,16 +29,6 @@ FIRST_SLOT  = 250
 
 def preset():
     return os.environ.get("VWEIGHTS_PRESET", "layout")
-
-
-async def wait_fetched(bench, timeout=20000):
-    """Wait until every ring entry has been read into the queue."""
-    env = bench.env
-    for _ in range(timeout // 50):
-        if await env.read("RING_CONS") == bench.prod:
-            return
-        await env.core_cycles(50)
-    raise ScoreboardError(f"ring entries not taken; {await bench.snapshot()}")
 
 
 def slot_jobs(bench, slot):
@@ -59,7 +49,7 @@ async def run_slots(bench, slots):
     for slot in slots:
         bench.queue(jobs[slot], chan=False)
     await bench.fill_ring()
-    await wait_fetched(bench)
+    await bench.wait_fetched()
     accepted = {id(descriptor) for descriptor in bench.ring.accepted}
     refused = []
     for slot in slots:
@@ -75,9 +65,7 @@ async def run_slots(bench, slots):
             bench.send_groups(job)
         bench.computed(slot)
     bench.expect_model()
-    await bench.wait_status(len(bench.status))
-    await bench.env.core_cycles(300)
-    await bench.check()
+    await bench.finish(len(bench.status))
     assert not await bench.check_model_counters()
     return refused
 

@@ -101,12 +101,9 @@ async def nulled_records(dut):
     assert all(plan.weights.rank == 8 for plan in muted[:1])
 
     for jobs in (first, second):
-        bench.queue(jobs)
-        bench.expect_ok(jobs)
+        bench.queue_ok(jobs)
     await bench.fill_ring()
-    await bench.wait_status(2)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.finish(2)
 
     # Engine counters of the written groups
     plans = [plan for job in first + second for plan in job.plans if plan.computed]
@@ -137,12 +134,9 @@ async def zero_noise(dut):
             bench.null_job(92, 4, plans_of(bench, rng, full, 0x0F, 1))]
     for plans in quiet:
         assert all(not any(plan.weights.error) for plan in plans), "model error not zero"
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     await bench.fill_ring()
-    await bench.wait_status(1)
-    await bench.env.core_cycles(300)
-    await bench.check()
+    await bench.finish(1)
 
 
 @cocotb.test()
@@ -161,12 +155,9 @@ async def basis_counter(dut):
                                      layers=min(4, bench.num_layer))]
     jobs = [bench.null_job(93, 0, plans, control=control)]
     assert plans[0].weights.basis_sat, "the model saturates no basis or projection lane"
-    bench.queue(jobs)
-    bench.expect_ok(jobs)
+    bench.queue_ok(jobs)
     await bench.fill_ring()
-    await bench.wait_status(1)
-    await env.core_cycles(300)
-    await bench.check()
+    await bench.finish(1)
 
     want = {"CNT_BASIS_SAT": plans[0].weights.basis_sat,
             "CNT_SOLVE_SAT": plans[0].weights.solve_sat}
@@ -219,8 +210,7 @@ async def random_records(dut):
                                        end_of_slot=index == descriptors - 1,
                                        misalign=int(rng.integers(64))))
             group += count
-        bench.queue(jobs)
-        bench.expect_ok(jobs)
+        bench.queue_ok(jobs)
         slot = (slot + int(rng.integers(1, 4))) % 256
     bench.start_feeder()
     await bench.wait_status(4)

@@ -341,6 +341,14 @@ class WeightsBench:
         descriptor.dest_addr = self.allocate(1)
         return Job(descriptor, [])
 
+    async def clear_errors(self, expected=()):
+        """Clear the error log, its counter and the interrupts, and expect
+        ``expected`` as the errors from here on."""
+        await self.env.write("ERR_STATUS", 0xFFF)
+        await self.env.write("ERR_COUNT", 0)
+        await self.env.write("IRQ_STATUS", 0xF)
+        self.errors = list(expected)
+
     # ---- ring model --------------------------------------------------------
 
     def computed(self, slot):
@@ -369,6 +377,11 @@ class WeightsBench:
         self.slot_jobs.append((record, jobs))
         self.status.append(record)
         return record
+
+    def queue_ok(self, jobs):
+        """Queue the jobs of one slot that is expected to go through."""
+        self.queue(jobs)
+        return self.expect_ok(jobs)
 
     # ---- ring --------------------------------------------------------------
 
@@ -413,6 +426,29 @@ class WeightsBench:
                                       f"expected {count}; {await self.snapshot()}")
             await self.env.core_cycles(period)
             waited += period
+
+    async def finish(self, count, **wait):
+        """Wait for ``count`` status records, give the last writes time to land,
+        then check the memory and the registers."""
+        await self.wait_status(count, **wait)
+        await self.env.core_cycles(300)
+        await self.check()
+
+    async def wait_fetched(self, timeout=20000):
+        """Wait until every ring entry has been read into the queue."""
+        for _ in range(timeout // 50):
+            if await self.env.read("RING_CONS") == self.prod:
+                return
+            await self.env.core_cycles(50)
+        raise ScoreboardError(f"ring entries not fetched; {await self.snapshot()}")
+
+    async def wait_quiet(self, tries=200):
+        """Wait for AXI_STATUS.QUIET after STOP, polling every 50 cycles."""
+        for _ in range(tries):
+            if await self.env.read("AXI_STATUS") >> 7 & 1:
+                return
+            await self.env.core_cycles(50)
+        raise ScoreboardError(f"port not quiet after STOP; {await self.snapshot()}")
 
     async def snapshot(self):
         """Registers and traffic counts for a time-out message."""
@@ -461,13 +497,9 @@ class WeightsBench:
         self.pending.clear()
         self.status, self.slot_jobs, self.errors = [], [], []
         await self.setup(ring_base, ring_size=4, status_base=status_base, status_size=2)
-        jobs = [self.job(slot, 0, 3, self.num_layer)]
-        self.queue(jobs)
-        self.expect_ok(jobs)
+        self.queue_ok([self.job(slot, 0, 3, self.num_layer)])
         await self.fill_ring()
-        await self.wait_status(1)
-        await env.core_cycles(300)
-        await self.check()
+        await self.finish(1)
 
     # ---- checks ------------------------------------------------------------
 
