@@ -93,7 +93,39 @@ def expected_writes(case, weights):
 # Bench
 # ----------------------------------------------------------------------------
 
-class SolveBench:
+class UnitBench:
+    """Clock, reset and the loop that drives after the rising edge and samples
+    on the falling edge, for a unit with ``clk`` and ``rst_n``."""
+
+    async def start_clock(self):
+        """Reset is asserted before the first clock edge, as in the top-level
+        bench, and released after five cycles."""
+        dut = self.dut
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        self.tasks = [cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, unit="ps",
+                                              period_high=CLK_PERIOD_PS // 2)
+                                        .start(start_high=False))]
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+        self.tasks.append(cocotb.start_soon(self._loop()))
+        await ClockCycles(dut.clk, 2)
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    async def _loop(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self._drive()
+            await FallingEdge(dut.clk)
+            self._sample()
+            self.cycle += 1
+
+
+class SolveBench(UnitBench):
     """Drives Gram entries and jobs, and serves vector-engine requests from the model."""
 
     def __init__(self, dut, rng, num_ant, ready_rate=0.8, max_latency=6, gram_gap=0.2):
@@ -132,21 +164,7 @@ class SolveBench:
         dut.job_i.value = 0
         dut.vop_rsp_i.value = 0
         dut.chol_clk_en_i.value = 1
-        dut.rst_n.value = 0
-
-        # Reset is asserted before the first clock edge, as in the top-level bench
-        await Timer(1, unit="ns")
-        self.tasks = [cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, unit="ps",
-                                              period_high=CLK_PERIOD_PS // 2)
-                                        .start(start_high=False))]
-        await ClockCycles(dut.clk, 5)
-        dut.rst_n.value = 1
-        self.tasks.append(cocotb.start_soon(self._loop()))
-        await ClockCycles(dut.clk, 2)
-
-    def stop(self):
-        for task in self.tasks:
-            task.cancel()
+        await self.start_clock()
 
     async def interrupt(self, case, after_requests, limit=20000):
         """Start one group, then reset the unit once the solve has issued some requests."""
@@ -173,17 +191,6 @@ class SolveBench:
         self.done = 0
         self.done_cycles = []
         self.pivot_hits = 0
-
-    # ---- clock loop --------------------------------------------------------
-
-    async def _loop(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            self._drive()
-            await FallingEdge(dut.clk)
-            self._sample()
-            self.cycle += 1
 
     def _drive(self):
         dut = self.dut

@@ -19,8 +19,7 @@ for path in (DV, HERE, DV / "tests" / "chol"):
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
-from cocotb.clock import Clock  # noqa: E402
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer  # noqa: E402
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge  # noqa: E402
 
 import engine_bench as bench  # noqa: E402
 import vec_bench as vec  # noqa: E402
@@ -29,9 +28,8 @@ from common.packed import (BUF_RD_REQ, BUF_RD_RSP, BUF_RELEASE, CTRL,  # noqa: E
                            ENGINE_JOB, ENGINE_STATUS, GRAM_ENTRY, GROUP_REQ, SIDE_WR,
                            VOP_REQ, WS_WR, signed)
 from model import numerics as num  # noqa: E402
-from solve_bench import GroupCase, compare_writes, expected_writes  # noqa: E402
+from solve_bench import GroupCase, UnitBench, compare_writes, expected_writes  # noqa: E402
 
-CLK_PERIOD_PS     = 2713
 BUF_READ_LATENCY  = 3
 BUF_ENTRIES       = 4
 GROUP_TARGET      = 2400
@@ -48,7 +46,7 @@ ENG_PROJ = 3
 # Bench
 # ----------------------------------------------------------------------------
 
-class EngineBench:
+class EngineBench(UnitBench):
     """Four-entry channel buffer in front of the engine, weight store behind it."""
 
     def __init__(self, dut, rng, num_ant):
@@ -78,27 +76,7 @@ class EngineBench:
         dut.group_req_i.value = 0
         dut.buf_rd_rsp_i.value = 0
         dut.unit_clk_en_i.value = 0
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        self.tasks = [cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, unit="ps",
-                                              period_high=CLK_PERIOD_PS // 2)
-                                        .start(start_high=False))]
-        await ClockCycles(dut.clk, 5)
-        dut.rst_n.value = 1
-        self.tasks.append(cocotb.start_soon(self._loop()))
-        await ClockCycles(dut.clk, 2)
-
-    def stop(self):
-        for task in self.tasks:
-            task.cancel()
-
-    async def _loop(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self._drive()
-            await FallingEdge(self.dut.clk)
-            self._sample()
-            self.cycle += 1
+        await self.start_clock()
 
     def _drive(self):
         dut = self.dut
