@@ -53,22 +53,28 @@ class EngineBench(UnitBench):
         self.dut = dut
         self.rng = rng
         self.num_ant = num_ant
+        self.empty_buffer()
+        self.clear_results()
+        self.collapsed = 0
+        self.cycle = 0
+        self.taken = 0
+        self.null_cycles = 0
+
+    def empty_buffer(self):
+        self.request = None
+        self.pending_reads = []
         self.entries = [None] * BUF_ENTRIES
         self.free = list(range(BUF_ENTRIES))
         self.handed = []
-        self.pending_reads = []
+
+    def clear_results(self):
         self.ws_writes = []
         self.side_writes = []
         self.side_cycles = []
         self.pivot_hits = 0
         self.solve_sat = 0
         self.basis_sat = 0
-        self.collapsed = 0
         self.errors = []
-        self.cycle = 0
-        self.request = None
-        self.taken = 0
-        self.null_cycles = 0
 
     async def start(self, ctrl):
         dut = self.dut
@@ -153,20 +159,10 @@ class EngineBench(UnitBench):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.rst_n.value = 0
-        self.request = None
-        self.pending_reads = []
-        self.entries = [None] * BUF_ENTRIES
-        self.free = list(range(BUF_ENTRIES))
-        self.handed = []
+        self.empty_buffer()
         await ClockCycles(dut.clk, cycles)
         dut.rst_n.value = 1
-        self.ws_writes = []
-        self.side_writes = []
-        self.side_cycles = []
-        self.pivot_hits = 0
-        self.solve_sat = 0
-        self.basis_sat = 0
-        self.errors = []
+        self.clear_results()
 
     async def run(self, cases, limit=40000, gap_chance=0.0):
         for index, case in enumerate(cases):
