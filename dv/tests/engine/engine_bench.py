@@ -196,6 +196,25 @@ class SlotRun:
         await self.wait_ready(limit)
         await watcher
 
+    async def send_symbols(self, dl_symbol, ul_symbol, limit=200000):
+        """One downlink and one uplink symbol, until both have left the array.
+        Returns the index of the first m_ant and of the first m_layer beat."""
+        env = self.env
+        dl_start = min(len(beats) for beats in env.ant_sink.beats)
+        ul_start = len(env.layer_sink.beats)
+        env.layer_source.send(layer_beats(self.slot, dl_symbol))
+        env.ant_source.send(ant_beats(self.slot, ul_symbol, env.ports))
+        length = len(dl_symbol.inputs)
+        for _ in range(limit):
+            await RisingEdge(env.dut.clk)
+            if min(len(beats) for beats in env.ant_sink.beats) >= dl_start + length and \
+                    len(env.layer_sink.beats) >= ul_start + length:
+                break
+        else:
+            raise AssertionError("symbols did not leave the array")
+        await env.core_cycles(20)
+        return dl_start, ul_start
+
 
 # ----------------------------------------------------------------------------
 # Downlink

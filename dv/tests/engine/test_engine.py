@@ -38,24 +38,8 @@ SIM_SEED       = 2
 
 
 # ----------------------------------------------------------------------------
-# Slot runner
+# Output checks
 # ----------------------------------------------------------------------------
-
-class SlotRun(bench.SlotRun):
-    async def stream(self, dl_symbol, ul_symbol, limit=200000):
-        env = self.env
-        length = len(dl_symbol.inputs)
-        env.layer_source.send(bench.layer_beats(self.slot, dl_symbol))
-        env.ant_source.send(bench.ant_beats(self.slot, ul_symbol, env.ports))
-        for _ in range(limit):
-            await RisingEdge(env.dut.clk)
-            if min(len(beats) for beats in env.ant_sink.beats) >= length and \
-                    len(env.layer_sink.beats) >= length:
-                break
-        else:
-            raise AssertionError("symbols did not leave the array")
-        await env.core_cycles(20)
-
 
 def check_downlink(env, slot, symbol, start=0):
     """m_ant beats start to start + length against the model, every port."""
@@ -148,12 +132,12 @@ def random_mask(rng, layers, max_layer):
 async def run_slot(dut, env, rng, slot, plans, num_groups, limit=400000, amplitude=4096.0):
     for plan in plans:
         bench.compute_weights(plan, PIVOT_FLOOR, env.dl_power_limit)
-    run = SlotRun(env, slot, plans, num_groups)
+    run = bench.SlotRun(env, slot, plans, num_groups)
     await run.load(limit=limit)
 
     dl_symbol = bench.downlink_symbol(rng, plans, num_groups, env.num_ant, amplitude)
     ul_symbol = bench.uplink_symbol(rng, plans, num_groups, env.num_ant)
-    await run.stream(dl_symbol, ul_symbol)
+    await run.send_symbols(dl_symbol, ul_symbol)
 
     dl_errors, dl_received = check_downlink(env, slot, dl_symbol)
     ul_errors, ul_received = check_uplink(env, slot, ul_symbol, expected_sinr(plans))

@@ -15,7 +15,7 @@ for path in (DV, DV / "tests" / "engine", DV / "tests" / "chol"):
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
-from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
+from cocotb.triggers import FallingEdge  # noqa: E402
 
 import engine_bench  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
@@ -551,19 +551,7 @@ class SlotRun(engine_bench.SlotRun):
         dl_symbol = engine_bench.downlink_symbol(rng, self.plans, self.num_groups, env.num_ant,
                                                  amplitude)
         ul_symbol = engine_bench.uplink_symbol(rng, self.plans, self.num_groups, env.num_ant)
-        dl_start = min(len(beats) for beats in env.ant_sink.beats)
-        ul_start = len(env.layer_sink.beats)
-        env.layer_source.send(engine_bench.layer_beats(self.slot, dl_symbol))
-        env.ant_source.send(engine_bench.ant_beats(self.slot, ul_symbol, env.ports))
-        length = len(dl_symbol.inputs)
-        for _ in range(limit):
-            await RisingEdge(env.dut.clk)
-            if min(len(beats) for beats in env.ant_sink.beats) >= dl_start + length and \
-                    len(env.layer_sink.beats) >= ul_start + length:
-                break
-        else:
-            raise AssertionError("symbols did not leave the array")
-        await env.core_cycles(20)
+        dl_start, ul_start = await self.send_symbols(dl_symbol, ul_symbol, limit)
         errors = check_downlink(env, self.slot, dl_symbol, dl_start)
         errors += check_uplink(env, self.slot, ul_symbol, expected_sinr(self.plans), ul_start)
         return errors
