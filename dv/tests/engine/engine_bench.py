@@ -21,18 +21,8 @@ GROUP_SC = 48
 # Groups
 # ----------------------------------------------------------------------------
 
-@dataclass
-class GroupPlan:
-    group: int
-    own_mask: int
-    layer_map: list
-    dl_reg: int
-    ul_noise: int
-    mantissa: list
-    row_exp: list
-    channel: np.ndarray
-    noise_var: float = 0.0
-    muted: bool = False
+class PlanTerms:
+    """Terms, users and own rows that every group plan derives from its fields."""
 
     # Descriptor terms carry 16 fraction bits
     @property
@@ -42,9 +32,6 @@ class GroupPlan:
     @property
     def sigma2(self):
         return self.ul_noise / 65536.0
-
-    weights: num.GroupWeights = None
-    label: str = ""
 
     @property
     def computed(self):
@@ -61,6 +48,22 @@ class GroupPlan:
             rows[("u", user)] = [complex(int(a), int(b)) for a, b in zip(re, im)]
             exps[("u", user)] = exponent
         return rows, exps
+
+
+@dataclass
+class GroupPlan(PlanTerms):
+    group: int
+    own_mask: int
+    layer_map: list
+    dl_reg: int
+    ul_noise: int
+    mantissa: list
+    row_exp: list
+    channel: np.ndarray
+    noise_var: float = 0.0
+    muted: bool = False
+    weights: num.GroupWeights = None
+    label: str = ""
 
 
 def rayleigh_mantissa(rng, layers, num_ant, rms, max_cond=30.0):

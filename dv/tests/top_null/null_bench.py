@@ -73,7 +73,7 @@ def true_rows(mantissa, exponents):
 
 
 @dataclass
-class NullPlan:
+class NullPlan(engine_bench.PlanTerms):
     """One group: own rows in layer order, neighbor rows in index order."""
 
     group: int
@@ -92,20 +92,8 @@ class NullPlan:
     weights: num.GroupWeights = None
 
     @property
-    def users(self):
-        return num.active_users(self.own_mask)
-
-    @property
     def neighbors(self):
         return [index for index in range(8) if self.null_mask >> index & 1]
-
-    @property
-    def alpha(self):
-        return self.dl_reg / 65536.0
-
-    @property
-    def sigma2(self):
-        return self.ul_noise / 65536.0
 
     @property
     def channel(self):
@@ -114,10 +102,6 @@ class NullPlan:
     @property
     def neighbor(self):
         return true_rows(self.neighbor_mantissa, self.neighbor_exp)
-
-    @property
-    def computed(self):
-        return self.weights is not None and not self.weights.muted and bool(self.users)
 
     @property
     def rows_per_group(self):
@@ -129,9 +113,9 @@ class NullPlan:
                                              self.neighbor_exp):
             rows[("n", index)] = [complex(int(a), int(b)) for a, b in zip(re, im)]
             exponents[("n", index)] = exponent
-        for user, (re, im), exponent in zip(self.users, self.mantissa, self.row_exp):
-            rows[("u", user)] = [complex(int(a), int(b)) for a, b in zip(re, im)]
-            exponents[("u", user)] = exponent
+        own_rows, own_exponents = super().chan_rows()
+        rows.update(own_rows)
+        exponents.update(own_exponents)
         return rows, exponents
 
     def compute(self, control):
