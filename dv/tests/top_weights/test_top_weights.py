@@ -362,13 +362,7 @@ async def throughput(dut):
     await bench.fill_ring()
 
     # The rate is taken as soon as record 60 is out, ahead of the end-of-slot checks
-    for _ in range(200):
-        done = bench.record_done_cycles(jobs)
-        if done[60]:
-            break
-        await env.core_cycles(1000)
-    else:
-        raise ScoreboardError(f"record 60 not written; {await bench.snapshot()}")
+    done = await bench.wait_record(lambda: bench.record_done_cycles(jobs), 60, tries=200)
     steady = (done[60] - done[10]) / 50
     dut._log.info("%s preset, %d antennas, %d layers, empty nulling set: %.0f cycles per "
                   "group between records 10 and 60 (target %d), peak %d write bursts "
@@ -421,17 +415,15 @@ async def throughput_nulls(dut):
         bench.image.expect_group(job.descriptor, plan.group, nulled.compute(NULL_CONTROL))
     await bench.fill_ring()
 
-    for _ in range(400):
+    def done_cycles():
         done = [0] * groups
         for cycle, address, _ in bench.memory.writes:
             group = (address - base) // record_size
             if 0 <= group < groups:
                 done[group] = max(done[group], cycle)
-        if done[60]:
-            break
-        await env.core_cycles(1000)
-    else:
-        raise ScoreboardError(f"record 60 not written; {await bench.snapshot()}")
+        return done
+
+    done = await bench.wait_record(done_cycles, 60, tries=400)
     steady = (done[60] - done[10]) / 50
     dut._log.info("%s preset, %d antennas, %d layers, 8 nulls: %.0f cycles per group between "
                   "records 10 and 60 (target %d)", preset(), bench.num_ant, bench.num_layer,

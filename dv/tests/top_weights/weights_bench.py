@@ -434,6 +434,16 @@ class WeightsBench:
         await self.env.core_cycles(300)
         await self.check()
 
+    async def wait_record(self, done_cycles, index, tries):
+        """Poll every 1000 cycles until ``done_cycles()`` holds a cycle for record
+        ``index``, and return that list."""
+        for _ in range(tries):
+            done = done_cycles()
+            if done[index]:
+                return done
+            await self.env.core_cycles(1000)
+        raise ScoreboardError(f"record {index} not written; {await self.snapshot()}")
+
     async def wait_fetched(self, timeout=20000):
         """Wait until every ring entry has been read into the queue."""
         for _ in range(timeout // 50):
