@@ -18,6 +18,7 @@ import cocotb  # noqa: E402
 
 from common import packed  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
+from common.frames import frame_counts, frame_events, symbol_batches  # noqa: E402
 from model.control import COMPLETE, DL, UL, WRITING, slot_later  # noqa: E402
 
 LAYOUT = {"num_group": 68, "num_layer": 4}
@@ -152,29 +153,6 @@ async def queue_full(dut):
 # Slots, swaps and release
 # ----------------------------------------------------------------------------
 
-def frame_events(pattern, first_slot, lead=1, lag=1, symbols_per_slot=4):
-    """Air-time order of the symbols of a TDD frame with downlink lead and uplink lag."""
-    timed = []
-    for index, kind in enumerate(pattern):
-        slot = first_slot + index
-        base = index * symbols_per_slot
-        for position in range(symbols_per_slot):
-            if kind == "D" or (kind == "S" and position < symbols_per_slot // 2):
-                timed.append((base + position - lead, 0, DL, slot))
-            else:
-                timed.append((base + position + lag, 1, UL, slot))
-    timed.sort()
-    return [(direction, slot) for _, _, direction, slot in timed]
-
-
-def frame_counts(kind, symbols_per_slot=4):
-    if kind == "D":
-        return symbols_per_slot, 0
-    if kind == "U":
-        return 0, symbols_per_slot
-    return symbols_per_slot // 2, symbols_per_slot - symbols_per_slot // 2
-
-
 @cocotb.test()
 async def dddsu_frame(dut):
     bench = await make_bench(dut)
@@ -203,13 +181,7 @@ async def overlapping_streams(dut):
         await bench.push(desc(first + index, 0, 3 + index % 4, eos=True, dl=dl, ul=ul))
 
     # a downlink and an uplink symbol are open together and end in either order
-    events = frame_events(pattern, first)
-    index = 0
-    while index < len(events):
-        batch = events[index:index + 2]
-        if len(batch) == 2 and batch[0][0] == batch[1][0]:
-            batch = batch[:1]
-        index += len(batch)
+    for batch in symbol_batches(frame_events(pattern, first)):
         await bench.settle()
         decisions = [await bench.start_symbol(direction, slot) for direction, slot in batch]
         await bench.cycles(bench.rng.randint(1, 6))

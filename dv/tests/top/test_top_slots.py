@@ -14,6 +14,7 @@ if str(DV) not in sys.path:
 
 import cocotb  # noqa: E402
 
+from common.frames import frame_counts, frame_events, symbol_batches  # noqa: E402
 from model import control  # noqa: E402
 from model.control import DL, UL  # noqa: E402
 from top_bench import TopBench  # noqa: E402
@@ -45,24 +46,6 @@ async def slot_end_without_next(dut):
     await bench.check_error_registers()
 
 
-def frame_events(pattern, first_slot, lead=1, lag=1, per_slot=4):
-    timed = []
-    for index, kind in enumerate(pattern):
-        slot = first_slot + index
-        for position in range(per_slot):
-            air = index * per_slot + position
-            if kind == "D" or (kind == "S" and position < per_slot // 2):
-                timed.append((air - lead, 0, DL, slot))
-            else:
-                timed.append((air + lag, 1, UL, slot))
-    timed.sort()
-    return [(direction, slot) for _, _, direction, slot in timed]
-
-
-def frame_counts(kind, per_slot=4):
-    return {"D": (per_slot, 0), "U": (0, per_slot), "S": (per_slot // 2, per_slot // 2)}[kind]
-
-
 @cocotb.test()
 async def dddsu_frame(dut):
     bench = TopBench(dut, seed=12, group_active=2)
@@ -82,12 +65,7 @@ async def dddsu_frame(dut):
     # neighbouring downlink and uplink symbols run at the same time
     events = [(direction, slot % 256) for direction, slot in frame_events(pattern, first)]
     started = {DL: set(), UL: set()}
-    index = 0
-    while index < len(events):
-        batch = events[index:index + 2]
-        if len(batch) == 2 and batch[0][0] == batch[1][0]:
-            batch = batch[:1]
-        index += len(batch)
+    for batch in symbol_batches(events):
         for direction, slot in batch:
             record = bench.model.slot(slot)
             if slot not in started[direction] and (
