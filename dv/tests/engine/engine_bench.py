@@ -298,6 +298,16 @@ def uplink_symbol(rng, plans, num_groups, num_ant, noise_scale=1.0, target_rms=8
     return symbol
 
 
+def uplink_tuser(slot, index, length, sinr_codes):
+    """Model tuser of m_layer beat ``index`` of a symbol of ``length`` beats. The
+    last beat carries the SINR code of every lane."""
+    user = slot | (index == 0) << 8
+    if index == length - 1:
+        for lane, code in enumerate(sinr_codes):
+            user |= code << (16 + 8 * lane)
+    return user
+
+
 def ant_beats(slot, symbol, ports):
     count = len(symbol.inputs)
     per_port = [[] for _ in range(ports)]

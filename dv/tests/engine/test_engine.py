@@ -82,10 +82,7 @@ def check_uplink(env, slot, symbol, sinr_codes, start=0):
         samples = np.array(unpack_iq(beat.data, 16))
         received.append(samples)
         last = index == length - 1
-        want_user = slot | (index == 0) << 8
-        if last:
-            for lane, code in enumerate(sinr_codes):
-                want_user |= code << (16 + 8 * lane)
+        want_user = bench.uplink_tuser(slot, index, length, sinr_codes)
         if beat.user != want_user or beat.last != last:
             got = [(beat.user >> (16 + 8 * lane)) & 0xFF for lane in range(16)]
             errors.append(f"m_layer beat {index} of slot {slot}: tuser {beat.user & 0xFFFF:#x} "

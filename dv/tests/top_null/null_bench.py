@@ -575,10 +575,7 @@ def check_uplink(env, slot, symbol, sinr_codes, start):
         return [f"m_layer: {len(beats)} beats of slot {slot}, expected {length}"]
     for index, beat in enumerate(beats):
         last = index == length - 1
-        want_user = slot | (index == 0) << 8
-        if last:
-            for lane, code in enumerate(sinr_codes):
-                want_user |= code << (16 + 8 * lane)
+        want_user = engine_bench.uplink_tuser(slot, index, length, sinr_codes)
         if beat.user != want_user or beat.last != last:
             errors.append(f"m_layer beat {index}: tuser {beat.user:#x} tlast {int(beat.last)}, "
                           f"model {want_user:#x}")

@@ -230,10 +230,7 @@ class PowerBench:
             beat = env.layer_sink.beats[start + index]
             samples = np.array(unpack_iq(beat.data, 16))
             last = index == len(symbol.expected) - 1
-            want_user = slot | (index == 0) << 8
-            if last:
-                for lane, code in enumerate(codes):
-                    want_user |= code << (16 + 8 * lane)
+            want_user = plans_lib.uplink_tuser(slot, index, len(symbol.expected), codes)
             if beat.user != want_user or beat.last != last:
                 errors.append(f"m_layer beat {index}: tuser {beat.user:#x} tlast "
                               f"{int(beat.last)}, model tuser {want_user:#x}")
