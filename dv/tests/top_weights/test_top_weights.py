@@ -26,13 +26,11 @@ from common.env import BUS_FAST_PS, CLK_PERIOD_PS  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model import reference as ref  # noqa: E402
 from model.control import ERR_AXI, ERR_DESC_REJECT, ERR_QUEUE_FULL  # noqa: E402
-from weights_bench import (NULL_CONTROL, OKAY, SLVERR, Job, ScoreboardError,  # noqa: E402
-                           WeightsBench, null_bench, wait_cycles_until)
+from weights_bench import (AXI_CTRL, AXI_STOP, NULL_CONTROL, OKAY, RING_BASE,  # noqa: E402
+                           SLVERR, STATUS_BASE, Job, ScoreboardError, WeightsBench,
+                           null_bench, preset, wait_cycles_until)
 
 GROUP_TARGET = 2400
-
-AXI_CTRL = 0x0A8
-AXI_STOP = 1 << 0
 
 # Group numbers logged with an AXI error outside a group record
 GROUP_FETCH_FAILED  = 126
@@ -40,13 +38,6 @@ GROUP_STATUS_FAILED = 127
 
 # Status of a slot record with rejected descriptors and no write error
 STATUS_INCOMPLETE = 3
-
-RING_BASE   = 0x2_0000_0F00
-STATUS_BASE = 0x3_0000_0000
-
-
-def preset():
-    return os.environ.get("VWEIGHTS_PRESET", "layout")
 
 
 async def read_accepted(dut):

@@ -23,12 +23,11 @@ from common import runner  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model import numerics as num  # noqa: E402
-from weights_bench import (PIVOT_FLOOR, Job, ScoreboardError, WeightsBench,  # noqa: E402
-                           plans_lib, wait_cycles_until)
+from weights_bench import (PIVOT_FLOOR, STATUS_BASE, Job, ScoreboardError,  # noqa: E402
+                           WeightsBench, plans_lib, preset, wait_cycles_until)
 
 # The ring starts on a 4 KB boundary, so no burst below is cut by a page
 RING_BASE   = 0x2_0000_0000
-STATUS_BASE = 0x3_0000_0000
 
 QUEUE_DEPTH = 16
 MAX_HELD    = 32
@@ -37,10 +36,6 @@ MAX_HELD    = 32
 # at the power limit rounds to 2048 and is written as 2047.
 EVEN_POWER_LIMIT = 0x3FFF
 WEIGHT_MAX       = (1 << (num.WEIGHT_W - 1)) - 1
-
-
-def preset():
-    return os.environ.get("VWEIGHTS_PRESET", "layout")
 
 
 def hold_channels(channels, hold):

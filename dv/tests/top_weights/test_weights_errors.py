@@ -25,18 +25,8 @@ from common.descriptor import Descriptor  # noqa: E402
 from common.env import BUS_FAST_PS, CLK_PERIOD_PS, OKAY  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model.control import ERR_DESC_REJECT  # noqa: E402
-from weights_bench import WeightsBench, wait_cycles_until  # noqa: E402
-
-RING_BASE   = 0x2_0000_0F00
-STATUS_BASE = 0x3_0000_0000
-
-AXI_CTRL  = 0x0A8
-AXI_STOP  = 1 << 0
-AXI_QUIET = 1 << 7
-
-
-def preset():
-    return os.environ.get("VWEIGHTS_PRESET", "layout")
+from weights_bench import (AXI_CTRL, AXI_QUIET, AXI_STOP, RING_BASE,  # noqa: E402
+                           STATUS_BASE, WeightsBench, preset, wait_cycles_until)
 
 
 async def handshake_after(dut, kind):

@@ -18,17 +18,11 @@ for path in (DV, HERE):
 import cocotb  # noqa: E402
 
 from common import runner  # noqa: E402
-from weights_bench import WeightsBench  # noqa: E402
+from weights_bench import RING_BASE, STATUS_BASE, WeightsBench, preset  # noqa: E402
 
-RING_BASE   = 0x2_0000_0F00
-STATUS_BASE = 0x3_0000_0000
 
 # The first slot sits just below the wrap, so every jump also crosses slot 255
 FIRST_SLOT  = 250
-
-
-def preset():
-    return os.environ.get("VWEIGHTS_PRESET", "layout")
 
 
 def slot_jobs(bench, slot):

@@ -20,15 +20,8 @@ import numpy as np  # noqa: E402
 
 from common import runner  # noqa: E402
 from model import reference as ref  # noqa: E402
-from weights_bench import (DL_POWER_LIMIT, PIVOT_FLOOR, WeightsBench,  # noqa: E402
-                           null_bench as nb)
-
-RING_BASE   = 0x2_0000_0F00
-STATUS_BASE = 0x3_0000_0000
-
-
-def preset():
-    return os.environ.get("VWEIGHTS_PRESET", "layout")
+from weights_bench import (DL_POWER_LIMIT, PIVOT_FLOOR, RING_BASE, STATUS_BASE,  # noqa: E402
+                           WeightsBench, null_bench as nb, preset)
 
 
 def own_mask(rng, num_layer, layers):

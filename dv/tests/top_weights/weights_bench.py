@@ -3,6 +3,7 @@
 # Ring, memory and record scoreboard of ivm_top_weights
 # ============================================================================
 
+import os
 import pathlib
 import sys
 from collections import deque
@@ -37,6 +38,14 @@ IRQ_SLOT_READY = 1 << 1
 OKAY   = 0
 SLVERR = 2
 
+# Default ring and status areas of the tests
+RING_BASE   = 0x2_0000_0F00
+STATUS_BASE = 0x3_0000_0000
+
+AXI_CTRL  = 0x0A8
+AXI_STOP  = 1 << 0
+AXI_QUIET = 1 << 7
+
 # AXI4 master limits and fixed values
 MAX_WRITE_BURSTS = 8
 MAX_READ_BURSTS  = 1
@@ -52,6 +61,10 @@ PAGE             = 4096
 
 class ScoreboardError(AssertionError):
     pass
+
+
+def preset():
+    return os.environ.get("VWEIGHTS_PRESET", "layout")
 
 
 # ----------------------------------------------------------------------------
@@ -455,7 +468,7 @@ class WeightsBench:
     async def wait_quiet(self, tries=200):
         """Wait for AXI_STATUS.QUIET after STOP, polling every 50 cycles."""
         for _ in range(tries):
-            if await self.env.read("AXI_STATUS") >> 7 & 1:
+            if await self.env.read("AXI_STATUS") & AXI_QUIET:
                 return
             await self.env.core_cycles(50)
         raise ScoreboardError(f"port not quiet after STOP; {await self.snapshot()}")
