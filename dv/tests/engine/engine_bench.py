@@ -5,7 +5,9 @@
 
 from dataclasses import dataclass, field
 
+import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from common.descriptor import Descriptor
 from common.env import Beat, pack_iq, symbol_tuser
@@ -19,18 +21,8 @@ GROUP_SC = 48
 # Groups
 # ----------------------------------------------------------------------------
 
-@dataclass
-class GroupPlan:
-    group: int
-    own_mask: int
-    layer_map: list
-    dl_reg: int
-    ul_noise: int
-    mantissa: list
-    row_exp: list
-    channel: np.ndarray
-    noise_var: float = 0.0
-    muted: bool = False
+class PlanTerms:
+    """Terms, users and own rows that every group plan derives from its fields."""
 
     # Descriptor terms carry 16 fraction bits
     @property
@@ -40,9 +32,6 @@ class GroupPlan:
     @property
     def sigma2(self):
         return self.ul_noise / 65536.0
-
-    weights: num.GroupWeights = None
-    label: str = ""
 
     @property
     def computed(self):
@@ -59,6 +48,22 @@ class GroupPlan:
             rows[("u", user)] = [complex(int(a), int(b)) for a, b in zip(re, im)]
             exps[("u", user)] = exponent
         return rows, exps
+
+
+@dataclass
+class GroupPlan(PlanTerms):
+    group: int
+    own_mask: int
+    layer_map: list
+    dl_reg: int
+    ul_noise: int
+    mantissa: list
+    row_exp: list
+    channel: np.ndarray
+    noise_var: float = 0.0
+    muted: bool = False
+    weights: num.GroupWeights = None
+    label: str = ""
 
 
 def rayleigh_mantissa(rng, layers, num_ant, rms, max_cond=30.0):
@@ -130,6 +135,88 @@ def descriptors(slot, plans, num_dl_symbols, num_ul_symbols):
 def same_job(a, b):
     return (a.own_mask, a.dl_reg, a.ul_noise, a.layer_map) == \
         (b.own_mask, b.dl_reg, b.ul_noise, b.layer_map)
+
+
+# ----------------------------------------------------------------------------
+# Slot runner
+# ----------------------------------------------------------------------------
+
+class SlotRun:
+    """One slot on ivm_top: descriptors, estimates, completion and group starts."""
+
+    def __init__(self, env, slot, plans, num_groups):
+        self.env = env
+        self.slot = slot
+        self.plans = plans
+        self.num_groups = num_groups
+        self.group_cycles = []
+        self.last_estimate = None
+        self.ready_cycle = None
+        self.sent_before = 0
+
+    def descriptors(self, dl_symbols, ul_symbols):
+        return descriptors(self.slot, self.plans, dl_symbols, ul_symbols)
+
+    def send_group(self, plan):
+        rows, exponents = plan.chan_rows()
+
+        # A group sent without one of its rows is malformed, so the ingest mutes it
+        corrupt = {"missing_row": ("u", plan.users[-1])} if plan.muted else None
+        return self.env.chan.send_group(self.slot, plan.group, 0, plan.own_mask, rows=rows,
+                                        row_exp=exponents, corrupt=corrupt)
+
+    async def watch_chan(self, beats_per_group):
+        """Cycle of every accepted group start and of the last estimate beat."""
+        env = self.env
+        bounds = np.cumsum([0] + beats_per_group[:-1]).tolist()
+        total = sum(beats_per_group)
+        while True:
+            await FallingEdge(env.dut.clk)
+            sent = env.chan_source.sent - self.sent_before
+            while bounds and sent > bounds[0]:
+                self.group_cycles.append(env.cycle)
+                bounds.pop(0)
+            if sent >= total:
+                break
+        self.last_estimate = env.cycle
+
+    async def wait_ready(self, limit):
+        env = self.env
+        for _ in range(limit):
+            await RisingEdge(env.dut.clk)
+            if int(env.dut.irq.value):
+                self.ready_cycle = env.cycle
+                return
+        raise AssertionError(f"slot {self.slot} not ready after {limit} cycles")
+
+    async def load(self, dl_symbols=1, ul_symbols=1, limit=400000):
+        env = self.env
+        for descriptor in self.descriptors(dl_symbols, ul_symbols):
+            await env.push_descriptor(descriptor)
+        self.sent_before = env.chan_source.sent
+        counts = [len(self.send_group(plan)) for plan in self.plans]
+        watcher = cocotb.start_soon(self.watch_chan(counts))
+        await self.wait_ready(limit)
+        await watcher
+
+    async def send_symbols(self, dl_symbol, ul_symbol, limit=200000):
+        """One downlink and one uplink symbol, until both have left the array.
+        Returns the index of the first m_ant and of the first m_layer beat."""
+        env = self.env
+        dl_start = min(len(beats) for beats in env.ant_sink.beats)
+        ul_start = len(env.layer_sink.beats)
+        env.layer_source.send(layer_beats(self.slot, dl_symbol))
+        env.ant_source.send(ant_beats(self.slot, ul_symbol, env.ports))
+        length = len(dl_symbol.inputs)
+        for _ in range(limit):
+            await RisingEdge(env.dut.clk)
+            if min(len(beats) for beats in env.ant_sink.beats) >= dl_start + length and \
+                    len(env.layer_sink.beats) >= ul_start + length:
+                break
+        else:
+            raise AssertionError("symbols did not leave the array")
+        await env.core_cycles(20)
+        return dl_start, ul_start
 
 
 # ----------------------------------------------------------------------------
@@ -209,6 +296,16 @@ def uplink_symbol(rng, plans, num_groups, num_ant, noise_scale=1.0, target_rms=8
             symbol.expected.append(out_re[:, sc] + 1j * out_im[:, sc])
             symbol.layers.append(layers[:, sc] if len(layers) else np.zeros(0))
     return symbol
+
+
+def uplink_tuser(slot, index, length, sinr_codes):
+    """Model tuser of m_layer beat ``index`` of a symbol of ``length`` beats. The
+    last beat carries the SINR code of every lane."""
+    user = slot | (index == 0) << 8
+    if index == length - 1:
+        for lane, code in enumerate(sinr_codes):
+            user |= code << (16 + 8 * lane)
+    return user
 
 
 def ant_beats(slot, symbol, ports):

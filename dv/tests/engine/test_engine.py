@@ -16,7 +16,7 @@ for path in (DV, HERE):
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
-from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
+from cocotb.triggers import RisingEdge  # noqa: E402
 
 import engine_bench as bench  # noqa: E402
 from common import runner  # noqa: E402
@@ -38,74 +38,8 @@ SIM_SEED       = 2
 
 
 # ----------------------------------------------------------------------------
-# Slot runner
+# Output checks
 # ----------------------------------------------------------------------------
-
-class SlotRun:
-    def __init__(self, env, slot, plans, num_groups):
-        self.env = env
-        self.slot = slot
-        self.plans = plans
-        self.num_groups = num_groups
-        self.group_cycles = []
-        self.last_estimate = None
-        self.ready_cycle = None
-
-    async def watch_chan(self, beats_per_group):
-        """Cycle of every accepted group start and of the last estimate beat."""
-        env = self.env
-        total = sum(beats_per_group)
-        bounds = np.cumsum([0] + beats_per_group[:-1]).tolist()
-        seen = 0
-        while seen < total:
-            await FallingEdge(env.dut.clk)
-            sent = env.chan_source.sent
-            while bounds and sent > bounds[0]:
-                self.group_cycles.append(env.cycle)
-                bounds.pop(0)
-            seen = sent
-        self.last_estimate = env.cycle
-
-    async def wait_ready(self, limit):
-        env = self.env
-        for _ in range(limit):
-            await RisingEdge(env.dut.clk)
-            if int(env.dut.irq.value):
-                self.ready_cycle = env.cycle
-                return
-        raise AssertionError(f"slot {self.slot} not ready after {limit} cycles")
-
-    async def load(self, dl_symbols=1, ul_symbols=1, limit=400000):
-        env = self.env
-        for descriptor in bench.descriptors(self.slot, self.plans, dl_symbols, ul_symbols):
-            await env.push_descriptor(descriptor)
-        counts = []
-        for plan in self.plans:
-            rows, exps = plan.chan_rows()
-
-            # A group sent without one of its rows is malformed, so the ingest mutes it
-            corrupt = {"missing_row": ("u", plan.users[-1])} if plan.muted else None
-            beats = env.chan.send_group(self.slot, plan.group, 0, plan.own_mask, rows=rows,
-                                        row_exp=exps, corrupt=corrupt)
-            counts.append(len(beats))
-        watcher = cocotb.start_soon(self.watch_chan(counts))
-        await self.wait_ready(limit)
-        await watcher
-
-    async def stream(self, dl_symbol, ul_symbol, limit=200000):
-        env = self.env
-        length = len(dl_symbol.inputs)
-        env.layer_source.send(bench.layer_beats(self.slot, dl_symbol))
-        env.ant_source.send(bench.ant_beats(self.slot, ul_symbol, env.ports))
-        for _ in range(limit):
-            await RisingEdge(env.dut.clk)
-            if min(len(beats) for beats in env.ant_sink.beats) >= length and \
-                    len(env.layer_sink.beats) >= length:
-                break
-        else:
-            raise AssertionError("symbols did not leave the array")
-        await env.core_cycles(20)
-
 
 def check_downlink(env, slot, symbol, start=0):
     """m_ant beats start to start + length against the model, every port."""
@@ -148,10 +82,7 @@ def check_uplink(env, slot, symbol, sinr_codes, start=0):
         samples = np.array(unpack_iq(beat.data, 16))
         received.append(samples)
         last = index == length - 1
-        want_user = slot | (index == 0) << 8
-        if last:
-            for lane, code in enumerate(sinr_codes):
-                want_user |= code << (16 + 8 * lane)
+        want_user = bench.uplink_tuser(slot, index, length, sinr_codes)
         if beat.user != want_user or beat.last != last:
             got = [(beat.user >> (16 + 8 * lane)) & 0xFF for lane in range(16)]
             errors.append(f"m_layer beat {index} of slot {slot}: tuser {beat.user & 0xFFFF:#x} "
@@ -198,12 +129,12 @@ def random_mask(rng, layers, max_layer):
 async def run_slot(dut, env, rng, slot, plans, num_groups, limit=400000, amplitude=4096.0):
     for plan in plans:
         bench.compute_weights(plan, PIVOT_FLOOR, env.dl_power_limit)
-    run = SlotRun(env, slot, plans, num_groups)
+    run = bench.SlotRun(env, slot, plans, num_groups)
     await run.load(limit=limit)
 
     dl_symbol = bench.downlink_symbol(rng, plans, num_groups, env.num_ant, amplitude)
     ul_symbol = bench.uplink_symbol(rng, plans, num_groups, env.num_ant)
-    await run.stream(dl_symbol, ul_symbol)
+    await run.send_symbols(dl_symbol, ul_symbol)
 
     dl_errors, dl_received = check_downlink(env, slot, dl_symbol)
     ul_errors, ul_received = check_uplink(env, slot, ul_symbol, expected_sinr(plans))

@@ -15,7 +15,7 @@ for path in (DV, DV / "tests" / "engine", DV / "tests" / "chol"):
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
-from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
+from cocotb.triggers import FallingEdge  # noqa: E402
 
 import engine_bench  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
@@ -73,7 +73,7 @@ def true_rows(mantissa, exponents):
 
 
 @dataclass
-class NullPlan:
+class NullPlan(engine_bench.PlanTerms):
     """One group: own rows in layer order, neighbor rows in index order."""
 
     group: int
@@ -92,20 +92,8 @@ class NullPlan:
     weights: num.GroupWeights = None
 
     @property
-    def users(self):
-        return num.active_users(self.own_mask)
-
-    @property
     def neighbors(self):
         return [index for index in range(8) if self.null_mask >> index & 1]
-
-    @property
-    def alpha(self):
-        return self.dl_reg / 65536.0
-
-    @property
-    def sigma2(self):
-        return self.ul_noise / 65536.0
 
     @property
     def channel(self):
@@ -114,10 +102,6 @@ class NullPlan:
     @property
     def neighbor(self):
         return true_rows(self.neighbor_mantissa, self.neighbor_exp)
-
-    @property
-    def computed(self):
-        return self.weights is not None and not self.weights.muted and bool(self.users)
 
     @property
     def rows_per_group(self):
@@ -129,9 +113,9 @@ class NullPlan:
                                              self.neighbor_exp):
             rows[("n", index)] = [complex(int(a), int(b)) for a, b in zip(re, im)]
             exponents[("n", index)] = exponent
-        for user, (re, im), exponent in zip(self.users, self.mantissa, self.row_exp):
-            rows[("u", user)] = [complex(int(a), int(b)) for a, b in zip(re, im)]
-            exponents[("u", user)] = exponent
+        own_rows, own_exponents = super().chan_rows()
+        rows.update(own_rows)
+        exponents.update(own_exponents)
         return rows, exponents
 
     def compute(self, control):
@@ -521,57 +505,24 @@ async def start_env(dut, seed, num_groups, control=None, sink_ready=1.0, source_
     return env
 
 
-class SlotRun:
+class SlotRun(engine_bench.SlotRun):
     """One slot: descriptors, estimates with neighbor rows, completion and rates."""
 
     def __init__(self, env, tap, slot, plans, num_groups):
-        self.env = env
+        super().__init__(env, slot, plans, num_groups)
         self.tap = tap
-        self.slot = slot
-        self.plans = plans
-        self.num_groups = num_groups
-        self.group_cycles = []
-        self.last_estimate = None
-        self.ready_cycle = None
 
-    async def watch_chan(self, beats_per_group):
-        env = self.env
-        bounds = np.cumsum([0] + beats_per_group[:-1]).tolist()
-        total = sum(beats_per_group)
-        while True:
-            await FallingEdge(env.dut.clk)
-            sent = env.chan_source.sent - self.sent_before
-            while bounds and sent > bounds[0]:
-                self.group_cycles.append(env.cycle)
-                bounds.pop(0)
-            if sent >= total:
-                break
-        self.last_estimate = env.cycle
+    def descriptors(self, dl_symbols, ul_symbols):
+        return descriptors(self.slot, self.plans, dl_symbols, ul_symbols)
 
-    async def wait_ready(self, limit):
-        env = self.env
-        for _ in range(limit):
-            await RisingEdge(env.dut.clk)
-            if int(env.dut.irq.value):
-                self.ready_cycle = env.cycle
-                return
-        raise AssertionError(f"slot {self.slot} not ready after {limit} cycles")
+    def send_group(self, plan):
+        rows, exponents = plan.chan_rows()
+        return self.env.chan.send_group(self.slot, plan.group, plan.null_mask, plan.own_mask,
+                                        rows=rows, row_exp=exponents)
 
     async def load(self, dl_symbols=1, ul_symbols=1, limit=400000):
-        env = self.env
-        for descriptor in descriptors(self.slot, self.plans, dl_symbols, ul_symbols):
-            await env.push_descriptor(descriptor)
-        counts = []
-        self.sent_before = env.chan_source.sent
-        for plan in self.plans:
-            rows, exponents = plan.chan_rows()
-            beats = env.chan.send_group(self.slot, plan.group, plan.null_mask, plan.own_mask,
-                                        rows=rows, row_exp=exponents)
-            counts.append(len(beats))
-        watcher = cocotb.start_soon(self.watch_chan(counts))
-        await self.wait_ready(limit)
-        await watcher
-        await env.write("IRQ_STATUS", IRQ_SLOT_READY)
+        await super().load(dl_symbols, ul_symbols, limit)
+        await self.env.write("IRQ_STATUS", IRQ_SLOT_READY)
 
     def steady_rate(self, first, last):
         starts = self.group_cycles
@@ -584,19 +535,7 @@ class SlotRun:
         dl_symbol = engine_bench.downlink_symbol(rng, self.plans, self.num_groups, env.num_ant,
                                                  amplitude)
         ul_symbol = engine_bench.uplink_symbol(rng, self.plans, self.num_groups, env.num_ant)
-        dl_start = min(len(beats) for beats in env.ant_sink.beats)
-        ul_start = len(env.layer_sink.beats)
-        env.layer_source.send(engine_bench.layer_beats(self.slot, dl_symbol))
-        env.ant_source.send(engine_bench.ant_beats(self.slot, ul_symbol, env.ports))
-        length = len(dl_symbol.inputs)
-        for _ in range(limit):
-            await RisingEdge(env.dut.clk)
-            if min(len(beats) for beats in env.ant_sink.beats) >= dl_start + length and \
-                    len(env.layer_sink.beats) >= ul_start + length:
-                break
-        else:
-            raise AssertionError("symbols did not leave the array")
-        await env.core_cycles(20)
+        dl_start, ul_start = await self.send_symbols(dl_symbol, ul_symbol, limit)
         errors = check_downlink(env, self.slot, dl_symbol, dl_start)
         errors += check_uplink(env, self.slot, ul_symbol, expected_sinr(self.plans), ul_start)
         return errors
@@ -636,10 +575,7 @@ def check_uplink(env, slot, symbol, sinr_codes, start):
         return [f"m_layer: {len(beats)} beats of slot {slot}, expected {length}"]
     for index, beat in enumerate(beats):
         last = index == length - 1
-        want_user = slot | (index == 0) << 8
-        if last:
-            for lane, code in enumerate(sinr_codes):
-                want_user |= code << (16 + 8 * lane)
+        want_user = engine_bench.uplink_tuser(slot, index, length, sinr_codes)
         if beat.user != want_user or beat.last != last:
             errors.append(f"m_layer beat {index}: tuser {beat.user:#x} tlast {int(beat.last)}, "
                           f"model {want_user:#x}")

@@ -3,8 +3,8 @@
 # Ring, memory and record scoreboard of ivm_top_weights
 # ============================================================================
 
+import os
 import pathlib
-import random
 import sys
 from collections import deque
 
@@ -21,8 +21,8 @@ import engine_bench as plans_lib  # noqa: E402
 import null_bench  # noqa: E402
 from common import regmap  # noqa: E402
 from common.axi_mem import SlaveMemory  # noqa: E402
-from common.descriptor import DESC_WORDS, Descriptor  # noqa: E402
-from common.env import BUS_SLOW_PS, PRESETS, ChanSender, IvmEnv, StreamSource  # noqa: E402
+from common.descriptor import Descriptor  # noqa: E402
+from common.env import BUS_SLOW_PS, ChanSender, IvmEnv, StreamSource  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model.control import ERR_GROUP_MALFORMED  # noqa: E402
 from model.ring import RingModel  # noqa: E402
@@ -37,6 +37,14 @@ IRQ_SLOT_READY = 1 << 1
 
 OKAY   = 0
 SLVERR = 2
+
+# Default ring and status areas of the tests
+RING_BASE   = 0x2_0000_0F00
+STATUS_BASE = 0x3_0000_0000
+
+AXI_CTRL  = 0x0A8
+AXI_STOP  = 1 << 0
+AXI_QUIET = 1 << 7
 
 # AXI4 master limits and fixed values
 MAX_WRITE_BURSTS = 8
@@ -53,6 +61,10 @@ PAGE             = 4096
 
 class ScoreboardError(AssertionError):
     pass
+
+
+def preset():
+    return os.environ.get("VWEIGHTS_PRESET", "layout")
 
 
 # ----------------------------------------------------------------------------
@@ -174,21 +186,9 @@ class WeightsEnv(IvmEnv):
 
     def __init__(self, dut, seed=1, preset="layout", bus_period_ps=BUS_SLOW_PS,
                  source_gap=0.1, latency=(20, 60), stall=0.25, memory_reset=True):
-        self.dut = dut
-        self.log = dut._log
-        self.rng = random.Random(seed)
-        self.ports = 0
-        self.preset = preset
-        self.cfg = dict(PRESETS[preset])
-        self.num_ant = self.cfg["NUM_ANT"]
-        self.num_layer = self.cfg["NUM_LAYER"]
-        self.bus_period_ps = bus_period_ps
-        self.components = []
-        self.staged = [None] * DESC_WORDS
-        self.cycle = 0
+        self.init_state(dut, seed, preset, bus_period_ps, ports=0)
         self.chan_source = StreamSource(self, "s_chan", gap=source_gap)
         self.chan = ChanSender(self, self.chan_source)
-        self.axil = None
         self.checker = MasterChecker(self)
         self.components.append(self.checker)
         # Without memory_reset the slave stands for an interconnect that rst_n does not reset
@@ -354,6 +354,14 @@ class WeightsBench:
         descriptor.dest_addr = self.allocate(1)
         return Job(descriptor, [])
 
+    async def clear_errors(self, expected=()):
+        """Clear the error log, its counter and the interrupts, and expect
+        ``expected`` as the errors from here on."""
+        await self.env.write("ERR_STATUS", 0xFFF)
+        await self.env.write("ERR_COUNT", 0)
+        await self.env.write("IRQ_STATUS", 0xF)
+        self.errors = list(expected)
+
     # ---- ring model --------------------------------------------------------
 
     def computed(self, slot):
@@ -382,6 +390,11 @@ class WeightsBench:
         self.slot_jobs.append((record, jobs))
         self.status.append(record)
         return record
+
+    def queue_ok(self, jobs):
+        """Queue the jobs of one slot that is expected to go through."""
+        self.queue(jobs)
+        return self.expect_ok(jobs)
 
     # ---- ring --------------------------------------------------------------
 
@@ -426,6 +439,39 @@ class WeightsBench:
                                       f"expected {count}; {await self.snapshot()}")
             await self.env.core_cycles(period)
             waited += period
+
+    async def finish(self, count, **wait):
+        """Wait for ``count`` status records, give the last writes time to land,
+        then check the memory and the registers."""
+        await self.wait_status(count, **wait)
+        await self.env.core_cycles(300)
+        await self.check()
+
+    async def wait_record(self, done_cycles, index, tries):
+        """Poll every 1000 cycles until ``done_cycles()`` holds a cycle for record
+        ``index``, and return that list."""
+        for _ in range(tries):
+            done = done_cycles()
+            if done[index]:
+                return done
+            await self.env.core_cycles(1000)
+        raise ScoreboardError(f"record {index} not written; {await self.snapshot()}")
+
+    async def wait_fetched(self, timeout=20000):
+        """Wait until every ring entry has been read into the queue."""
+        for _ in range(timeout // 50):
+            if await self.env.read("RING_CONS") == self.prod:
+                return
+            await self.env.core_cycles(50)
+        raise ScoreboardError(f"ring entries not fetched; {await self.snapshot()}")
+
+    async def wait_quiet(self, tries=200):
+        """Wait for AXI_STATUS.QUIET after STOP, polling every 50 cycles."""
+        for _ in range(tries):
+            if await self.env.read("AXI_STATUS") & AXI_QUIET:
+                return
+            await self.env.core_cycles(50)
+        raise ScoreboardError(f"port not quiet after STOP; {await self.snapshot()}")
 
     async def snapshot(self):
         """Registers and traffic counts for a time-out message."""
@@ -474,13 +520,9 @@ class WeightsBench:
         self.pending.clear()
         self.status, self.slot_jobs, self.errors = [], [], []
         await self.setup(ring_base, ring_size=4, status_base=status_base, status_size=2)
-        jobs = [self.job(slot, 0, 3, self.num_layer)]
-        self.queue(jobs)
-        self.expect_ok(jobs)
+        self.queue_ok([self.job(slot, 0, 3, self.num_layer)])
         await self.fill_ring()
-        await self.wait_status(1)
-        await env.core_cycles(300)
-        await self.check()
+        await self.finish(1)
 
     # ---- checks ------------------------------------------------------------
 
