@@ -1,8 +1,9 @@
 # ============================================================================
 # test_top_solve.py
-# Weight engine saturation counters on ivm_top
+# Solve saturation counters and zero own rows on ivm_top
 # ============================================================================
 
+import dataclasses
 import os
 import pathlib
 import sys
@@ -21,7 +22,9 @@ import cocotb  # noqa: E402
 import accuracy_groups as acc  # noqa: E402
 import null_bench as nb  # noqa: E402
 import test_saturation_cases as sat  # noqa: E402
+from common.env import PRESETS  # noqa: E402
 from engine_bench import descriptor_term  # noqa: E402
+from model import reference as ref  # noqa: E402
 
 SIM_SEED = 2
 WEIGHT_ERROR_DB = -40.0
@@ -205,15 +208,238 @@ async def basis_counter(dut):
 
 
 # ----------------------------------------------------------------------------
+# Zero own rows
+# ----------------------------------------------------------------------------
+
+# Equal spike rows of this height on antenna 0 keep every row at the set
+# prescale, and without a noise term and with PIVOT_FLOOR at 0 their uplink
+# forward pass clips one lane. A gain on a zero row beside them would repeat
+# that pass and add one count to CNT_SOLVE_SAT.
+SPIKE           = 16869
+SINR_NO_GAIN    = 0x80
+
+
+def zero_user():
+    return 5 if preset() == "full" else 1
+
+
+def preset_size():
+    cfg = PRESETS[preset()]
+    return cfg["NUM_ANT"], cfg["NUM_LAYER"]
+
+
+def zero_row_plans(rng):
+    """Groups of the class in which the own row of zero_user() is all zeros,
+    with every user on the lane of its own index."""
+    num_ant, num_layer = preset_size()
+    user = zero_user()
+    full = (1 << num_layer) - 1
+    sparse = 1 | 1 << user | 1 << (num_layer - 1)
+    cases = ((full, 0x00, None), (full, 0x00, 29.0), (full, 0xFF, None), (full, 0xFF, 29.0),
+             (sparse, 0xA5, None))
+    plans = []
+    for group, (own_mask, null_mask, cond) in enumerate(cases):
+        layers, nulls = nb.popcount(own_mask), nb.popcount(null_mask)
+        plan = nb.plan_group(rng, group, own_mask, null_mask, num_ant, cond=cond,
+                             layer_map=list(range(16)),
+                             label=f"K={layers} L={nulls} {'cond 29' if cond else 'Rayleigh'}")
+        zeros = np.zeros(num_ant, dtype=np.int64)
+        plan.mantissa[plan.users.index(user)] = (zeros, zeros.copy())
+        plans.append(plan)
+    return plans
+
+
+def spike_plans():
+    """Two equal spike rows beside the zero row, which lies between them in the
+    first group and ahead of them in the second. The two neighbor rows of the
+    second group are zero on antenna 0, so the projection leaves the own rows
+    as they are."""
+    num_ant, _ = preset_size()
+    user = zero_user()
+    rng = np.random.default_rng(75)
+    spike = np.zeros(num_ant, dtype=np.int64)
+    spike[0] = SPIKE
+    plans = []
+    for group, (users, nulls) in enumerate((((user - 1, user, user + 1), 0),
+                                            ((user, user + 1, user + 2), 2))):
+        neighbors = nb.quantize(ref.rayleigh(rng, nulls, num_ant), 4096.0) if nulls else []
+        for re, im in neighbors:
+            re[0] = im[0] = 0
+        mantissa = [(np.zeros_like(spike), np.zeros_like(spike)) if u == user
+                    else (spike.copy(), np.zeros_like(spike)) for u in users]
+        plans.append(nb.NullPlan(group=group, own_mask=sum(1 << u for u in users),
+                                 null_mask=(1 << nulls) - 1, layer_map=list(range(16)),
+                                 mantissa=mantissa, row_exp=[sat.ROW_EXP] * 3,
+                                 neighbor_mantissa=neighbors,
+                                 neighbor_exp=[sat.ROW_EXP] * nulls,
+                                 label=f"K=3 L={nulls} equal spike rows"))
+    return plans
+
+
+def without_user(plan, user, control):
+    """The same group with the row of one own user left out, solved by the model."""
+    keep = [k for k, u in enumerate(plan.users) if u != user]
+    reduced = dataclasses.replace(plan, own_mask=plan.own_mask & ~(1 << user),
+                                  mantissa=[plan.mantissa[k] for k in keep],
+                                  row_exp=[plan.row_exp[k] for k in keep], weights=None)
+    reduced.compute(control)
+    return reduced
+
+
+def check_zero_row(plan, reduced, words, sides, user):
+    """The written group against the rules for an own row that is zero on
+    arrival. The layer is collapsed with zero weights, gain and error, and
+    every other layer is written as in the group without that user."""
+    name = f"group {plan.group} ({plan.label})"
+    layer = plan.users.index(user)
+    entry = next((s for s in sides if s["group"] == plan.group), None)
+    if entry is None:
+        return [f"{name}: no side entry"]
+    side, want = entry["side"], reduced.weights
+    others = [k for k in range(len(plan.users)) if k != layer]
+    errors = []
+
+    # Collapse flag, gain and error of the zero layer
+    below = want.collapsed & ((1 << layer) - 1)
+    want_collapsed = below | 1 << layer | (want.collapsed ^ below) << 1
+    if side["collapsed"] != want_collapsed:
+        errors.append(f"{name}: side.collapsed {side['collapsed']:#x}, expected "
+                      f"{want_collapsed:#x}")
+    if entry["gain"][layer] or entry["error"][layer]:
+        errors.append(f"{name}: zero layer {layer} has gain {entry['gain'][layer]} and error "
+                      f"{entry['error'][layer]}")
+
+    # Weight words, all zero for the zero layer
+    written = {}
+    for word in words:
+        if word["group"] == plan.group:
+            written.setdefault((word["dir"], word["layer"]), []).append(word["data"])
+    for direction, layers in ((0, want.dl_words), (1, want.ul_words)):
+        if written.get((direction, layer), [1]) != [0] * len(layers[0]):
+            errors.append(f"{name}: words of zero layer {layer} in direction {direction} are "
+                          f"missing or not zero")
+        for k, layer_words in zip(others, layers):
+            if written.get((direction, k)) != layer_words:
+                errors.append(f"{name}: direction {direction} layer {k} differs from the group "
+                              f"without user {user}")
+
+    # Exponents, gains and rank of the other layers
+    count = len(others)
+    if side["dl_exp"] != want.dl_exp & 0xFF or \
+            [side["ul_exp"][k] for k in others] != [e & 0xFF for e in want.ul_exp[:count]]:
+        errors.append(f"{name}: exponents differ from the group without user {user}")
+    if [entry["gain"][k] for k in others] != want.gain[:count] or \
+            [entry["error"][k] for k in others] != want.error[:count]:
+        errors.append(f"{name}: gains differ from the group without user {user}")
+    if side["rank"] != want.rank:
+        errors.append(f"{name}: rank {side['rank']}, {want.rank} without user {user}")
+    return errors
+
+
+async def check_zero_row_status(env, plans, reduced, user):
+    """Counters, error log and the SINR code of the lane of the zero user. The
+    saturation counters must equal those of the groups without that user."""
+    errors = []
+    for name, want in (("ERR_STATUS", 0), ("CNT_GROUP_MALFORMED", 0),
+                       ("CNT_RANK_DROP", sum(len(p.neighbors) - p.weights.rank for p in reduced)),
+                       ("CNT_LAYER_COLLAPSE", sum(nb.popcount(p.weights.collapsed) + 1
+                                                  for p in reduced)),
+                       ("CNT_SOLVE_SAT", sum(p.weights.solve_sat for p in reduced)),
+                       ("CNT_BASIS_SAT", sum(p.weights.basis_sat for p in reduced))):
+        seen = await env.read(name)
+        if seen != want:
+            errors.append(f"{name} reads {seen}, expected {want}")
+    code = env.layer_sink.beats[-1].user >> (16 + 8 * user) & 0xFF
+    register = await env.read(f"SINR[{user}]")
+    if code != SINR_NO_GAIN or register != (1 << 8 | SINR_NO_GAIN):
+        errors.append(f"lane {user} of the zero user: code {code:#x} on tlast, SINR[{user}] "
+                      f"reads {register:#x}, expected {SINR_NO_GAIN:#x} and valid")
+    return errors
+
+
+@cocotb.test()
+async def zero_row(dut):
+    """One own row of zeros in groups of the class with 0, 4 and 8 nulls. Every
+    word is checked against the model and against the group without that
+    user, with the collapse flag, no saturated operation, and the accuracy
+    targets of the other users against float64 without the zero user."""
+    rng = np.random.default_rng(76)
+    user = zero_user()
+    plans = zero_row_plans(rng)
+    env, errors, words, sides, _ = await run_slot(dut, 7, plans, seed=76)
+    reduced = [without_user(plan, user, env.control) for plan in plans]
+    for plan, alone in zip(plans, reduced):
+        errors += check_zero_row(plan, alone, words, sides, user)
+    errors += await check_zero_row_status(env, plans, reduced, user)
+    for alone in reduced:
+        if alone.weights.solve_sat or alone.weights.basis_sat:
+            errors.append(f"group {alone.group} ({alone.label}): saturated operations in the "
+                          f"model without user {user}")
+
+    # Accuracy of the other users, with the zero layer left out of float64
+    for plan in plans:
+        dl_weights, ul_weights, _ = nb.captured_weights(words, sides, plan, env.num_ant)
+        zero_mask = 1 << plan.users.index(user)
+        weight_error, sinr = nb.accuracy(plan, dl_weights, ul_weights, zero_mask,
+                                         env.control.dl_power_limit)
+        depth = max(nb.null_depths(plan, dl_weights, ul_weights, zero_mask)) \
+            if plan.neighbors else None
+        dut._log.info("group %d (%s), user %d zero: downlink weight error %.1f dB, uplink SINR "
+                      "within %.3f dB of float64%s", plan.group, plan.label, user, weight_error,
+                      sinr, "" if depth is None else f", null depth {depth:.1f} dB")
+        if weight_error > WEIGHT_ERROR_DB or sinr > nb.SINR_TARGET_DB:
+            errors.append(f"group {plan.group} ({plan.label}): downlink weight error "
+                          f"{weight_error:.1f} dB, uplink SINR off float64 by {sinr:.3f} dB")
+        if depth is not None and depth > nb.NULL_DEPTH_DB:
+            errors.append(f"group {plan.group} ({plan.label}): null depth {depth:.1f} dB")
+    nb.report(dut._log, errors)
+
+
+@cocotb.test()
+async def zero_row_spikes(dut):
+    """A zero own row beside two equal spike rows, with no noise terms and
+    PIVOT_FLOOR at 0, so that the uplink forward pass clips a lane while every
+    other row keeps the set prescale. The zero row takes no gain, so the pass
+    is not repeated and CNT_SOLVE_SAT reads what the groups without the zero
+    user give."""
+    user = zero_user()
+    plans = spike_plans()
+    control = nb.Control(pivot_floor=0)
+    env, errors, words, sides, counters = await run_slot(dut, 8, plans, seed=77,
+                                                         control=control)
+    reduced = [without_user(plan, user, control) for plan in plans]
+    for plan, alone in zip(plans, reduced):
+        errors += check_zero_row(plan, alone, words, sides, user)
+    errors += await check_zero_row_status(env, plans, reduced, user)
+    dut._log.info("equal spike rows: CNT_SOLVE_SAT reads %d, %d in the groups without user %d",
+                  counters["CNT_SOLVE_SAT"], sum(p.weights.solve_sat for p in reduced), user)
+    if not all(alone.weights.solve_sat for alone in reduced):
+        errors.append("the model saturates no solve lane without the zero user, so a repeat "
+                      "could not be seen")
+    nb.report(dut._log, errors)
+
+
+# ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
 
-CASES = ["saturation_channels", "saturation_counter", "class_groups", "basis_counter"]
+CASES = ["saturation_channels", "saturation_counter", "class_groups", "basis_counter",
+         "zero_row", "zero_row_spikes"]
+LAYOUT_CASES = ["zero_row", "zero_row_spikes"]
+
+
+def run_case(preset_name, case):
+    from common import runner
+    os.environ["VNULL_PRESET"] = preset_name
+    runner.run("ivm_top", "test_top_solve", ["ivm_top.f"], preset=preset_name,
+               build_name=f"vtop_{preset_name}", testcase=case, seed=SIM_SEED)
 
 
 @pytest.mark.parametrize("case", CASES)
 def test_top_solve(case):
-    from common import runner
-    os.environ["VNULL_PRESET"] = "full"
-    runner.run("ivm_top", "test_top_solve", ["ivm_top.f"], preset="full", build_name="vtop_full",
-               testcase=case, seed=SIM_SEED)
+    run_case("full", case)
+
+
+@pytest.mark.parametrize("case", LAYOUT_CASES)
+def test_top_solve_layout(case):
+    run_case("layout", case)
