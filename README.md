@@ -172,13 +172,14 @@ The figures below were measured by the tests and targets named. Those in
 | Null depth, full-scale neighbor rows 1.2 times above the rank threshold, in pairs and in a chain, 8 nulls | -50.8 dB worst (layout preset -56.8 dB), every direction kept | at most -30 dB | `dv/tests/top_null/test_top_null.py` (`basis_edges`) |
 | Neighbor rows of 0 and 1, 87 to 90 dB below a flat full-scale neighbor row, 8 nulls | downlink weight error -51.0 dB, uplink SINR within 0.085 dB of float64, null depth -48.2 dB worst (layout preset -59.4 dB, 0.011 dB, -53.5 dB) | at most -40 dB, within 0.3 dB, at most -30 dB | `dv/tests/top_null/test_top_null.py` (`weak_neighbor_rows`) |
 | Downlink EVM against float64, condition numbers 3 to 29, 0 to 30 dB | -42.4 dB worst without nulls, -44.3 dB with 8 nulls | at most -40 dB | `make accuracy` |
-| Uplink SINR against float64 at 20 dB SNR | 0.161 dB with 8 nulls and 0.135 dB without at condition number 29 with one weak direction, at most 0.140 dB elsewhere and with layer power spreads up to 20 dB, measured one revision before the rule that an own row of zeros takes no gain | within 0.3 dB | `make accuracy`, short seed set in `make test` |
-| Uplink SINR, downlink EVM and null depth of the transaction model over 3,036 groups of the stated class at 20 dB SNR | 0.249 dB worst, -41.6 dB worst, -40.3 dB worst, no saturated operation and no repeated forward pass, with the model one revision before the zero-row rule | within 0.3 dB, at most -40 dB, at most -30 dB | `make accuracy-tail` |
+| Uplink SINR against float64 at 20 dB SNR | 0.161 dB with 8 nulls and 0.135 dB without at condition number 29 with one weak direction, at most 0.140 dB elsewhere and with layer power spreads up to 20 dB | within 0.3 dB | `make accuracy`, short seed set in `make test` |
+| Uplink SINR, downlink EVM and null depth of the transaction model over 3,036 groups of the stated class at 20 dB SNR | 0.249 dB worst with 8 nulls and 0.156 dB without, -41.6 dB worst, -40.3 dB worst, no saturated solve, basis or projection operation, so no forward pass is repeated | within 0.3 dB, at most -40 dB, at most -30 dB | `make accuracy-tail` |
 | Uplink SINR outside the stated class (condition numbers 20 and 29 with a 20 dB layer power spread) | 0.20 to 0.45 dB, downlink EVM down to -38.8 dB | reported, not asserted | `make accuracy` |
 | Null depth in the accuracy sweep, 8 nulls | -40.6 dB worst | at most -30 dB | `make accuracy` |
 | Solve saturation channels (prescale, forward, backward) | accuracy targets met, no saturated solve operation, `CNT_SOLVE_SAT` reads 0 | at most -40 dB weight error | `dv/tests/engine/test_saturation_cases.py`, `dv/tests/top_null/test_top_solve.py` |
-| Groups across the stated class on `ivm_top` (condition numbers 3 to 29, one weak direction, 0 and 8 nulls, layer power spreads) and the three saturation channels | every word equal to the model, `CNT_SOLVE_SAT` and `CNT_BASIS_SAT` read 0, largest solve lane 75,902 | no saturated operation | `dv/tests/top_null/test_top_solve.py` (`class_groups`) |
+| Groups across the stated class on `ivm_top` (condition numbers 3 to 29, one weak direction, 0 and 8 nulls, layer power spreads) and the three saturation channels | every word equal to the model, `CNT_SOLVE_SAT` and `CNT_BASIS_SAT` read 0 | no saturated operation | `dv/tests/top_null/test_top_solve.py` (`class_groups`) |
 | `CNT_BASIS_SAT` with dependent neighbor rows and `RANK_THRESHOLD` at 0 | reads 1, equal to the model, and clears on a write, in both builds | counts every saturated basis and projection operation | `dv/tests/top_null/test_top_solve.py`, `dv/tests/top_weights/test_weights_records.py` (`basis_counter`) |
+| Own rows of zeros, condition numbers up to 29, 0 to 8 nulls | every word equal to the model and to the model of the same group without that user, the layer flagged collapsed with SINR code `0x80`, other users -51.1 dB downlink weight error and within 0.077 dB uplink SINR (layout preset -59.1 dB, 0.007 dB), null depth -50.4 dB (layout preset -60.3 dB). Beside two clipping spike rows the zero row takes no gain, and `CNT_SOLVE_SAT` equals the count without that user | at most -40 dB, within 0.3 dB, at most -30 dB | `dv/tests/top_null/test_top_solve.py` (`zero_row`, `zero_row_spikes`) |
 | Solve requests and cycles per group | 832 requests and 919 cycles at 64 antennas and 16 layers, 984 and 1,131 with a repeated uplink forward pass, 88 and 153 at 16 antennas and 4 layers | equal to the Numerics Specification, section 7.5 | `dv/tests/engine/test_solve_schedule.py` |
 | Uplink error by stage, condition number 29 with one weak direction | block normalization below 0.001 dB, factor 0.067 dB, substitutions 0.122 dB, 12-bit weights 0.135 dB | | `dv/tests/engine/test_error_terms.py` |
 | Full slot run: margin of the reused bank before its first symbol | 13,796 cycles, no late slot, every subcarrier once and in order (24 minutes), measured before the solve row prescale, which adds 37 cycles per group | complete before the first symbol | `make test-full-slot` |
@@ -308,8 +309,8 @@ The items below are open. Each is listed with its reason.
 | Four-state gate-level test | `make gls-test GLS_SIM=icarus` runs `zero_noise` on the weights-only netlist in Icarus from X and fails at 1,923.5 ns with `m_axi_awvalid` unknown. The mapped next-state logic of reset flops does not mask the unreset data of the queues behind them, so 239 reset flops take X in the first cycle after release, although the RTL holds them whatever the data (Ivinghoe-MIMO Formal Verification, section 5). The gate-level test therefore runs on two-state Verilator |
 | Gate-level checks of the inline build | `make synth-ivm_top PRESET=LAYOUT` on this RTL gives 851,111 cells with no failing endpoint (worst setup slack 408.3 ps), where the earlier run failed by up to 12,969.2 ps on the reset net. The top-level test `ports_only_slot` passes on the RTL at both presets and on a netlist that Yosys flattened from the RTL, but it has not run on the gate netlist, and the reset check from X was not repeated on the new netlist |
 | `CNT_SOLVE_SAT` after a repeated forward pass | the count includes the clipped operations of an uplink forward pass that was then repeated at the set prescale, so a nonzero count does not by itself mean that a weight depends on a clipped lane (Numerics Specification, section 7.4). A separate count of repeats needs a new register |
-| Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). The forward partial sums of an uplink row with a gain have no 18-bit bound, and a pass that clips is repeated without gains. A near-singular group without regularization saturates 4 operations (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
-| Repeated uplink forward pass | a group whose uplink forward pass clips a lane is solved once more without row gains, which costs 152 requests and 212 solve cycles at 16 layers. A flat line-of-sight pair of own rows (condition number 3.6, not a Rayleigh channel) clips in every group, so such a slot would take about 2,329 cycles per group. That is within the 2,400 target but above the 2,128 cycles that the one-symbol lead and lag tolerance at 13 to 16 layers needs (Interface Specification, section 7.7), so the slot can be declared late. Without repeats the margin on that tolerance is 11 cycles per group. No group of `make accuracy` or `make accuracy-tail` repeats |
+| Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). The forward partial sums of an uplink row with a gain have no 18-bit bound, and a pass that clips is repeated without gains. A near-singular group without regularization saturates 5 operations, those of its repeated uplink pass included (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
+| Repeated uplink forward pass | a group whose uplink forward pass clips a lane is solved once more without row gains, which costs 152 requests and 212 solve cycles at 16 layers. A flat line-of-sight pair of own rows (condition number 3.6, not a Rayleigh channel) clips in every group, so such a slot would take about 2,329 cycles per group. That is within the 2,400 target but above the 2,128 cycles that the one-symbol lead and lag tolerance at 13 to 16 layers needs (Interface Specification, section 7.7), so the slot can be declared late. Without repeats the margin on that tolerance is 11 cycles per group. No group of `make accuracy-tail` saturates a solve operation, so none repeats |
 | Uplink SINR outside the stated class | 0.20 to 0.45 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
