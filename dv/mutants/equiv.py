@@ -6,15 +6,18 @@
 
 The row's note names the module and the RTL files that it needs, as
 "equivalent TOP file ... [nomatch=net,...] [define=NAME] [param=NAME=VALUE]
-[blackbox=FILE] [cut=MODULE] [seq=N] [twostate] [short] [pdr] [multiclock]
-[depth=N]".
+[blackbox=FILE] [cut=MODULE] [box=INSTANCE] [seq=N] [twostate] [short] [pdr]
+[multiclock] [depth=N]".
 A file named with a folder is read from that path of the repository, a file
 list (.f) stands for the files that it lists, and a model named by blackbox
 (a RAM macro, for example) is read as its ports only, the same black box on
 both sides. A unit named by cut is read as a black box on both sides, and
-all its instances must have the same port widths. The nets named by nomatch
-are left out of the matching because the mutant changes them only where
-nothing reads them. A range such as g_lane[{0..15}].u_lane.sum stands for
+all its instances must have the same port widths. An instance named by box
+(a path below TOP) is elaborated with its parameters and then made a black
+box on both sides, which also works for a unit with type parameters. A box
+that holds an instance of the mutated module fails the proof, and a row in a
+package takes no box. The nets named by nomatch are left out of the matching
+because the mutant changes them only where nothing reads them. A range such as g_lane[{0..15}].u_lane.sum stands for
 one net per index. seq sets the time steps of equiv_simple. twostate drops
 the modelling of undefined values, so that a register without reset starts
 from an arbitrary 0 or 1 and not from x. short stops the input cones of
@@ -102,13 +105,20 @@ def expand(name):
             for net in expand(name[:match.start()] + str(index) + name[match.end():])]
 
 
-def read_side(files, top, name, defines=(), params=(), cuts=()):
+def read_side(files, top, name, defines=(), params=(), cuts=(), boxes=(), unit=None):
     options = "".join(f" -D {define}" for define in defines)
     options += "".join(f" -G {param}" for param in params)
-    options += "".join(f" --blackboxed-module {unit}" for unit in cuts)
+    options += "".join(f" --blackboxed-module {module}" for module in cuts)
+    # A kept module is named after its instance, the same on both sides
+    options += " --best-effort-hierarchy" if boxes else ""
+    # A box must never hold an instance of the mutated unit
+    boxing = [command for path in boxes for command in (
+        f"select -assert-mod-count 1 *${top}.{path}",
+        f"select -assert-mod-count 0 {unit}${top}.{path} {unit}${top}.{path}.*",
+        f"blackbox *${top}.{path}")]
     return [
         f"read_slang -D SYNTHESIS{options} {' '.join(files)} --top {top} -G CFG={CFG}",
-        f"hierarchy -top {top}",
+        f"hierarchy -top {top}"] + boxing + [
         "proc",
         "flatten",
         "memory_map",
@@ -122,7 +132,7 @@ def read_side(files, top, name, defines=(), params=(), cuts=()):
 def prove(row, work):
     words = row["note"].split()
     top = words[1]
-    options = ("nomatch=", "define=", "param=", "blackbox=", "cut=", "seq=", "depth=")
+    options = ("nomatch=", "define=", "param=", "blackbox=", "cut=", "box=", "seq=", "depth=")
     flags = ("twostate", "short", "pdr", "multiclock")
     names = [word for word in words[2:] if not word.startswith(options) and word not in flags]
     names = [line.split("//")[0].strip() for name in names
@@ -135,6 +145,7 @@ def prove(row, work):
     params = [word.split("=", 1)[1] for word in words[2:] if word.startswith("param=")]
     stubs = [word.split("=", 1)[1] for word in words[2:] if word.startswith("blackbox=")]
     cuts = [word.split("=", 1)[1] for word in words[2:] if word.startswith("cut=")]
+    boxes = [word.split("=", 1)[1] for word in words[2:] if word.startswith("box=")]
     steps = [word.split("=", 1)[1] for word in words[2:] if word.startswith("seq=")]
     seq = f" -seq {int(steps[0])}" if steps else ""
     undef = "" if "twostate" in words[2:] else " -undef"
@@ -143,6 +154,11 @@ def prove(row, work):
     work = work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     mutated = pathlib.Path(row["file"]).name
+    # A package function can be inside any box, so a package row takes none
+    unit = re.search(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.M)
+    if boxes and not unit:
+        return "not proved"
+    unit = unit.group(1) if unit else None
     gold, gate = [str(ROOT / "rtl" / "ivm_pkg.sv")], [str(ROOT / "rtl" / "ivm_pkg.sv")]
     for name in names:
         if name in BLACKBOX and name != mutated:
@@ -182,18 +198,23 @@ def prove(row, work):
             "opt_clean",
             "write_rtlil miter.il"]
     else:
+        # An unknown cell would leave its outputs undefined, which the gold
+        # side reads as a free choice, so every black box becomes a cut
+        # point. A pair merged by equiv_struct shares one, and an unmerged
+        # pair gets two that are independent.
         settle = [
+            "cutpoint -blackbox",
             f"equiv_simple{undef}{short}{seq}",
             f"equiv_induct{undef}",
             "equiv_status -assert"]
     script = work / "proof.ys"
     script.write_text("\n".join(
-        read_side(gold, top, "gold", defines, params, cuts)
+        read_side(gold, top, "gold", defines, params, cuts, boxes, unit)
         + read_side(gate, top, "gate", defines + (["IVM_MUTANT_GATE"] if pdr else []), params,
-                    cuts) + [
+                    cuts, boxes, unit) + [
             "design -copy-from gold -as gold gold",
-            "design -copy-from gate -as gate gate"]
-        + (["design -copy-from gold =A:blackbox"] if pdr else []) + [
+            "design -copy-from gate -as gate gate",
+            "design -copy-from gold =A:blackbox",
             f"equiv_make -blacklist {blacklist} gold gate equiv",
             "hierarchy -top equiv",
             "equiv_struct"] + settle + [""]))
