@@ -174,11 +174,11 @@ MUTANT_ROWS ?=
 # Every row, outside CI because of its length. MUTANT_ROWS narrows either
 # target to some row ids.
 mutants:
-	MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) dv/mutants/run.py $(MUTANT_ROWS)
+	MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) dv/mutants/run.py --work $(BUILD)/mutants $(MUTANT_ROWS)
 
 # The rows marked for CI in the ci column of the table
 mutants-ci:
-	MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) dv/mutants/run.py --ci $(MUTANT_ROWS)
+	MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) dv/mutants/run.py --ci --work $(BUILD)/mutants $(MUTANT_ROWS)
 
 # ----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs, bounded checks and covers

@@ -9,10 +9,13 @@ against the copy. A row counts as killed only when the test fails after a
 successful build. A row noted as equivalent is proved so by equiv.py
 instead. A survivor, a failed proof, a row whose text no longer matches, a
 build error, or a row with neither a test nor an equivalence note is reported,
-and the run fails unless the row carries a waiver note.
+and the run fails unless the row carries a waiver note. Each row's time and
+outcome are kept in times.csv of the work folder, and the next run there
+starts the longest rows first.
 """
 
 import argparse
+import collections
 import concurrent.futures
 import csv
 import os
@@ -28,6 +31,7 @@ import equiv
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.csv")
 WORK = ROOT / "build" / "mutants"
+TIMES = "times.csv"
 
 # Wall-clock limit of one row's test. A row that reaches it is not killed.
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "2400"))
@@ -45,6 +49,22 @@ def apply(row, rtl_copy):
         return False
     path.write_text(text)
     return True
+
+
+def recorded():
+    """Outcome and seconds of each row in the last run on this folder."""
+    if not (WORK / TIMES).exists():
+        return {}
+    return {entry["id"]: entry for entry in csv.DictReader((WORK / TIMES).open())}
+
+
+def order(rows, times):
+    # Longest rows first, so that a long row never starts last. Without
+    # recorded times the proofs over a whole top start first.
+    if times:
+        return sorted(rows, key=lambda row: -float(times.get(row["id"], {}).get("seconds", "inf")))
+    return sorted(rows, key=lambda row: not (row["note"].startswith("equivalent")
+                                             and ".f " in row["note"] + " "))
 
 
 def run_row(row):
@@ -93,10 +113,14 @@ def timed(row):
 
 
 def main():
+    global WORK
     parser = argparse.ArgumentParser()
     parser.add_argument("--ci", action="store_true", help="only the rows marked for CI")
+    parser.add_argument("--work", type=pathlib.Path, default=WORK,
+                        help="folder of the row copies and builds")
     parser.add_argument("ids", nargs="*", help="row ids, all rows when none are given")
     args = parser.parse_args()
+    WORK = args.work.resolve()
 
     rows = list(csv.DictReader(TABLE.open()))
     if args.ci:
@@ -110,21 +134,35 @@ def main():
     if not rows:
         print("mutants: no row selected")
         return 1
-    failures = 0
+    WORK.mkdir(parents=True, exist_ok=True)
+    times = recorded()
+    counts = collections.Counter()
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
-        futures = {pool.submit(timed, row): row for row in rows}
+        futures = {pool.submit(timed, row): row for row in order(rows, times)}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, seconds = future.result()
             waived = row["note"].startswith("waived")
-            ok = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
-            failures += not ok
+            if outcome in ("killed", "equivalent", "survived"):
+                counts["waived" if outcome == "survived" and waived else outcome] += 1
+            else:
+                counts["failed"] += 1
             print(f"mutant {row['id']:>3} {row['unit']:<16} {outcome:<12} {seconds:6.0f} s "
                   f"{row['test']}", flush=True)
+            times[row["id"]] = {"id": row["id"], "seconds": f"{seconds:.0f}",
+                                   "outcome": outcome}
+            with (WORK / TIMES).open("w", newline="") as handle:
+                writer = csv.DictWriter(handle, fieldnames=["id", "seconds", "outcome"])
+                writer.writeheader()
+                writer.writerows(sorted(times.values(), key=lambda entry: int(entry["id"])))
     minutes = (time.monotonic() - started) / 60
+    failures = counts["survived"] + counts["failed"]
     print(f"mutants: {len(rows) - failures} of {len(rows)} killed, proved equivalent or waived "
           f"in {minutes:.1f} minutes with {JOBS} jobs")
+    print(f"mutants: {counts['killed']} killed, {counts['equivalent']} equivalent, "
+          f"{counts['waived']} waived, {counts['survived']} survived, {counts['failed']} "
+          f"other (time-out, not proved, build error, line gone, no test or pytest exit)")
     return 1 if failures else 0
 
 
