@@ -16,6 +16,10 @@ def test_top_power_layout_counters():
     run_preset("layout", ["counter_clear"])
 
 
+def test_top_power_layout_idle():
+    run_preset("layout", ["idle_enables"])
+
+
 @pytest.mark.xfail(strict=True, reason="the layout preset has two columns, so 4 layers take two "
                    "passes: column gate enable duty 13.3% downlink, 13.5% uplink and 13.6% "
                    "in TDD operation, above the 12% requirement (Interface Specification, "

@@ -18,6 +18,7 @@ import cocotb  # noqa: E402
 from cocotb.triggers import RisingEdge  # noqa: E402
 
 from common import runner  # noqa: E402
+from common.env import IvmEnv  # noqa: E402
 from power_bench import PowerBench, SelectChecker  # noqa: E402
 
 DUTY_LIMIT = 0.12
@@ -36,6 +37,7 @@ PM_FORCE_ON  = 0x1
 PM_FREEZE    = 0x2
 FORCE_AFTER  = 600
 FORCE_CYCLES = 1200
+IDLE_CYCLES  = 64
 FORCE_SETTLE = 4
 
 
@@ -154,6 +156,34 @@ async def weight_store_selects(dut):
     assert {layer for (_, _, layer) in checker.requests} == set(range(LAYERS))
     risen = bench.counter.risen("unit", [UNIT_ORTH, UNIT_PROJ])
     assert not risen, f"orth or proj enable rose with an empty nulling set: {risen}"
+
+
+# ----------------------------------------------------------------------------
+# Idle after reset
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def idle_enables(dut):
+    """No column gate enable from the first cycle after each reset of an idle block."""
+    signals, columns = enable_nets(dut)
+    gates = [signals[column] for column in columns]
+    env = IvmEnv(dut, seed=73)
+    enabled = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if str(dut.rst_n.value) == "1":
+                values = [str(gate.value) for gate in gates]
+                if any(value != "0" for value in values):
+                    enabled.append((env.cycle, values))
+
+    cocotb.start_soon(watch())
+    await env.start()
+    await env.core_cycles(IDLE_CYCLES)
+    await env.reset_core()
+    await env.core_cycles(IDLE_CYCLES)
+    assert not enabled, f"column gate enables with no work after reset: {enabled[:3]}"
 
 
 # ----------------------------------------------------------------------------
