@@ -197,7 +197,7 @@ The figures below were measured by the tests and targets named. Those in
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.5% of all toggle points | | `make coverage` |
 | CI run time on this 8-core machine | 26.9 minutes for the whole of `.ci/run` on a clean clone with an empty HOME, of which `make test` 6.9 minutes, the CI set of mutant rows 3.8 minutes, `make formal` 67 seconds and the tests of `make coverage` 12.4 minutes, while one synthesis ran beside it | about 30 minutes | `.ci/run` |
-| Mutant rows | 152 rows: 135 killed by their tests, 15 proved equivalent, 2 waived. The full run did not pass in one piece (known issue). The CI set holds 72 rows, at least one for every RTL file with a counted row | every row killed, equivalent or waived | `make mutants`, `make mutants-ci` |
+| Mutant rows | 153 rows: 136 killed by their tests, 15 proved equivalent, 2 waived (rows 100 and 135, with the argument in the Mutation Table, section 6). `make mutants` passed in one piece in 57.0 minutes with three jobs at a load average of 9 to 20, on the 152 rows before row 158, which was drawn after it and killed in its own run. The CI set holds 73 rows, at least one for every RTL file with a counted row | every row killed, equivalent or waived | `make mutants`, `make mutants MUTANT_ROWS=158`, `make mutants-ci` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
 normalized as the ingest does: channels shaped to condition numbers of about
@@ -317,7 +317,6 @@ The items below are open. Each is listed with its reason.
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |
 | Coverage | Verilator 5.052 never counts the branch of an if statement in a function that ends in return, so nine clamp lines of `ivm_chol`, `ivm_gram`, `ivm_solve_post` and `ivm_vec_lane` read 0 whatever the stimulus. They are excluded in `dv/coverage/exclusions.txt` with the test that runs each, and the weight clamp at -2048 is run by no test. Five lines of `ivm_apply_buffer`, `ivm_apply_front` and `ivm_weight_engine` and the Gram wait cover point cannot be reached by any input and are excluded with the argument. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
-| Full mutation run | every row of the table is killed by its test, proved equivalent or waived (rows 100 and 135, with the argument in the Mutation Table, section 6), but `make mutants` has not passed in one piece. Its full run with three jobs at a load average of 20 to 57 took 177.2 minutes, and the proofs of rows 97, 112 and 147 over the tops reached the 40-minute limit. They closed in earlier runs at a light load, on the RTL before the reset tree change. The rows of the files changed for this release were run again on it |
 
 ## Tools
 
