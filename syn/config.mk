@@ -74,18 +74,24 @@ export GDS_ALLOW_EMPTY   = fake.*
 # Layout
 # ----------------------------------------------------------------------------
 
-# Each piece can set its own utilization and placement density in the piece
-# table. An empty field takes the default below.
+# Each piece can set its own utilization, placement density and hold repair
+# margin in the piece table. An empty field takes the default below.
 PIECE_FLOORPLAN  := $(shell awk -F, -v unit=$(UNIT) \
-                      '$$1 == unit {print ($$3 == "" ? "-" : $$3), ($$4 == "" ? "-" : $$4)}' \
+                      '$$1 == unit {print ($$3 == "" ? "-" : $$3), ($$4 == "" ? "-" : $$4), \
+                                          ($$5 == "" ? "-" : $$5)}' \
                       $(SYN_DIR)/pnr_pieces.csv)
 PIECE_UTIL       := $(filter-out -,$(word 1,$(PIECE_FLOORPLAN)))
 PIECE_DENSITY    := $(filter-out -,$(word 2,$(PIECE_FLOORPLAN)))
+PIECE_HOLD       := $(filter-out -,$(word 3,$(PIECE_FLOORPLAN)))
 
 export CORE_UTILIZATION   = $(or $(PIECE_UTIL),40)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = $(or $(PIECE_DENSITY),0.60)
+
+# A margin in ps makes hold repair overfix the paths into macros whose clock
+# pins the routed clock tree reaches later than the placed estimate
+export HOLD_SLACK_MARGIN  = $(or $(PIECE_HOLD),0)
 
 # The last-gasp repair pass is skipped to keep a unit within its hour
 export SKIP_LAST_GASP     = 1
