@@ -279,6 +279,13 @@ pieces with many ports (`ivm_gram`, `ivm_apply_loader`) are given a lower
 utilization so that their pins fit the die edge. The utilization column
 below is the final one after repair. `ivm_regs` was laid out before
 `CNT_BASIS_SAT` was added.
+`ivm_chol_set_slice` (in `syn/slices`) stands for `ivm_chol`, which has
+65,109 cells at the layout preset. It is the unit itself with its control, its
+Gram read and the downlink set of its datapath, and the uplink set, which
+repeats the downlink one on its own regularization term, is cut at the factor
+port. `ivm_apply_dl_ant_slice` (four antennas of one port of
+`ivm_apply_dl_out`) and `ivm_apply_ul_lane_slice` (four lanes of
+`ivm_apply_ul_out`) are cut the same way.
 
 | Piece | Macros | Cells | Area (um^2) | Utilization | Setup / hold slack, WC | Setup / hold slack, BC | Power WC / BC |
 |---|---|---|---|---|---|---|---|
@@ -292,6 +299,10 @@ below is the final one after repair. `ivm_regs` was laid out before
 | `ivm_apply_loader` | | 1,520 | 216 | 23% | 671.2 / 67.9 ps | 773.5 / 34.0 ps | 0.466 / 0.747 mW |
 | `ivm_apply_scale` | | 2,728 | 323 | 41% | 992.4 / 101.8 ps | 1,359.6 / 49.5 ps | 0.268 / 0.425 mW |
 | `ivm_apply_sinr` | | 5,183 | 555 | 48% | 719.4 / 58.8 ps | 798.2 / 26.1 ps | 0.772 / 1.24 mW |
+| `ivm_load` | | 16,035 | 2,415 | 42% | 980.9 / 60.7 ps | 1,319.3 / 25.9 ps | 6.61 / 10.6 mW |
+| `ivm_orth` | | 19,035 | 2,528 | 41% | 157.8 / 55.2 ps | 976.3 / 24.9 ps | 13.7 / 22.9 mW |
+| `ivm_apply_issue` | | 5,766 | 752 | 31% | 460.3 / 102.2 ps | 685.7 / 45.6 ps | 1.35 / 2.14 mW |
+| `ivm_chol_set_slice` (slice of `ivm_chol`) | | 32,882 | 4,400 | 41% | 335.8 / 46.3 ps | 701.4 / 19.0 ps | 22.2 / 37.2 mW |
 
 The two column clock gates of `ivm_power_mgr` map to `ICGx1_ASAP7_75t_R`
 with generated clocks, and `ivm_axil_cdc` carries both clocks and the
