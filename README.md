@@ -265,9 +265,11 @@ adds one cycle to the array latency and leaves the cycles per subcarrier
 unchanged. A symbol of 192 subcarriers now takes 663, 455 and 239 cycles at
 16, 12 and 6 layers (Interface Specification, section 7.8). The synthesis of
 the whole weights-only top at the layout preset found `m_axi_rvalid` driving
-the 58-bit ring address adder of `ivm_axi_master_fetch` (-155 ps). Both
-candidate addresses are now added in the RTL ahead of the handshake, which
-brought the path to -52.7 ps (known issue).
+the 58-bit ring address adder of `ivm_axi_master_fetch` (-155 ps), and adding
+both candidate addresses ahead of the handshake left -52.7 ps. The ring entry
+address is now added from the registered index, so the read handshake no
+longer reaches the adder, and the whole top meets timing (Measured Results
+above).
 
 `make pnr` lays out at the layout preset, from the same `syn/config.mk` and
 SDC, every piece marked in `syn/pnr_pieces.csv`, and `syn/pnr_report.py`
