@@ -9,9 +9,11 @@ layers on 64 antennas, through a Gram matrix and a Cholesky factorization in
 fixed point with a block exponent per group. Both weight sets therefore place
 nulls toward the protected users.
 
-This is release 1.0. Its `ID` register reads `0x4956_0100`, with the major
-version 1 in bits 15:8 and the minor version 0 in bits 7:0 (Interface
-Specification, section 3).
+The RTL is version 1.0. Its `ID` register reads `0x4956_0100`, with the
+major version 1 in bits 15:8 and the minor version 0 in bits 7:0 (Interface
+Specification, section 3). The release of 1.0 waits on the layout of the
+pieces listed in Known Issues and on the gate-level test of the inline
+build.
 
 Two builds are made from the same units. Both tops instantiate `ivm_core`,
 which holds everything the builds share, and add what differs. The inline
