@@ -195,11 +195,11 @@ The figures below were measured by the tests and targets named. Those in
 | Reset from X in Icarus, inline netlist at the layout preset (851,844 cells), before the reset tree change | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls-reset GLS_TOP=ivm_top` |
 | Whole inline top at the layout preset, before placement | 851,111 cells, no failing endpoint, worst setup slack 408.3 ps | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
 | Whole weights-only top at the layout preset, before placement | 479,309 cells, no failing endpoint, worst setup slack 31.3 ps (status record writer of `ivm_axi_master`). The core reset synchronizer reaches no timed data pin, and no path leads from `m_axi_rvalid` to the ring entry address, whose worst path (from `RING_BASE_LO`) has 552.1 ps, where the earlier run failed at 58 endpoints. The two path figures were read with `report_checks` from the timing database of the same run | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
-| Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 81 s wall at a light load (478 s at a load average near 30) | | `make formal` |
+| Formal proofs | every property proved (k-induction depth 3 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 126 s wall in the last `.ci/run` at a load average of 6 to 28 (81 s at a light load in an earlier revision) | | `make formal` |
 | Line coverage | every RTL file at least 90% of its counted lines, 96.9% of 5,050 lines hit before exclusions | at least 90% per file | `make coverage` |
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.5% of all toggle points | | `make coverage` |
-| CI run time on this 8-core machine | 26.9 minutes for the whole of `.ci/run` on a clean clone with an empty HOME, of which `make test` 6.9 minutes, the CI set of mutant rows 3.8 minutes, `make formal` 67 seconds and the tests of `make coverage` 12.4 minutes, while one synthesis ran beside it | about 30 minutes | `.ci/run` |
+| CI run time on this 8-core machine | 59.9 minutes for the whole of `.ci/run` on a clean clone with an empty HOME, of which the tests of `make coverage` 37.9 minutes (227 passed, 2 expected failures), the CI set of 73 mutant rows 14.5 minutes and `make formal` 126 seconds. Layouts, a synthesis and a gate-level test ran beside it, at a load average of 6 to 28. An earlier run of the same test set with a heavier load beside it (load average 15 to 32) took 116.8 minutes | about 30 minutes | `.ci/run` |
 | Mutant rows | 153 rows: 136 killed by their tests, 15 proved equivalent, 2 waived (rows 100 and 135, with the argument in the Mutation Table, section 6). `make mutants` passed in one piece in 57.0 minutes with three jobs at a load average of 9 to 20, on the 152 rows before row 158, which was drawn after it and killed in its own run. The CI set holds 73 rows, at least one for every RTL file with a counted row | every row killed, equivalent or waived | `make mutants`, `make mutants MUTANT_ROWS=158`, `make mutants-ci` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
@@ -326,6 +326,7 @@ The items below are open. Each is listed with its reason.
 | `CNT_SOLVE_SAT` after a repeated forward pass | the count includes the clipped operations of an uplink forward pass that was then repeated at the set prescale, so a nonzero count does not by itself mean that a weight depends on a clipped lane (Numerics Specification, section 7.4). A separate count of repeats needs a new register |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). The forward partial sums of an uplink row with a gain have no 18-bit bound, and a pass that clips is repeated without gains. A near-singular group without regularization saturates 5 operations, those of its repeated uplink pass included (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Repeated uplink forward pass | a group whose uplink forward pass clips a lane is solved once more without row gains, which costs 152 requests and 212 solve cycles at 16 layers. A flat line-of-sight pair of own rows (condition number 3.6, not a Rayleigh channel) clips in every group, so such a slot would take about 2,329 cycles per group. That is within the 2,400 target but above the 2,128 cycles that the one-symbol lead and lag tolerance at 13 to 16 layers needs (Interface Specification, section 7.7), so the slot can be declared late. Without repeats the margin on that tolerance is 11 cycles per group. No group of `make accuracy-tail` saturates a solve operation, so none repeats |
+| CI run time | the last `.ci/run` took 59.9 minutes against the aim of about 30, with layouts and a synthesis beside it at a load average of 6 to 28, and this revision was not timed on an idle machine. The tests alone took 37.9 minutes, of which the longest file, `test_engine.py`, holds the pole because the tests are shared out by file |
 | Uplink SINR outside the stated class | 0.20 to 0.45 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
