@@ -17,9 +17,10 @@ all its instances must have the same port widths. An instance named by box
 box on both sides, which also works for a unit with type parameters. A box
 that holds an instance of the mutated module fails the proof, and a row in a
 package takes no box. The nets named by nomatch are left out of the matching
-because the mutant changes them only where nothing reads them. A range such as g_lane[{0..15}].u_lane.sum stands for
-one net per index. seq sets the time steps of equiv_simple. twostate drops
-the modelling of undefined values, so that a register without reset starts
+because the mutant changes them only where nothing reads them. A range such
+as g_lane[{0..15}].u_lane.sum stands for one net per index. seq sets the
+time steps of equiv_simple. twostate drops the modelling of undefined
+values, so that a register without reset starts
 from an arbitrary 0 or 1 and not from x. short stops the input cones of
 equiv_simple at nodes that gold and gate share. Gold is the unchanged RTL
 and gate the mutated copy, both at the layout preset and with the defines
