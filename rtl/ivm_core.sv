@@ -119,31 +119,36 @@ module ivm_core
   // Internal buses
   // --------------------------------------------------------------------------
 
-  ivm_reg_req_t                          reg_req;
-  ivm_reg_rsp_t                          reg_rsp;
-  ctrl_t                                 ctrl;
-  desc_push_t                            regs_desc_push;
-  desc_push_t                            seq_desc_push;
-  desc_push_rsp_t                        desc_push_rsp;
-  desc_push_rsp_t                        regs_push_rsp;
+  ivm_reg_req_t                                        reg_req;
+  ivm_reg_rsp_t                                        reg_rsp;
+  ctrl_t                                               ctrl;
+  desc_push_t                                          regs_desc_push;
+  desc_push_t                                          seq_desc_push;
+  desc_push_rsp_t                                      desc_push_rsp;
+  desc_push_rsp_t                                      regs_push_rsp;
 
-  ivm_task_req_t                         task_req;
-  ivm_task_rsp_t                         task_rsp;
-  ivm_abandon_t                          abandon;
-  ivm_group_req_t                        group_req;
-  ivm_group_rsp_t                        group_rsp;
-  ivm_buf_rd_req_t                       buf_rd_req;
-  ivm_buf_rd_rsp_t                       buf_rd_rsp;
-  ivm_buf_release_t                      buf_release;
+  ivm_task_req_t                                       task_req;
+  ivm_task_rsp_t                                       task_rsp;
+  ivm_abandon_t                                        abandon;
+  ivm_group_req_t                                      group_req;
+  ivm_group_rsp_t                                      group_rsp;
+  ivm_buf_rd_req_t                                     buf_rd_req;
+  ivm_buf_rd_rsp_t                                     buf_rd_rsp;
+  ivm_buf_release_t                                    buf_release;
 
-  seq_status_t                           seq_status;
-  seq_status_t                           regs_seq_status;
-  ivm_ingest_status_t                    ingest_status;
-  ivm_engine_status_t                    engine_status;
-  logic               [NUM_ENG_UNIT-1:0] engine_active;
-  logic               [NUM_ENG_UNIT-1:0] engine_clk_en;
-  ivm_pm_ctrl_t                          pm_ctrl;
-  ivm_pm_status_t                        pm_status;
+  seq_status_t                                         seq_status;
+  seq_status_t                                         regs_seq_status;
+  ivm_ingest_status_t                                  ingest_status;
+  ivm_engine_status_t                                  engine_status;
+  logic               [NUM_ENG_UNIT-1:0]               engine_active;
+  logic               [NUM_ENG_UNIT-1:0]               engine_clk_en;
+  ivm_pm_ctrl_t                                        pm_ctrl;
+  ivm_pm_status_t                                      pm_status;
+
+  // Calibration: shadow enable and commit to the sequencer, shadow table to
+  // the engine
+  ivm_cal_ctrl_t                                       cal_ctrl;
+  logic               [ CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table;
 
   assign ctrl_o          = ctrl;
   assign seq_status_o    = seq_status;

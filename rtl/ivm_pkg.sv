@@ -169,10 +169,12 @@ package ivm_pkg;
     ERR_STALE_SLOT      = 4'd8,
     ERR_SYMBOL_COUNT    = 4'd9,
     ERR_WATCHDOG        = 4'd10,
-    ERR_AXI             = 4'd11
+    ERR_AXI             = 4'd11,
+    ERR_CAL_RANGE       = 4'd12,
+    ERR_CAL_PENDING     = 4'd13
   } ivm_err_code_e;
 
-  localparam int NUM_ERR_CODE = 12;
+  localparam int NUM_ERR_CODE = 14;
 
   typedef struct packed {
     logic               valid;
@@ -275,6 +277,33 @@ package ivm_pkg;
   } ivm_reg_rsp_t;
 
   // --------------------------------------------------------------------------
+  // Reciprocity calibration
+  // --------------------------------------------------------------------------
+
+  // Coefficients are signed Q2.14 I and Q, at most 1.0 in magnitude
+  localparam int CAL_W = 16;
+  localparam int CAL_IQ_W = 2 * CAL_W;
+  localparam int CAL_FRAC = 14;
+  localparam int CAL_COUNT_W = 8;
+  localparam logic [CAL_IQ_W-1:0] CAL_ONE = {16'h0000, 16'h4000};
+  localparam logic [2*CAL_W-1:0] CAL_MAG_LIMIT = 32'h1000_0000;
+
+  // Shadow enable and a commit not yet taken, from the registers
+  typedef struct packed {
+    logic enable;
+    logic commit;
+  } ivm_cal_ctrl_t;
+
+  // Table binding of a job. take marks the first job of a bank that took a
+  // commit, whose group copies the shadow table into calibration row row.
+  typedef struct packed {
+    logic                   take;
+    logic                   row;
+    logic                   enable;
+    logic [CAL_COUNT_W-1:0] count;
+  } ivm_cal_bind_t;
+
+  // --------------------------------------------------------------------------
   // Jobs: sequencer to ingest to engine
   // --------------------------------------------------------------------------
 
@@ -288,6 +317,7 @@ package ivm_pkg;
     logic [REG_TERM_W-1:0]            ul_noise;
     logic [MAX_LAYER-1:0][LANE_W-1:0] layer_map;
     logic                             order_start;
+    ivm_cal_bind_t                    cal;
   } ivm_task_t;
 
   typedef struct packed {
@@ -357,6 +387,8 @@ package ivm_pkg;
     ivm_exp_t [MAX_LAYER-1:0]         ul_exp;
     logic [MAX_LAYER-1:0]             collapsed;
     logic [NULL_W:0]                  rank;
+    logic                             cal_enable;
+    logic [CAL_COUNT_W-1:0]           cal_count;
   } ivm_side_t;
 
   localparam int SIDE_W = $bits(ivm_side_t);
@@ -622,7 +654,8 @@ package ivm_pkg;
   localparam int ROW_OWN1 = 24;
   localparam int ROW_DL = 40;
   localparam int ROW_UL = 56;
-  localparam int NUM_ROW = 72;
+  localparam int ROW_CAL = 72;
+  localparam int NUM_ROW = 74;
 
   typedef enum logic [2:0] {
     VOP_DOT    = 3'd0,
@@ -631,7 +664,8 @@ package ivm_pkg;
     VOP_POWER  = 3'd3,
     VOP_WRITE  = 3'd4,
     VOP_READ   = 3'd5,
-    VOP_COPY   = 3'd6
+    VOP_COPY   = 3'd6,
+    VOP_CMUL   = 3'd7
   } ivm_vop_e;
 
   typedef struct packed {
@@ -639,6 +673,7 @@ package ivm_pkg;
     ivm_vop_e                                op;
     logic [VEC_ROW_W-1:0]                    row_a;
     logic [VEC_ROW_W-1:0]                    row_b;
+    logic [VEC_ROW_W-1:0]                    row_w;
     logic signed [VEC_ELEM_W-1:0]            coef_re;
     logic signed [VEC_ELEM_W-1:0]            coef_im;
     logic [VEC_SHIFT_W-1:0]                  shift;
@@ -753,6 +788,10 @@ package ivm_pkg;
     logic                    ul_bank;
     logic [SLOT_W-1:0]       dl_slot;
     logic [SLOT_W-1:0]       ul_slot;
+    logic                    cal_take;
+    logic [CAL_COUNT_W-1:0]  cal_count;
+    logic [CAL_COUNT_W-1:0]  dl_cal_count;
+    logic [CAL_COUNT_W-1:0]  ul_cal_count;
   } ivm_seq_status_t;
 
   typedef struct packed {
@@ -767,6 +806,7 @@ package ivm_pkg;
     logic [LAYER_W+1:0] pivot_hits;
     logic               solve_sat;
     logic               basis_sat;
+    logic               cal_loaded;
   } ivm_engine_status_t;
 
   typedef struct packed {
