@@ -105,6 +105,7 @@ NULL_W        = 3
 LAYER_W       = 4
 GAIN_W        = 24
 GAIN_SUM_W    = 32
+CAL_COUNT_W   = 8
 CHAN_DATA_W   = 512
 CHAN_ROW_W    = 5
 WS_WORD_W     = 384
@@ -192,6 +193,13 @@ CTRL = Layout("ivm_ctrl_t", [
     ("watchdog_limit",   24),
 ])
 
+CAL_BIND = Layout("ivm_cal_bind_t", [
+    ("take",   1),
+    ("row",    1),
+    ("enable", 1),
+    ("count",  CAL_COUNT_W),
+])
+
 TASK = Layout("ivm_task_t", [
     ("slot",      SLOT_W),
     ("group",     GROUP_W),
@@ -202,6 +210,7 @@ TASK = Layout("ivm_task_t", [
     ("ul_noise",  REG_TERM_W),
     ("layer_map", Array(LANE_W, MAX_LAYER)),
     ("order_start", 1),
+    ("cal",       CAL_BIND),
 ])
 
 TASK_REQ = Layout("ivm_task_req_t", [
@@ -268,6 +277,10 @@ SEQ_STATUS = Layout("ivm_seq_status_t", [
     ("ul_bank",       1),
     ("dl_slot",       SLOT_W),
     ("ul_slot",       SLOT_W),
+    ("cal_take",      1),
+    ("cal_count",     CAL_COUNT_W),
+    ("dl_cal_count",  CAL_COUNT_W),
+    ("ul_cal_count",  CAL_COUNT_W),
 ])
 
 
@@ -313,6 +326,8 @@ SIDE = Layout("ivm_side_t", [
     ("ul_exp",    Array(EXP_W, MAX_LAYER)),
     ("collapsed", MAX_LAYER),
     ("rank",      NULL_W + 1),
+    ("cal_enable", 1),
+    ("cal_count", CAL_COUNT_W),
 ])
 
 SIDE_WR = Layout("ivm_side_wr_t", [
