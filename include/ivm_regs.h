@@ -49,6 +49,9 @@
 #define IVM_REG_DESC_DATA(w)        (0x200u + 4u * (unsigned)(w))
 #define IVM_REG_DESC_PUSH           0x240u
 #define IVM_REG_DESC_LEVEL          0x244u
+#define IVM_REG_CAL_CTRL            0x260u
+#define IVM_REG_CAL_STATUS          0x264u
+#define IVM_REG_CAL_COEF(a)         (0x300u + 4u * (unsigned)(a))
 
 /* Weights-only build */
 #define IVM_REG_RING_BASE_LO        0x080u
@@ -70,6 +73,7 @@
 #define IVM_DESC_QUEUE_DEPTH        16u
 #define IVM_NUM_PM_COLUMN           8u
 #define IVM_NUM_PM_UNIT             7u
+#define IVM_CAL_COEF_WORDS          64u
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -85,6 +89,7 @@
 #define IVM_WATCHDOG_RESET          0x004000u
 #define IVM_COUNTER_MAX             0xFFFFFFFFu
 #define IVM_PM_CTRL_RESET           0x00000002u
+#define IVM_CAL_COEF_RESET          0x00004000u
 
 /* ----------------------------------------------------------------------------
  * Register fields, masks in place
@@ -163,7 +168,7 @@
 
 /* ERR_STATUS holds bit c for error code c */
 #define IVM_ERR_STATUS_BIT(c)               (1u << (unsigned)(c))
-#define IVM_ERR_STATUS_MASK                 0x00000FFEu
+#define IVM_ERR_STATUS_MASK                 0x00003FFEu
 
 #define IVM_ERR_FIRST_CODE_SHIFT            0u
 #define IVM_ERR_FIRST_CODE_MASK             0x0000000Fu
@@ -206,6 +211,28 @@
 #define IVM_PM_STATUS_UNIT_SHIFT            8u
 #define IVM_PM_STATUS_UNIT_MASK             0x00007F00u
 
+#define IVM_CAL_CTRL_ENABLE_SHIFT           0u
+#define IVM_CAL_CTRL_ENABLE_MASK            0x00000001u
+#define IVM_CAL_CTRL_COMMIT_SHIFT           1u
+#define IVM_CAL_CTRL_COMMIT_MASK            0x00000002u
+
+#define IVM_CAL_STATUS_PENDING_SHIFT        0u
+#define IVM_CAL_STATUS_PENDING_MASK         0x00000001u
+#define IVM_CAL_STATUS_COUNT_SHIFT          8u
+#define IVM_CAL_STATUS_COUNT_MASK           0x0000FF00u
+#define IVM_CAL_STATUS_DL_COUNT_SHIFT       16u
+#define IVM_CAL_STATUS_DL_COUNT_MASK        0x00FF0000u
+#define IVM_CAL_STATUS_UL_COUNT_SHIFT       24u
+#define IVM_CAL_STATUS_UL_COUNT_MASK        0xFF000000u
+
+/* CAL_COEF(a), signed Q2.14 parts, accepted while I*I + Q*Q <= limit */
+#define IVM_CAL_COEF_I_SHIFT                0u
+#define IVM_CAL_COEF_I_MASK                 0x0000FFFFu
+#define IVM_CAL_COEF_Q_SHIFT                16u
+#define IVM_CAL_COEF_Q_MASK                 0xFFFF0000u
+#define IVM_CAL_FRAC                        14u
+#define IVM_CAL_MAG_LIMIT                   0x10000000u
+
 /* Engine units of PM_UNIT and PM_STATUS */
 #define IVM_PM_UNIT_VEC                     0u
 #define IVM_PM_UNIT_LOAD                    1u
@@ -232,6 +259,8 @@
 #define IVM_ERR_SYMBOL_COUNT                9u
 #define IVM_ERR_WATCHDOG                    10u
 #define IVM_ERR_AXI                         11u
+#define IVM_ERR_CAL_RANGE                   12u
+#define IVM_ERR_CAL_PENDING                 13u
 
 /* ----------------------------------------------------------------------------
  * Descriptor words, staged in DESC_DATA

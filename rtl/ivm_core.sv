@@ -223,7 +223,8 @@ module ivm_core
       .axim_ctrl_t    (axim_ctrl_t),
       .axim_status_t  (axim_status_t),
       .pm_ctrl_t      (ivm_pm_ctrl_t),
-      .pm_status_t    (ivm_pm_status_t)
+      .pm_status_t    (ivm_pm_status_t),
+      .cal_ctrl_t     (ivm_cal_ctrl_t)
   ) u_regs (
       .clk            (clk),
       .rst_n          (core_rst_n),
@@ -240,6 +241,8 @@ module ivm_core
       .axim_status_i  (axim_status_i),
       .pm_ctrl_o      (pm_ctrl),
       .pm_status_i    (pm_status),
+      .cal_ctrl_o     (cal_ctrl),
+      .cal_table_o    (cal_table),
       .irq_o          (irq)
   );
 

@@ -20,24 +20,27 @@ module ivm_regs
     parameter type      axim_ctrl_t     = ivm_pkg::ivm_axim_ctrl_t,
     parameter type      axim_status_t   = ivm_pkg::ivm_axim_status_t,
     parameter type      pm_ctrl_t       = ivm_pkg::ivm_pm_ctrl_t,
-    parameter type      pm_status_t     = ivm_pkg::ivm_pm_status_t
+    parameter type      pm_status_t     = ivm_pkg::ivm_pm_status_t,
+    parameter type      cal_ctrl_t      = ivm_pkg::ivm_cal_ctrl_t
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  reg_req_t       reg_req_i,
-    output reg_rsp_t       reg_rsp_o,
-    output ctrl_t          ctrl_o,
-    output desc_push_t     desc_push_o,
-    input  desc_push_rsp_t desc_push_rsp_i,
-    input  seq_status_t    seq_status_i,
-    input  ingest_status_t ingest_status_i,
-    input  engine_status_t engine_status_i,
-    input  apply_status_t  apply_status_i,
-    output axim_ctrl_t     axim_ctrl_o,
-    input  axim_status_t   axim_status_i,
-    output pm_ctrl_t       pm_ctrl_o,
-    input  pm_status_t     pm_status_i,
-    output logic           irq_o
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  reg_req_t                                       reg_req_i,
+    output reg_rsp_t                                       reg_rsp_o,
+    output ctrl_t                                          ctrl_o,
+    output desc_push_t                                     desc_push_o,
+    input  desc_push_rsp_t                                 desc_push_rsp_i,
+    input  seq_status_t                                    seq_status_i,
+    input  ingest_status_t                                 ingest_status_i,
+    input  engine_status_t                                 engine_status_i,
+    input  apply_status_t                                  apply_status_i,
+    output axim_ctrl_t                                     axim_ctrl_o,
+    input  axim_status_t                                   axim_status_i,
+    output pm_ctrl_t                                       pm_ctrl_o,
+    input  pm_status_t                                     pm_status_i,
+    output cal_ctrl_t                                      cal_ctrl_o,
+    output logic           [CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table_o,
+    output logic                                           irq_o
 );
 
   // --------------------------------------------------------------------------
@@ -436,6 +439,48 @@ module ivm_regs
   end
 
   // --------------------------------------------------------------------------
+  // Calibration registers
+  // --------------------------------------------------------------------------
+
+  logic                           cal_mapped;
+  word_t                          cal_read_data;
+  logic                           cal_defer;
+  logic                           cal_answer;
+  logic                           cal_refused;
+  ivm_err_evt_t                   cal_err;
+  logic         [CAL_COUNT_W-1:0] cal_dl_count;
+  logic         [CAL_COUNT_W-1:0] cal_ul_count;
+
+  // The weights-only build has no streams, so its stream counts read zero
+  assign cal_dl_count = (!WEIGHTS_ONLY && seq_q.dl_bank_valid) ? seq_q.dl_cal_count : '0;
+  assign cal_ul_count = (!WEIGHTS_ONLY && seq_q.ul_bank_valid) ? seq_q.ul_cal_count : '0;
+
+  // The take is used before its status flop, so that the commit has fallen
+  // by the cycle after the take and the sequencer cannot take it twice
+  ivm_regs_cal #(
+      .CFG       (CFG),
+      .reg_req_t (reg_req_t),
+      .cal_ctrl_t(cal_ctrl_t)
+  ) u_cal (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request_i  (request_q),
+      .take_i     (seq_status_i.cal_take),
+      .loaded_i   (engine_q.cal_loaded),
+      .count_i    (seq_q.cal_count),
+      .dl_count_i (cal_dl_count),
+      .ul_count_i (cal_ul_count),
+      .mapped_o   (cal_mapped),
+      .read_data_o(cal_read_data),
+      .defer_o    (cal_defer),
+      .answer_o   (cal_answer),
+      .refused_o  (cal_refused),
+      .err_o      (cal_err),
+      .cal_ctrl_o (cal_ctrl_o),
+      .cal_table_o(cal_table_o)
+  );
+
+  // --------------------------------------------------------------------------
   // Error events
   // --------------------------------------------------------------------------
 
@@ -445,16 +490,18 @@ module ivm_regs
   ivm_err_evt_t [NUM_ERR_SOURCE-1:0] err_event;
 
   always_comb begin
-    err_event[0]       = seq_q.err;
-    err_event[1]       = ingest_q.err;
-    err_event[2]       = apply_q.err;
-    err_event[3]       = '0;
-    err_event[3].valid = push_refused;
-    err_event[3].code  = ERR_QUEUE_FULL;
-    err_event[3].slot  = desc_data_q[0][SLOT_W-1:0];
-    err_event[3].group = desc_data_q[0][FIRST_GROUP_LSB+:GROUP_W];
-    err_event[4]       = axim_q.err;
-    err_event[5]       = axim_q.fetch_err;
+    err_event[0] = seq_q.err;
+    err_event[1] = ingest_q.err;
+    err_event[2] = apply_q.err;
+    err_event[3] = cal_err;
+    if (push_refused) begin
+      err_event[3].valid = 1'b1;
+      err_event[3].code  = ERR_QUEUE_FULL;
+      err_event[3].slot  = desc_data_q[0][SLOT_W-1:0];
+      err_event[3].group = desc_data_q[0][FIRST_GROUP_LSB+:GROUP_W];
+    end
+    err_event[4] = axim_q.err;
+    err_event[5] = axim_q.fetch_err;
   end
 
   // Bits set this cycle, the event count and the lowest code
@@ -755,6 +802,8 @@ module ivm_regs
         end
         read_data |= weights_data;
         mapped |= weights_mapped;
+        read_data |= cal_read_data;
+        mapped |= cal_mapped;
         for (int column = 0; column < MAX_COLUMN; column++) begin
           read_data |= (addr == ADDR_PM_COLUMN + addr_t'(4 * column)) ?
                        pm_status_i.column_cycles[column] : '0;
@@ -769,15 +818,20 @@ module ivm_regs
     endcase
   end
 
+  // A window write is answered when its range check ends, two cycles later
+  // than any other access
   reg_rsp_t rsp_q;
+  logic     answer_now;
+
+  assign answer_now = request_q.valid && !cal_defer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_q <= '0;
     end else begin
       rsp_q       <= '0;
-      rsp_q.valid <= request_q.valid;
-      rsp_q.err   <= request_q.valid && (!mapped || push_refused);
+      rsp_q.valid <= answer_now || cal_answer;
+      rsp_q.err   <= (answer_now && (!mapped || push_refused)) || cal_refused;
       rsp_q.rdata <= (read && mapped) ? read_data : '0;
     end
   end
@@ -796,7 +850,17 @@ module ivm_regs
 
   assert property (@(posedge clk) disable iff (!rst_n) desc_push_o.valid |=> !desc_push_o.valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.valid |-> $past(request_q.valid));
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_o.valid |-> $past(
+      request_q.valid && !cal_defer
+  ) || $past(
+      cal_answer
+  ));
+
+  // The commit has fallen by the cycle after the take
+  assert property (@(posedge clk) disable iff (!rst_n) seq_q.cal_take |-> !cal_ctrl_o.commit);
+
+  // The register file reports at most one event per cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !(push_refused && cal_err.valid));
 
   assert property (@(posedge clk) disable iff (!rst_n) (err_status_q == '0) |-> !err_first_q.valid);
 

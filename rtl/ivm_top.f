@@ -38,6 +38,7 @@ ivm_job_seq_symbol.sv
 ivm_load.sv
 ivm_ram_1r1w.sv
 ivm_ram_1rw.sv
+ivm_regs_cal.sv
 ivm_regs.sv
 ivm_reset_sync.sv
 ivm_rsqrt.sv
