@@ -35,17 +35,19 @@ module ivm_regs_tb
     input  logic core_rst_n,
     output logic rst_n,
 
-    input  ivm_desc_push_rsp_t desc_push_rsp,
-    input  ivm_seq_status_t    seq_status,
-    input  ivm_ingest_status_t ingest_status,
-    input  ivm_engine_status_t engine_status,
-    input  ivm_apply_status_t  apply_status,
-    output ivm_ctrl_t          ctrl,
-    output ivm_desc_push_t     desc_push,
-    output ivm_axim_ctrl_t     axim_ctrl,
-    output ivm_reg_req_t       reg_req,
-    output ivm_reg_rsp_t       reg_rsp,
-    output logic               irq
+    input  ivm_desc_push_rsp_t                                 desc_push_rsp,
+    input  ivm_seq_status_t                                    seq_status,
+    input  ivm_ingest_status_t                                 ingest_status,
+    input  ivm_engine_status_t                                 engine_status,
+    input  ivm_apply_status_t                                  apply_status,
+    output ivm_ctrl_t                                          ctrl,
+    output ivm_desc_push_t                                     desc_push,
+    output ivm_axim_ctrl_t                                     axim_ctrl,
+    output ivm_reg_req_t                                       reg_req,
+    output ivm_reg_rsp_t                                       reg_rsp,
+    output ivm_cal_ctrl_t                                      cal_ctrl,
+    output logic               [CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table,
+    output logic                                               irq
 );
 
   ivm_reset_sync #(
@@ -105,6 +107,8 @@ module ivm_regs_tb
       .axim_status_i  ('0),
       .pm_ctrl_o      (),
       .pm_status_i    ('0),
+      .cal_ctrl_o     (cal_ctrl),
+      .cal_table_o    (cal_table),
       .irq_o          (irq)
   );
 

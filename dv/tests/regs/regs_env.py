@@ -60,9 +60,19 @@ for _i in range(16):
 for _w in range(16):
     SPEC_REGS[f"DESC_DATA({_w})"] = (0x200 + 4 * _w, "RW", 0, 0xFFFF_FFFF)
 
+# Calibration registers, kept apart from the table above because a write
+# can commit the table or be refused. CAL_COEF(a) exists for a < NUM_ANT.
+SPEC_CAL = {
+    "CAL_CTRL": (0x260, "RW", 0, 0x0000_0001),
+    "CAL_STATUS": (0x264, "RO", 0, 0),
+}
+CAL_COEF_BASE = 0x300
+CAL_ONE = 0x0000_4000
+CAL_MAG_LIMIT = 1 << 28
+
 # Offsets that the map leaves out, answered SLVERR
 UNMAPPED = [0x02C, 0x038, 0x03C, 0x0FC, 0x120, 0x13C,
-            0x1C0, 0x1FC, 0x248, 0x300, 0xFFC]
+            0x1C0, 0x1FC, 0x248, 0x25C, 0x268, 0x2FC, 0x400, 0xFFC]
 
 # Field macros of the register header and their values from the same
 # sections: shifts, masks in place, reset values, codes and descriptor layout
@@ -109,7 +119,7 @@ SPEC_FIELDS = {
     "IVM_SLOT_STATUS_UL_SLOT_SHIFT": 24, "IVM_SLOT_STATUS_UL_SLOT_MASK": 0xFF00_0000,
     "IVM_IRQ_ERROR_MASK": 0x1, "IVM_IRQ_SLOT_READY_MASK": 0x2,
     "IVM_IRQ_DL_SWAP_MASK": 0x4, "IVM_IRQ_UL_SWAP_MASK": 0x8, "IVM_IRQ_ALL_MASK": 0xF,
-    "IVM_ERR_STATUS_MASK": 0xFFE,
+    "IVM_ERR_STATUS_MASK": 0x3FFE,
     "IVM_ERR_FIRST_CODE_SHIFT": 0, "IVM_ERR_FIRST_CODE_MASK": 0xF,
     "IVM_ERR_FIRST_SLOT_SHIFT": 8, "IVM_ERR_FIRST_SLOT_MASK": 0xFF00,
     "IVM_ERR_FIRST_GROUP_SHIFT": 16, "IVM_ERR_FIRST_GROUP_MASK": 0x7F_0000,
@@ -121,6 +131,17 @@ SPEC_FIELDS = {
     "IVM_ERR_QUEUE_FULL": 3, "IVM_ERR_GROUP_MALFORMED": 4, "IVM_ERR_GROUP_ORDER": 5,
     "IVM_ERR_SYMBOL_LENGTH": 6, "IVM_ERR_PORT_MISMATCH": 7, "IVM_ERR_STALE_SLOT": 8,
     "IVM_ERR_SYMBOL_COUNT": 9, "IVM_ERR_WATCHDOG": 10, "IVM_ERR_AXI": 11,
+    "IVM_ERR_CAL_RANGE": 12, "IVM_ERR_CAL_PENDING": 13,
+    "IVM_CAL_CTRL_ENABLE_SHIFT": 0, "IVM_CAL_CTRL_ENABLE_MASK": 0x1,
+    "IVM_CAL_CTRL_COMMIT_SHIFT": 1, "IVM_CAL_CTRL_COMMIT_MASK": 0x2,
+    "IVM_CAL_STATUS_PENDING_SHIFT": 0, "IVM_CAL_STATUS_PENDING_MASK": 0x1,
+    "IVM_CAL_STATUS_COUNT_SHIFT": 8, "IVM_CAL_STATUS_COUNT_MASK": 0xFF00,
+    "IVM_CAL_STATUS_DL_COUNT_SHIFT": 16, "IVM_CAL_STATUS_DL_COUNT_MASK": 0xFF_0000,
+    "IVM_CAL_STATUS_UL_COUNT_SHIFT": 24, "IVM_CAL_STATUS_UL_COUNT_MASK": 0xFF00_0000,
+    "IVM_CAL_COEF_I_SHIFT": 0, "IVM_CAL_COEF_I_MASK": 0xFFFF,
+    "IVM_CAL_COEF_Q_SHIFT": 16, "IVM_CAL_COEF_Q_MASK": 0xFFFF_0000,
+    "IVM_CAL_COEF_RESET": 0x4000, "IVM_CAL_FRAC": 14, "IVM_CAL_MAG_LIMIT": 1 << 28,
+    "IVM_CAL_COEF_WORDS": 64,
     "IVM_DESC_W0_SLOT_SHIFT": 0, "IVM_DESC_W0_SLOT_MASK": 0xFF,
     "IVM_DESC_W0_END_OF_SLOT_SHIFT": 8, "IVM_DESC_W0_END_OF_SLOT_MASK": 0x100,
     "IVM_DESC_W0_FIRST_GROUP_SHIFT": 16, "IVM_DESC_W0_FIRST_GROUP_MASK": 0x7F_0000,
@@ -135,7 +156,9 @@ SPEC_FIELDS = {
 for _u in range(16):
     SPEC_FIELDS[f"IVM_DESC_LAYER_MAP_WORD({_u})"] = 4 + _u // 8
     SPEC_FIELDS[f"IVM_DESC_LAYER_MAP_SHIFT({_u})"] = 4 * (_u % 8)
-for _c in range(12):
+for _a in range(64):
+    SPEC_FIELDS[f"IVM_REG_CAL_COEF({_a})"] = 0x300 + 4 * _a
+for _c in range(14):
     SPEC_FIELDS[f"IVM_ERR_STATUS_BIT({_c})"] = 1 << _c
 
 PRESETS = {
@@ -153,7 +176,7 @@ def build_value(preset, weights_only=0):
 # Error codes, section 9
 ERR = dict(LATE_JOB=1, DESC_REJECT=2, QUEUE_FULL=3, GROUP_MALFORMED=4, GROUP_ORDER=5,
            SYMBOL_LENGTH=6, PORT_MISMATCH=7, STALE_SLOT=8, SYMBOL_COUNT=9,
-           WATCHDOG=10, AXI=11)
+           WATCHDOG=10, AXI=11, CAL_RANGE=12, CAL_PENDING=13)
 
 IRQ_ERROR = 1 << 0
 IRQ_SLOT_READY = 1 << 1
@@ -170,10 +193,11 @@ SEQ_FIELDS = ERR_FIELDS + [
     ("late_job", 1), ("desc_reject", 1), ("slot_ready", 1), ("dl_swap", 1), ("ul_swap", 1),
     ("queue_level", 5), ("bank_state1", 2), ("bank_state0", 2), ("bank_slot1", 8),
     ("bank_slot0", 8), ("dl_bank_valid", 1), ("dl_bank", 1), ("ul_bank_valid", 1),
-    ("ul_bank", 1), ("dl_slot", 8), ("ul_slot", 8)]
+    ("ul_bank", 1), ("dl_slot", 8), ("ul_slot", 8), ("cal_take", 1), ("cal_count", 8),
+    ("dl_cal_count", 8), ("ul_cal_count", 8)]
 INGEST_FIELDS = ERR_FIELDS + [("malformed", 1)]
 ENGINE_FIELDS = [("busy", 1), ("rank_drops", 4), ("collapsed_layers", 5), ("pivot_hits", 6),
-                 ("solve_sat", 1), ("basis_sat", 1)]
+                 ("solve_sat", 1), ("basis_sat", 1), ("cal_loaded", 1)]
 APPLY_FIELDS = ERR_FIELDS + [("sat_ant", 8), ("sat_layer", 16), ("sinr_valid", 1),
                              ("sinr", 128)]
 PUSH_RSP_FIELDS = [("ready", 1), ("level", 5)]

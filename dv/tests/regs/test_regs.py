@@ -22,7 +22,7 @@ sys.path.insert(0, str(ROOT / "dv" / "common"))
 import runner  # noqa: E402
 from regs_env import (  # noqa: E402
     CORE_PERIOD_PS, CTRL_FIELDS, ERR, IRQ_DL_SWAP, IRQ_ERROR, IRQ_SLOT_READY, IRQ_UL_SWAP,
-    OKAY, SLVERR, SPEC_FIELDS, SPEC_REGS, UNMAPPED, RegsEnv, build_value, err_fields, rng_for,
+    OKAY, SLVERR, SPEC_CAL, SPEC_FIELDS, SPEC_REGS, UNMAPPED, RegsEnv, build_value, err_fields, rng_for,
     handshake, response, sinr_vector, unpack)
 from regs_header import read_header  # noqa: E402
 
@@ -745,14 +745,14 @@ async def reset_stress(dut):
 # ----------------------------------------------------------------------------
 
 
-SOURCES = ["ivm_pkg.sv", "ivm_sync.sv", "ivm_reset_sync.sv", "ivm_axil_cdc.sv", "ivm_regs.sv",
-           str(HERE / "ivm_regs_tb.sv")]
+SOURCES = ["ivm_pkg.sv", "ivm_sync.sv", "ivm_reset_sync.sv", "ivm_axil_cdc.sv", "ivm_regs_cal.sv",
+           "ivm_regs.sv", str(HERE / "ivm_regs_tb.sv")]
 
 
 def header_offsets(folder):
     """Offsets and fields of the header by their specification names, also
     written to ``folder`` for the cocotb environment."""
-    registers = {name: f"IVM_REG_{name}" for name in SPEC_REGS}
+    registers = {name: f"IVM_REG_{name}" for name in [*SPEC_REGS, *SPEC_CAL]}
     values = read_header([*registers.values(), *SPEC_FIELDS])
     offsets = {name: values[macro] for name, macro in registers.items()}
     offsets.update((name, values[name]) for name in SPEC_FIELDS)
@@ -777,7 +777,7 @@ def test_regs(name, bus_period_ps, preset, weights_only):
     build_name = f"regs_{name}"
     build_dir = pathlib.Path(os.environ.get("IVM_BUILD_DIR", ROOT / "build")) / "sim" / build_name
     offsets = header_offsets(build_dir / "header")
-    for reg, spec in SPEC_REGS.items():
+    for reg, spec in [*SPEC_REGS.items(), *SPEC_CAL.items()]:
         assert offsets[reg] == spec[0], f"header {reg} 0x{offsets[reg]:03x} != spec 0x{spec[0]:03x}"
     for field, value in SPEC_FIELDS.items():
         assert offsets[field] == value, f"header {field} 0x{offsets[field]:x} != spec 0x{value:x}"
