@@ -263,11 +263,13 @@ module ivm_core
       .sym_end_t      (sym_end_t),
       .seq_status_t   (seq_status_t),
       .bank_release_t (bank_release_t),
+      .cal_ctrl_t     (ivm_cal_ctrl_t),
       .WEIGHTS_ONLY   (WEIGHTS_ONLY)
   ) u_job_seq (
       .clk            (clk),
       .rst_n          (core_rst_n),
       .ctrl_i         (ctrl),
+      .cal_ctrl_i     (cal_ctrl),
       .desc_push_i    (seq_desc_push),
       .desc_push_rsp_o(desc_push_rsp),
       .desc_take_o    (desc_take_o),

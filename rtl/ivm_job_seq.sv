@@ -21,11 +21,13 @@ module ivm_job_seq
     parameter type      sym_end_t       = ivm_pkg::ivm_sym_end_t,
     parameter type      seq_status_t    = ivm_pkg::ivm_seq_status_t,
     parameter type      bank_release_t  = ivm_pkg::ivm_bank_release_t,
+    parameter type      cal_ctrl_t      = ivm_pkg::ivm_cal_ctrl_t,
     parameter bit       WEIGHTS_ONLY    = 1'b0
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
     input  ctrl_t                ctrl_i,
+    input  cal_ctrl_t            cal_ctrl_i,
     input  desc_push_t           desc_push_i,
     output desc_push_rsp_t       desc_push_rsp_o,
     output desc_take_t           desc_take_o,
@@ -298,6 +300,54 @@ module ivm_job_seq
         || (head_reject && head.desc.end_of_slot && head_same_open));
   end
 
+  // --------------------------------------------------------------------------
+  // Calibration binding
+  // --------------------------------------------------------------------------
+
+  ivm_cal_bind_t                cal_q;
+  ivm_cal_bind_t                cal_next;
+  ivm_cal_bind_t [NUM_BANK-1:0] bank_cal_q;
+  ivm_cal_bind_t                load_cal;
+  logic                         cal_take;
+  logic                         cal_take_q;
+  logic                         cal_taken_q;
+
+  // The register file drops the commit some cycles after the take pulse, so
+  // a commit once taken is ignored until it has fallen.
+  assign cal_take = head_alloc && cal_ctrl_i.commit && !cal_taken_q;
+
+  always_comb begin
+    cal_next = cal_q;
+    if (cal_take) begin
+      cal_next.row    = !cal_q.row;
+      cal_next.enable = cal_ctrl_i.enable;
+      cal_next.count  = cal_q.count + 1'b1;
+    end
+
+    load_cal      = head_alloc ? cal_next : bank_cal_q[head_bank];
+    load_cal.take = cal_take;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_q       <= '0;
+      bank_cal_q  <= '0;
+      cal_take_q  <= 1'b0;
+      cal_taken_q <= 1'b0;
+    end else begin
+      cal_q      <= cal_next;
+      cal_take_q <= cal_take;
+      if (cal_take) begin
+        cal_taken_q <= 1'b1;
+      end else if (!cal_ctrl_i.commit) begin
+        cal_taken_q <= 1'b0;
+      end
+      if (head_alloc) begin
+        bank_cal_q[free_bank] <= cal_next;
+      end
+    end
+  end
+
   always_comb begin
     load                       = '0;
     load.valid                 = head_commit;
@@ -311,6 +361,7 @@ module ivm_job_seq
     load.task_info.layer_map   = head.desc.layer_map;
     // No earlier slot was compared with, so the ingest restarts its order here
     load.task_info.order_start = !last_valid_q;
+    load.task_info.cal         = load_cal;
   end
 
   // --------------------------------------------------------------------------
@@ -599,6 +650,8 @@ module ivm_job_seq
   assign abandon_o   = abandon_q;
   assign desc_take_o = take_q;
 
+  logic [NUM_DIR-1:0][CAL_COUNT_W-1:0] stream_cal_count;
+
   always_comb begin
     status_o             = '0;
     status_o.err         = err;
@@ -618,6 +671,13 @@ module ivm_job_seq
     status_o.ul_bank       = stream_q[DIR_UL].bank;
     status_o.dl_slot       = stream_q[DIR_DL].slot;
     status_o.ul_slot       = stream_q[DIR_UL].slot;
+    status_o.cal_take      = cal_take_q;
+    status_o.cal_count     = cal_q.count;
+    for (int d = 0; d < NUM_DIR; d++) begin
+      stream_cal_count[d] = stream_q[d].bank_valid ? bank_cal_q[stream_q[d].bank].count : '0;
+    end
+    status_o.dl_cal_count = stream_cal_count[DIR_DL];
+    status_o.ul_cal_count = stream_cal_count[DIR_UL];
   end
 
   // --------------------------------------------------------------------------
@@ -713,6 +773,69 @@ module ivm_job_seq
   // A late slot raises its error
   assert property (@(posedge clk) disable iff (!rst_n)
                    !declare || (evt[EVT_LATE].valid && err_room));
+
+  // Calibration binding
+  logic                   task_issue;
+  logic                   task_take;
+  logic                   task_bank;
+  logic [   NUM_BANK-1:0] bank_used_q;
+  logic [CAL_COUNT_W-1:0] cal_count_prev_q;
+
+  assign task_issue = task_req_o.valid && task_rsp_i.ready;
+  assign task_take  = task_req_o.valid && task_req_o.task_info.cal.take;
+  assign task_bank  = task_req_o.task_info.bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_used_q      <= '0;
+      cal_count_prev_q <= '0;
+    end else begin
+      cal_count_prev_q <= cal_q.count;
+      for (int b = 0; b < NUM_BANK; b++) begin
+        if (head_alloc && (free_bank == 1'(b))) begin
+          bank_used_q[b] <= 1'b0;
+        end else if (task_issue && (task_bank == 1'(b))) begin
+          bank_used_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every task carries the binding that its bank was assigned with
+  cal_bank_binding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !task_req_o.valid
+                   || ((task_req_o.task_info.cal.row == bank_cal_q[task_bank].row)
+                       && (task_req_o.task_info.cal.enable == bank_cal_q[task_bank].enable)
+                       && (task_req_o.task_info.cal.count == bank_cal_q[task_bank].count)));
+
+  // A take needs a commit not yet taken and a bank being assigned
+  cal_take_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !cal_take || (cal_ctrl_i.commit && head_alloc && load.valid));
+
+  // The count steps by one with every take and holds otherwise
+  cal_take_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cal_q.count == CAL_COUNT_W'(cal_count_prev_q + CAL_COUNT_W'(cal_take_q)));
+
+  // Only the first task into a newly assigned bank carries the take, so a
+  // bank passes at most one take to the engine
+  cal_take_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !task_take || !bank_used_q[task_bank]);
+
+  // A take withdrawn with its task rides on the next load, which assigns a
+  // bank because the abandon closed the open slot of that task
+  cal_take_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(u_dispatch.take_carry_q && load.valid) || head_alloc);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !u_dispatch.take_carry_q || !open_valid_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(task_req_o.valid && open_valid_q)
+                   || ((task_req_o.task_info.slot == open_slot_q)
+                       && (task_req_o.task_info.bank == open_bank_q)));
 
   // Weights-only build
   if (WEIGHTS_ONLY) begin : g_weights_assert

@@ -36,21 +36,31 @@ module ivm_job_seq_dispatch
   assign load_ready_o = !task_q.valid || final_issue;
 
   // A task of an abandoned slot is withdrawn even when it has not been taken,
-  // in the cycle in which the abandon pulse reaches the ingest.
+  // in the cycle in which the abandon pulse reaches the ingest. A calibration
+  // take withdrawn that way moves to the next task loaded, so the engine still
+  // copies the table.
+  logic take_carry_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       task_q       <= '0;
       last_group_q <= '0;
+      take_carry_q <= 1'b0;
     end else if (kill) begin
       task_q.valid <= 1'b0;
+      take_carry_q <= take_carry_q || task_q.task_info.cal.take;
     end else if (load_i.valid) begin
-      task_q       <= load_i;
-      last_group_q <= load_last_group_i;
+      task_q                    <= load_i;
+      task_q.task_info.cal.take <= load_i.task_info.cal.take || take_carry_q;
+      last_group_q              <= load_last_group_i;
+      take_carry_q              <= 1'b0;
     end else if (final_issue) begin
-      task_q.valid <= 1'b0;
+      task_q.valid              <= 1'b0;
+      task_q.task_info.cal.take <= 1'b0;
     end else if (issue) begin
       task_q.task_info.group       <= task_q.task_info.group + 1'b1;
       task_q.task_info.order_start <= 1'b0;
+      task_q.task_info.cal.take    <= 1'b0;
     end
   end
 
@@ -73,6 +83,9 @@ module ivm_job_seq_dispatch
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    !task_q.valid || (task_q.task_info.group <= last_group_q));
+
+  // A carried take waits only while no task is loaded
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_carry_q && task_q.valid));
 
 `ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n)
