@@ -207,6 +207,24 @@ module ivm_chan_ingest_match
   );
 
   // --------------------------------------------------------------------------
+  // Carried marks
+  // --------------------------------------------------------------------------
+
+  // An order start or a calibration take dropped with an abandoned task moves
+  // to the next task taken from the head, so the groups leaving still mark
+  // where the order restarts and the engine still copies the table.
+  logic      order_carry_q;
+  logic      take_carry_q;
+  logic      recv_dead;
+  ivm_task_t head_task;
+
+  always_comb begin
+    head_task             = head_i;
+    head_task.order_start = head_i.order_start || order_carry_q;
+    head_task.cal.take    = head_i.cal.take || take_carry_q;
+  end
+
+  // --------------------------------------------------------------------------
   // Row checks
   // --------------------------------------------------------------------------
 
@@ -301,7 +319,7 @@ module ivm_chan_ingest_match
 
     unique case (state_q)
       ST_IDLE: begin
-        mute_task = head_i;
+        mute_task = head_task;
         if (beat_valid_i && !user.group_start) begin
           take_beat = 1'b1;
         end else if (beat_valid_i && arrival_dead) begin
@@ -337,7 +355,7 @@ module ivm_chan_ingest_match
       end
 
       ST_RECV: begin
-        if (abandon_i.valid && (abandon_i.slot == current_q.slot)) begin
+        if (recv_dead) begin
           state_next = ST_DRAIN;
         end else if (beat_valid_i && user.group_start) begin
           // Missing tlast, the start beat stays queued and opens the next group
@@ -379,18 +397,20 @@ module ivm_chan_ingest_match
   assign beat_pop_o = take_beat;
   assign head_pop_o = take_task || head_dead;
 
-  // An order start dropped with an abandoned head moves to the next group
-  // pushed from the head, so the groups leaving still mark where the order
-  // restarts. A group still being received was taken before that head.
-  logic order_carry_q;
+  assign recv_dead  = (state_q == ST_RECV) && abandon_i.valid && (abandon_i.slot == current_q.slot);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_carry_q <= 1'b0;
-    end else if (head_dead && head_i.order_start) begin
-      order_carry_q <= 1'b1;
-    end else if ((commit || mute) && at_start) begin
+      take_carry_q  <= 1'b0;
+    end else if (take_task) begin
       order_carry_q <= 1'b0;
+      take_carry_q  <= 1'b0;
+    end else begin
+      order_carry_q <= order_carry_q || (head_dead && head_i.order_start)
+          || (recv_dead && current_q.order_start);
+      take_carry_q <= take_carry_q || (head_dead && head_i.cal.take)
+          || (recv_dead && current_q.cal.take);
     end
   end
 
@@ -414,7 +434,7 @@ module ivm_chan_ingest_match
 
   always_ff @(posedge clk) begin
     if (take_task && write_first) begin
-      current_q <= head_i;
+      current_q <= head_task;
     end
     if (write_beat && first_of_row) begin
       row_user_q <= user;
@@ -435,10 +455,7 @@ module ivm_chan_ingest_match
   assign push_valid_o    = commit || mute;
   assign push_muted_o    = mute;
 
-  always_comb begin
-    push_task_o             = mute ? mute_task : (at_start ? head_i : current_q);
-    push_task_o.order_start = push_task_o.order_start || (order_carry_q && at_start);
-  end
+  assign push_task_o     = mute ? mute_task : (at_start ? head_task : current_q);
 
   always_comb begin
     err_o = '0;
@@ -490,6 +507,15 @@ module ivm_chan_ingest_match
   );
 
   assert property (@(posedge clk) disable iff (!rst_n) commit_o |-> !commit_abandoned);
+
+  // A take carried past an abandoned task leaves with the next task taken
+  assert property (@(posedge clk) disable iff (!rst_n) take_task |-> push_task_o.cal.take
+                   || write_first || !take_carry_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_task && write_first |=> current_q.cal.take || !$past(
+      take_carry_q
+  ));
 
   // Stalls and rare paths
   cover property (@(posedge clk) disable iff (!rst_n)

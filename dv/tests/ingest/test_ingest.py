@@ -574,6 +574,48 @@ async def abandoned_slot_ages_out(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
+async def dead_task_passes_marks(dut):
+    """A calibration take or an order start of a task whose slot is abandoned
+    leaves with the next task taken from the head, whether the task was still
+    queued or its group was being received."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+
+    def marks(**values):
+        return {"cal": dict({"take": 0, "row": 1, "enable": 1, "count": 7}, **values)}
+
+    def seen(group):
+        return (group["slot"], group["group"], group["muted"], group["order_start"],
+                group["cal"]["take"], group["cal"]["count"])
+
+    # Queued task of slot 50 dropped, group of slot 51 has three rows
+    await bench.push_task(slot=50, group=0, own_mask=0b1, order_start=1, **marks(take=1))
+    await bench.abandon(50)
+    await bench.push_task(slot=51, group=0, own_mask=0b111, **marks(count=8))
+    await bench.push_task(slot=51, group=1, own_mask=0b1, **marks(count=8))
+    rows = {8 + u: one_row(bench, 10 + u) for u in range(3)}
+    bench.send(bench.group_beats(51, 0, 0, 0b111, {8: 0, 9: 0, 10: 0}, rows))
+    bench.send(single_row_group(bench, 51, 1))
+    await ClockCycles(dut.clk, 60)
+    assert [seen(group) for group in bench.groups] == [(51, 0, 0, 1, 1, 8), (51, 1, 0, 0, 0, 8)]
+
+    # Group of slot 52 cut by its abandon, the take goes to a muted group of slot 53
+    bench.groups.clear()
+    await bench.push_task(slot=52, group=0, own_mask=0b111, **marks(take=1, count=9))
+    await bench.push_task(slot=53, group=0, own_mask=0b1, **marks(count=9))
+    await bench.push_task(slot=53, group=1, own_mask=0b1, **marks(count=9))
+    cut = bench.group_beats(52, 0, 0, 0b111, {8: 0, 9: 0, 10: 0}, rows)
+    bench.send(cut[:1])
+    await ClockCycles(dut.clk, 20)
+    await bench.abandon(52)
+    bench.send(cut[1:])
+    bench.send(single_row_group(bench, 53, 1))
+    await ClockCycles(dut.clk, 60)
+    assert [seen(group) for group in bench.groups] == [(53, 0, 1, 0, 1, 9), (53, 1, 0, 0, 0, 9)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 53, 0)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def queues_full(dut):
     """A stalled engine fills the buffer and the group queue, and nothing is lost."""
     bench = await setup(dut)
