@@ -24,7 +24,8 @@ SUM_MASK = (1 << 32) - 1
 # ----------------------------------------------------------------------------
 
 SIDE_FIELDS = [("muted", 1), ("own_mask", 16), ("layer_map", 64), ("dl_exp", 8),
-               ("ul_exp", 128), ("collapsed", 16), ("rank", 4)]
+               ("ul_exp", 128), ("collapsed", 16), ("rank", 4), ("cal_enable", 1),
+               ("cal_count", 8)]
 SIDE_W = sum(width for _, width in SIDE_FIELDS)
 WS_WR_FIELDS = [("valid", 1), ("bank", 1), ("slot", 8), ("dir", 1), ("group", 7),
                 ("layer", 4), ("quarter", 2), ("data", 384)]
@@ -229,7 +230,9 @@ class Bench:
         own_mask = (1 << layers) - 1 if own_mask is None else own_mask
         side = pack(SIDE_FIELDS, {"muted": muted, "own_mask": own_mask,
                                   "layer_map": identity_map(), "dl_exp": rng.getrandbits(8),
-                                  "ul_exp": rng.getrandbits(128), "rank": rng.randrange(9)})
+                                  "ul_exp": rng.getrandbits(128), "rank": rng.randrange(9),
+                                  "cal_enable": rng.getrandbits(1),
+                                  "cal_count": rng.getrandbits(8)})
         gains = gains or [rng.getrandbits(GAIN_W) for _ in range(16)]
         return {"bank": bank, "slot": slot, "group": group, "side": side, "gains": gains,
                 "errors": [rng.getrandbits(GAIN_W) for _ in range(16)]}
