@@ -299,6 +299,8 @@
 #define IVM_SIDE_W4_DL_EXP_MASK             0x000000FFu
 #define IVM_SIDE_W4_RANK_SHIFT              16u
 #define IVM_SIDE_W4_RANK_MASK               0x000F0000u
+#define IVM_SIDE_W9_CAL_COUNT_MASK          0x000000FFu
+#define IVM_SIDE_W9_CAL_ENABLE_MASK         0x00000100u
 
 /* Stream lane of own user u, as in the descriptor */
 #define IVM_SIDE_LAYER_MAP_WORD(u)          (2u + (unsigned)(u) / 8u)

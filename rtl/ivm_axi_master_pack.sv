@@ -161,8 +161,9 @@ module ivm_axi_master_pack
     };
   endfunction
 
-  // Uplink exponents, four layers per word
+  // Uplink exponents, four layers per word, then the calibration binding
   localparam int SIDE_UL_EXP_WORD = 5;
+  localparam int SIDE_CAL_WORD = 9;
 
   logic [    WORDS-1:0][      31:0] beat_words;
   logic [MAX_LAYER-1:0][GAIN_W-1:0] gain_now;
@@ -185,6 +186,8 @@ module ivm_axi_master_pack
         for (int layer = 0; layer < MAX_LAYER; layer++) begin
           beat_words[SIDE_UL_EXP_WORD+layer/4][8*(layer%4)+:8] = side_rd_rsp_i.side.ul_exp[layer];
         end
+        beat_words[SIDE_CAL_WORD][CAL_COUNT_W-1:0] = side_rd_rsp_i.side.cal_count;
+        beat_words[SIDE_CAL_WORD][CAL_COUNT_W]     = side_rd_rsp_i.side.cal_enable;
       end
       BEAT_GAIN: begin
         for (int layer = 0; layer < MAX_LAYER; layer++) begin
