@@ -18,6 +18,44 @@ class BenchError(AssertionError):
     pass
 
 
+CAL_CTRL = packed.Layout("ivm_cal_ctrl_t", [("enable", 1), ("commit", 1)])
+COUNT_MOD = 1 << packed.CAL_COUNT_W
+
+
+class CalBinding:
+    """Commit binding of Interface Specification sections 4 and 5, driven by
+    the bank assignments and abandonments of the control model."""
+
+    def __init__(self):
+        self.count = 0
+        self.row = 0
+        self.enable = 0
+        self.commit = None
+        self.banks = [(0, 0, 0), (0, 0, 0)]
+        self.first = [False, False]
+        self.take = [False, False]
+        self.carry = False
+        self.takes = 0
+
+    def assign(self, bank):
+        took = self.commit is not None
+        if took:
+            self.count = (self.count + 1) % COUNT_MOD
+            self.row ^= 1
+            self.enable = self.commit
+            self.commit = None
+            self.takes += 1
+        self.banks[bank] = (self.row, self.enable, self.count)
+        self.first[bank] = True
+        self.take[bank] = took or self.carry
+        self.carry = False
+
+    def abandon(self, bank):
+        if bank is not None and self.take[bank]:
+            self.carry = True
+            self.take[bank] = False
+
+
 class SeqBench:
     """Drives ivm_job_seq as the registers, the ingest, the weight store and
     the apply array would, and checks it against the control model.
@@ -34,6 +72,8 @@ class SeqBench:
         self.log = dut._log
         self.rng = random.Random(seed)
         self.model = control.ControlModel(num_group=num_group, num_layer=num_layer)
+        self.cal = CalBinding()
+        self.cal_drive = {"enable": 0, "commit": 0}
         self.num_group = num_group
         self.task_ready_rate = task_ready
         self.done_delay = done_delay
@@ -66,6 +106,8 @@ class SeqBench:
         self.model_abandons = []
         self.dut_takes = []
         self.model_takes = []
+        self.dut_cal_takes = 0
+        self.cal_seen = []
         self.abandoned_unseen = set()
         self.history = deque(maxlen=80)
         self.last_banks = None
@@ -108,6 +150,7 @@ class SeqBench:
     def _idle_inputs(self):
         dut = self.dut
         dut.ctrl_i.value = self._ctrl(0)
+        dut.cal_ctrl_i.value = 0
         dut.desc_push_i.value = 0
         dut.task_rsp_i.value = 0
         dut.group_done_i.value = 0
@@ -126,6 +169,8 @@ class SeqBench:
             await Timer(offset_ps, unit="ps")
         self.dut.rst_n.value = 0
         self.model.reset()
+        self.cal = CalBinding()
+        self.cal_drive = {"enable": 0, "commit": 0}
         self.held_slots = set()
         self._clear_tracking()
         for _ in range(cycles):
@@ -172,6 +217,12 @@ class SeqBench:
     def end_symbol(self, direction):
         self.end_requests.append(direction)
 
+    def commit(self, enable):
+        """Write CAL_CTRL with COMMIT set, as the register file passes it on."""
+        self.cal_drive = {"enable": int(enable), "commit": 1}
+        self.cal.commit = int(enable)
+        self.note(f"commit enable {int(enable)}")
+
     def hold(self, slot):
         self.held_slots.add(slot % 256)
 
@@ -203,6 +254,7 @@ class SeqBench:
                 self.push_drive = descriptor
 
             dut.task_rsp_i.value = int(self.rng.random() < self.task_ready_rate)
+            dut.cal_ctrl_i.value = CAL_CTRL.pack(**self.cal_drive)
 
             if self.sym_drive is None:
                 for direction in self._direction_order():
@@ -252,6 +304,7 @@ class SeqBench:
 
     def _idle_inputs_keep_ctrl(self):
         dut = self.dut
+        dut.cal_ctrl_i.value = 0
         dut.desc_push_i.value = 0
         dut.task_rsp_i.value = 0
         dut.group_done_i.value = 0
@@ -288,6 +341,11 @@ class SeqBench:
         # status pulses and errors
         for name in self.dut_pulses:
             self.dut_pulses[name] += status[name]
+        if status["cal_take"]:
+            # The register file clears the commit once the take is seen
+            self.dut_cal_takes += 1
+            self.cal_drive = dict(self.cal_drive, commit=0)
+            self.note(f"cal take, count {status['cal_count']}")
         if status["err"]["valid"]:
             err = status["err"]
             self.dut_errors.append(control.ErrorEvent(err["code"], err["slot"], err["group"]))
@@ -358,8 +416,17 @@ class SeqBench:
 
     def _task(self, info):
         slot, group = info["slot"], info["group"]
+        self.cal_seen.append((slot, group, info["cal"]))
         if slot in self.abandoned_unseen:
             self.log.info("task %d/%d between the late decision and abandon_o", slot, group)
+            # A take that leaves here reaches the ingest, which passes it on
+            if info["cal"]["take"]:
+                if self.cal.carry:
+                    self.cal.carry = False
+                elif self.cal.take[info["bank"]]:
+                    self.cal.take[info["bank"]] = False
+                else:
+                    self.fail(f"task slot {slot} group {group} carries a take not expected")
             return
         if slot in self.model_abandons:
             self.fail(f"task of slot {slot} group {group} dispatched after its slot was abandoned")
@@ -384,8 +451,20 @@ class SeqBench:
         for user in active:
             if info["layer_map"][user] != expected.layer_map[user]:
                 self.fail(f"task slot {slot} group {group} lane of user {user}")
+        self._task_cal(slot, group, expected.bank, info["cal"])
         delay = self.rng.randint(*self.done_delay)
         self.writes.append((bank, slot, group, self.cycle + delay))
+
+    def _task_cal(self, slot, group, bank, cal):
+        binding = (cal["row"], cal["enable"], cal["count"])
+        if binding != self.cal.banks[bank]:
+            self.fail(f"task slot {slot} group {group} binding (row, enable, count) {binding}, "
+                      f"expected {self.cal.banks[bank]} of bank {bank}")
+        take = bool(self.cal.first[bank] and self.cal.take[bank])
+        if cal["take"] != take:
+            self.fail(f"task slot {slot} group {group} take {cal['take']}, expected {int(take)}")
+        self.cal.first[bank] = False
+        self.cal.take[bank] = False
 
     def _answer(self, rsp):
         if not self.sym_waiting:
@@ -427,10 +506,12 @@ class SeqBench:
                 self.model_pulses["slot_ready"] += 1
             elif kind == "assign":
                 self.model_clears[event[1]] += 1
+                self.cal.assign(event[1])
             elif kind == "swap":
                 self.model_pulses["dl_swap" if event[1] == DL else "ul_swap"] += 1
             elif kind == "abandon":
                 self.model_abandons.append(event[1])
+                self.cal.abandon(event[2])
                 if event[1] not in self.dut_abandons[-4:]:
                     self.abandoned_unseen.add(event[1])
             elif kind == "reject":
@@ -533,6 +614,8 @@ class SeqBench:
                           f"{status[prefix + '_bank']}, expected "
                           f"{stream.bank if valid else None}")
 
+        self._compare_cal(status)
+
         for name, count in self.model_pulses.items():
             if self.dut_pulses[name] != count:
                 self.fail(f"{name} pulses {self.dut_pulses[name]}, expected {count}")
@@ -554,6 +637,20 @@ class SeqBench:
                       f"{self.model_takes[first:first + 1]}")
 
         self._compare_errors()
+
+    def _compare_cal(self, status):
+        if self.dut_cal_takes != self.cal.takes:
+            self.fail(f"cal_take pulses {self.dut_cal_takes}, expected {self.cal.takes}")
+        if status["cal_count"] != self.cal.count:
+            self.fail(f"cal_count {status['cal_count']}, expected {self.cal.count}")
+        for direction, prefix in ((DL, "dl"), (UL, "ul")):
+            stream = self.model.streams[direction]
+            name = f"{prefix}_cal_count"
+            if stream.slot is not None and self.model.finished(direction, stream.slot):
+                continue
+            expected = 0 if stream.bank is None else self.cal.banks[stream.bank][2]
+            if status[name] != expected:
+                self.fail(f"{name} {status[name]}, expected {expected}")
 
     def _compare_errors(self):
         def key(event):

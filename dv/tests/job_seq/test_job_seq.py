@@ -618,6 +618,230 @@ async def reset_mid_traffic(dut):
 
 
 # ----------------------------------------------------------------------------
+# Calibration commit binding
+# ----------------------------------------------------------------------------
+
+def cal_status(bench):
+    status = packed.SEQ_STATUS.unpack(bench.dut.status_o.value)
+    return status["cal_count"], status["dl_cal_count"], status["ul_cal_count"]
+
+
+def cal_tasks(bench, slot):
+    """(take, row, enable, count) of every task of a slot seen by the bench."""
+    return [(cal["take"], cal["row"], cal["enable"], cal["count"])
+            for task_slot, _, cal in bench.cal_seen if task_slot == slot]
+
+
+@cocotb.test()
+async def cal_commit_before_bank(dut):
+    """A commit written before slot 1 is taken with its first task, and slot 2
+    keeps the binding without a take."""
+    bench = await make_bench(dut)
+    bench.commit(enable=True)
+    await bench.push_all([desc(1, 0, 3), desc(1, 4, 6, eos=True, dl=1, ul=1)])
+    await bench.settle()
+    assert cal_tasks(bench, 1) == [(1, 1, 1, 1)] + [(0, 1, 1, 1)] * 6
+    assert cal_status(bench) == (1, 0, 0)
+
+    await bench.push(desc(2, 0, 2, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert cal_tasks(bench, 2) == [(0, 1, 1, 1)] * 3
+    await play(bench, [(DL, 1), (UL, 1)])
+    await bench.settle()
+    assert cal_status(bench) == (1, 1, 1)
+
+    # Slot 3 waits for the bank of slot 1, and the commit with it. That bank
+    # is released as the downlink moves on, so the uplink has no bank in force.
+    bench.commit(enable=False)
+    await bench.push(desc(3, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert cal_tasks(bench, 3) == []
+    await play(bench, [(DL, 2)])
+    await bench.settle()
+    assert cal_tasks(bench, 3) == [(1, 0, 0, 2), (0, 0, 0, 2)]
+    await play(bench, [(DL, 3)])
+    await bench.settle()
+    assert cal_status(bench) == (2, 2, 0)
+    await bench.finish()
+
+
+@cocotb.test()
+async def cal_commit_mid_bank(dut):
+    """A commit written while slot 4 is being written waits for the bank of
+    slot 5, across the later descriptors of slot 4."""
+    bench = await make_bench(dut)
+    bench.hold(4)
+    await bench.push(desc(4, 0, 3))
+    await bench.settle()
+    bench.commit(enable=True)
+    await bench.push(desc(4, 4, 7, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert cal_tasks(bench, 4) == [(0, 0, 0, 0)] * 8
+    assert cal_status(bench) == (0, 0, 0)
+
+    await bench.push(desc(5, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert cal_tasks(bench, 5) == [(1, 1, 1, 1), (0, 1, 1, 1)]
+    bench.release(4)
+    await bench.settle()
+    decisions = await play(bench, [(DL, 4), (UL, 4), (DL, 5)])
+    for decision in decisions[:2]:
+        assert_served(decision, 4)
+    await bench.settle()
+    assert cal_status(bench) == (1, 1, 0)
+    await bench.finish()
+
+
+@cocotb.test()
+async def cal_slot_reused(dut):
+    """Slot 20 comes back after the streams jump far behind, and its new bank
+    takes the commit although the slot number is the same."""
+    bench = await make_bench(dut)
+    await bench.push(desc(20, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    await play(bench, [(DL, 20), (UL, 20)])
+    await bench.push(desc(100, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    await play(bench, [(DL, 100), (UL, 100)])
+
+    # 90 slots behind is outside the window, so slot 100 is forgotten
+    decisions = await play(bench, [(DL, 10), (UL, 10)])
+    assert decisions[0].late
+    await bench.settle()
+    bench.commit(enable=True)
+    await bench.push(desc(20, 0, 2, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.slot(20).bank is not None, "slot 20 was not accepted again"
+    assert cal_tasks(bench, 20) == [(0, 0, 0, 0)] * 2 + [(1, 1, 1, 1)] + [(0, 1, 1, 1)] * 2
+    for decision in await play(bench, [(DL, 20), (UL, 20)]):
+        assert_served(decision, 20)
+    await bench.settle()
+    assert cal_status(bench) == (1, 1, 1)
+    await bench.finish()
+
+
+@cocotb.test()
+async def cal_order_restart(dut):
+    """The streams jump 70 slots back, the last accepted slot is forgotten, and
+    the first descriptor after it restarts the order and takes the commit."""
+    bench = await make_bench(dut)
+    await bench.push(desc(5, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    await play(bench, [(DL, 5), (UL, 5)])
+    decisions = await play(bench, [(DL, 191), (UL, 191)])
+    assert decisions[0].late
+    assert bench.model.previous_slot is None
+    await bench.settle()
+    bench.commit(enable=False)
+    await bench.push(desc(192, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert cal_tasks(bench, 192) == [(1, 1, 0, 1)] + [(0, 1, 0, 1)] * 3
+    for decision in await play(bench, [(DL, 192), (UL, 192)]):
+        assert_served(decision, 192)
+    await bench.settle()
+    assert cal_status(bench) == (1, 1, 1)
+    await bench.finish()
+
+
+@cocotb.test()
+async def cal_abandoned_bank_reassigned(dut):
+    """Slot n + 1 takes a commit and is abandoned behind both streams. Its bank
+    goes to slot n + 3 with the binding in force, and a second commit is taken
+    on that reassigned bank by slot n + 4."""
+    bench = await make_bench(dut)
+    n = 40
+    await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    await play(bench, [(DL, n), (UL, n)])
+    bench.hold(n + 1)
+    bench.commit(enable=True)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    bank = bench.model.slot(n + 1).bank
+    assert cal_tasks(bench, n + 1) == [(1, 1, 1, 1)] + [(0, 1, 1, 1)] * 3
+
+    decisions = await play(bench, [(DL, n + 2), (UL, n + 2)])
+    assert decisions[0].late
+    await bench.settle()
+    assert bench.model.slot(n + 1).bank is None
+    assert cal_status(bench) == (1, 0, 0)
+
+    await bench.push(desc(n + 3, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.slot(n + 3).bank == bank
+    assert cal_tasks(bench, n + 3) == [(0, 1, 1, 1)] * 2
+    for decision in await play(bench, [(DL, n + 3), (UL, n + 3)]):
+        assert_served(decision, n + 3)
+    await bench.settle()
+
+    bench.commit(enable=False)
+    await bench.push(desc(n + 4, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.slot(n + 4).bank == 1 - bank
+    assert cal_tasks(bench, n + 4) == [(1, 0, 0, 2), (0, 0, 0, 2)]
+    for decision in await play(bench, [(DL, n + 4), (UL, n + 4)]):
+        assert_served(decision, n + 4)
+    await bench.settle()
+    assert cal_status(bench) == (2, 2, 2)
+    await bench.finish()
+
+
+@cocotb.test()
+async def cal_take_withdrawn(dut):
+    """The first task of slot n carries the take but waits in dispatch when n is
+    declared late. The take moves to the first task of slot n + 1."""
+    bench = await make_bench(dut, task_ready=0.0)
+    n = 60
+    bench.commit(enable=True)
+    await bench.push(desc(n, 0, 7, eos=True, dl=1, ul=1))
+    await bench.cycles(40)
+    decision = (await play(bench, [(DL, n)], settle_each=False))[0]
+    assert decision.late and decision.zero
+
+    bench.task_ready_rate = 0.9
+    await bench.settle()
+    assert cal_tasks(bench, n) == []
+    assert cal_status(bench) == (1, 0, 0)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert cal_tasks(bench, n + 1) == [(1, 1, 1, 1)] + [(0, 1, 1, 1)] * 3
+    await bench.finish()
+
+
+@cocotb.test()
+async def cal_reset_with_commit(dut):
+    """A core reset with a commit pending clears the count, row and enable, and
+    the first slot after it takes nothing."""
+    bench = await make_bench(dut)
+    bench.commit(enable=True)
+    await bench.push(desc(1, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    await play(bench, [(DL, 1), (UL, 1)])
+    await bench.settle()
+    assert cal_status(bench) == (1, 1, 1)
+
+    bench.commit(enable=False)
+    await bench.reset(offset_ps=bench.rng.randint(1, 2700))
+    await bench.enable(True)
+    await bench.settle()
+    assert cal_status(bench) == (0, 0, 0)
+    await bench.push(desc(9, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert cal_tasks(bench, 9) == [(0, 0, 0, 0)] * 2
+
+    bench.commit(enable=True)
+    await bench.push(desc(10, 0, 1, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert cal_tasks(bench, 10) == [(1, 1, 1, 1), (0, 1, 1, 1)]
+    decisions = await play(bench, [(DL, 9), (UL, 9), (DL, 10)])
+    for decision, slot in zip(decisions, (9, 9, 10)):
+        assert_served(decision, slot)
+    await bench.settle()
+    assert cal_status(bench) == (1, 1, 0)
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
 # Random sequences
 # ----------------------------------------------------------------------------
 
@@ -661,6 +885,7 @@ async def random_sequences(dut):
     for run in range(4):
         rng = random.Random(seed * 100 + run)
         bench = await make_bench(dut, seed=seed * 100 + run, task_ready=rng.choice([0.5, 0.9]))
+        commit_rng = random.Random(seed * 100 + run + 5000)
         sizes = preset_sizes(dut)
         slot = rng.randint(0, 255)
         dl_queue, ul_queue = [], []
@@ -695,6 +920,12 @@ async def random_sequences(dut):
                 if decision.late:
                     bench.release(decision.slot)
             slot = (slot + 1) % 256
+
+            # A commit is written only while the sequencer is quiet, so that the
+            # bank it binds to does not depend on its latency
+            if commit_rng.random() < 0.3 and not bench.cal_drive["commit"]:
+                await bench.settle()
+                bench.commit(commit_rng.random() < 0.5)
         await bench.finish()
         bench.log.info("run %d: %s", run, bench.model.regs.counters)
 
@@ -708,7 +939,9 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "slot_without_symbols", "stale_and_excess_symbols", "zero_count_symbol_after_release",
          "zero_count_older_slot", "record_window", "skipped_slot_abandoned", "normal_swap",
          "late_slot_holds_fallback", "far_jump_before_late_slot", "idle_uplink_ages_out",
-         "descriptor_gap_ages_out", "reset_mid_traffic", "late_slot_withdraws_task"]
+         "descriptor_gap_ages_out", "reset_mid_traffic", "late_slot_withdraws_task",
+         "cal_commit_before_bank", "cal_commit_mid_bank", "cal_slot_reused", "cal_order_restart",
+         "cal_abandoned_bank_reassigned", "cal_take_withdrawn", "cal_reset_with_commit"]
 
 KNOWN_ISSUES = {}
 
