@@ -11,6 +11,7 @@ module ivm_job_seq_env
     input logic              clk,
     input logic              rst_n,
     input ivm_ctrl_t         ctrl_i,
+    input ivm_cal_ctrl_t     cal_ctrl_i,
     input ivm_desc_push_t    desc_push_i,
     input ivm_task_rsp_t     task_rsp_i,
     input ivm_group_done_t   group_done_i,
@@ -47,6 +48,7 @@ module ivm_job_seq_env
       .clk            (clk),
       .rst_n          (rst_n),
       .ctrl_i         (ctrl_i),
+      .cal_ctrl_i     (cal_ctrl_i),
       .desc_push_i    (desc_push_i),
       .desc_push_rsp_o(desc_push_rsp),
       .desc_take_o    (desc_take),
@@ -225,6 +227,88 @@ module ivm_job_seq_env
   ));
 
   // --------------------------------------------------------------------------
+  // Calibration commit binding
+  // --------------------------------------------------------------------------
+
+  // cal_ctrl_i is left free, so a commit can rise, fall and come back at any
+  // cycle. Each bank is followed from its assignment: whether a task has been
+  // issued into it, and the binding of its first task.
+  logic                            task_issue;
+  logic          [   NUM_BANK-1:0] used_q;
+  logic          [   NUM_BANK-1:0] bound_q;
+  ivm_cal_bind_t [   NUM_BANK-1:0] binding_q;
+  logic          [CAL_COUNT_W-1:0] take_count_q;
+  logic                            commit_q;
+
+  assign task_issue = task_req.valid && task_rsp_i.ready;
+
+  function automatic ivm_cal_bind_t binding_of(ivm_cal_bind_t cal);
+    ivm_cal_bind_t value;
+    value      = cal;
+    value.take = 1'b0;
+    return value;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q       <= '0;
+      bound_q      <= '0;
+      binding_q    <= '0;
+      take_count_q <= '0;
+      commit_q     <= 1'b0;
+    end else begin
+      take_count_q <= take_count_q + CAL_COUNT_W'(status.cal_take);
+      commit_q     <= cal_ctrl_i.commit;
+      for (int b = 0; b < NUM_BANK; b++) begin
+        if (u_dut.head_alloc && (u_dut.free_bank == 1'(b))) begin
+          used_q[b]  <= 1'b0;
+          bound_q[b] <= 1'b0;
+        end else if (task_req.valid && (task_req.task_info.bank == 1'(b))) begin
+          used_q[b]    <= used_q[b] || task_rsp_i.ready;
+          bound_q[b]   <= 1'b1;
+          binding_q[b] <= bound_q[b] ? binding_q[b] : binding_of(task_req.task_info.cal);
+        end
+      end
+    end
+  end
+
+  // Every task of a bank carries the binding of the first task of that bank
+  cal_one_binding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(task_req.valid && bound_q[task_req.task_info.bank])
+                   || (binding_of(task_req.task_info.cal) == binding_q[task_req.task_info.bank]));
+
+  // The count steps once for every take pulse and never otherwise. The pulse
+  // comes with the new count.
+  cal_count_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   status.cal_count == CAL_COUNT_W'(take_count_q + CAL_COUNT_W'(status.cal_take)));
+
+  // A take pulse follows a bank assignment made with the commit set
+  cal_take_assign :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !status.cal_take || ((bank_ctrl[0].clear || bank_ctrl[1].clear) && commit_q));
+
+  // Only the first task into a newly assigned bank carries the take
+  cal_take_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(task_req.valid && task_req.task_info.cal.take)
+                   || !used_q[task_req.task_info.bank]);
+
+  // Supporting invariants
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_cal_bank
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !bound_q[b] || (binding_q[b] == binding_of(u_dut.bank_cal_q[b])));
+
+    assert property (@(posedge clk) disable iff (!rst_n) used_q[b] == u_dut.bank_used_q[b]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (CAL_COUNT_W'(take_count_q + CAL_COUNT_W'(u_dut.cal_take_q)) == u_dut.cal_q.count)
+                   && !u_dut.cal_q.take
+                   && (u_dut.bank_cal_q[0].take == 1'b0) && (u_dut.bank_cal_q[1].take == 1'b0));
+
+  // --------------------------------------------------------------------------
   // Bank rules of the master's record sequencer
   // --------------------------------------------------------------------------
 
@@ -274,6 +358,14 @@ module ivm_job_seq_env
   cover property (@(posedge clk) disable iff (!rst_n) status.slot_ready);
 
   cover property (@(posedge clk) disable iff (!rst_n) bank_ctrl[0].clear || bank_ctrl[1].clear);
+
+  // Commits
+  cover property (@(posedge clk) disable iff (!rst_n) status.cal_take && (status.cal_count == 8'd2));
+
+  cover property (@(posedge clk) disable iff (!rst_n) task_issue && task_req.task_info.cal.take);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  task_issue && !task_req.task_info.cal.take && cal_ctrl_i.commit);
 
   for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank_cover
     cover property (@(posedge clk) disable iff (!rst_n) (bank_ctrl[b].state == BANK_COMPLETE)
@@ -326,6 +418,10 @@ module ivm_job_seq_env
 
     cover property (@(posedge clk) disable iff (!rst_n)
                     u_dut.last_valid_q && !u_dut.last_valid_d && !u_dut.head_commit);
+
+    // A take withdrawn with its task reaches the next bank
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_dut.u_dispatch.take_carry_q && u_dut.load.valid);
   end
 
 endmodule
