@@ -23,12 +23,12 @@ PRESETS = {
     "layout": (16, 4, 8, 68, 2, 48),
 }
 
-# Cover modules, each holding its own bind, and the unit it is bound into
+# Cover modules, each holding its own binds, and the units they are bound into
 COVER_UNITS = {
     "ivm_cover_regs":    "ivm_regs",
     "ivm_cover_axil":    "ivm_axil_cdc",
     "ivm_cover_axi":     "ivm_axi_master",
-    "ivm_cover_seq":     "ivm_job_seq_stream",
+    "ivm_cover_seq":     ("ivm_job_seq_stream", "ivm_chan_ingest_match"),
     "ivm_cover_abandon": "ivm_job_seq",
     "ivm_cover_engine":  "ivm_weight_engine",
     "ivm_cover_proj":    "ivm_proj",
@@ -39,10 +39,14 @@ COVER_UNITS = {
 
 
 def cover_sources(srcs):
-    """Cover modules whose unit is in the build."""
+    """Cover modules with a unit in the build. A bind into a unit that is not
+    in the build is ignored."""
     units = {pathlib.Path(src).stem for src in srcs}
-    return [str(COVER_DIR / f"{module}.sv")
-            for module, unit in COVER_UNITS.items() if unit in units]
+    modules = []
+    for module, bound in COVER_UNITS.items():
+        if ({bound} if isinstance(bound, str) else set(bound)) & units:
+            modules.append(str(COVER_DIR / f"{module}.sv"))
+    return modules
 
 
 def build_jobs():

@@ -1,6 +1,6 @@
 // ============================================================================
 // ivm_cover_seq.sv
-// Cover points of bank swaps and late slots
+// Cover points of bank swaps, late slots and commits
 // ============================================================================
 
 module ivm_cover_seq (
@@ -69,4 +69,81 @@ bind ivm_job_seq_stream ivm_cover_seq u_cover_seq (
     .join_fallback(fallback_ok),
     .late_abandon (declare && (writing_hit != '0)),
     .skip         (skip_hit)
+);
+
+module ivm_cover_seq_cal (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       take,
+    input logic       alloc,
+    input logic       alloc_bank,
+    input logic [1:0] bank_abandon,
+    input logic       commit_waits,
+    input logic       issue
+);
+
+  // Banks last freed by abandonment rather than by release
+  logic [1:0] abandoned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandoned_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (bank_abandon[b]) begin
+          abandoned_q[b] <= 1'b1;
+        end else if (alloc && (alloc_bank == 1'(b))) begin
+          abandoned_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // --------------------------------------------------------------------------
+  // Commits
+  // --------------------------------------------------------------------------
+
+  commit_fresh_bank:
+  cover property (@(posedge clk) disable iff (!rst_n) take && !abandoned_q[alloc_bank]);
+  commit_reassigned_bank:
+  cover property (@(posedge clk) disable iff (!rst_n) take && abandoned_q[alloc_bank]);
+  commit_waits_mid_bank:
+  cover property (@(posedge clk) disable iff (!rst_n) commit_waits && issue);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+module ivm_cover_seq_ingest (
+    input logic clk,
+    input logic rst_n,
+    input logic take_passed
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+  commit_take_passed_on:
+  cover property (@(posedge clk) disable iff (!rst_n) take_passed);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind ivm_job_seq ivm_cover_seq_cal u_cover_seq_cal (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .take        (cal_take),
+    .alloc       (head_alloc),
+    .alloc_bank  (free_bank),
+    .bank_abandon({
+      abandon && (bank_q[1].state == BANK_WRITING) && (bank_q[1].slot == abandon_slot),
+      abandon && (bank_q[0].state == BANK_WRITING) && (bank_q[0].slot == abandon_slot)
+    }),
+    .commit_waits(cal_ctrl_i.commit && !cal_taken_q),
+    .issue       (task_req_o.valid && task_rsp_i.ready)
+);
+
+bind ivm_chan_ingest_match ivm_cover_seq_ingest u_cover_seq_ingest (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .take_passed(take_task && take_carry_q)
 );
