@@ -792,6 +792,17 @@ states. The next descriptor is then not compared with it.
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
 
+4.2 Calibration commits
+-----------------------
+
+A descriptor carries no calibration field. A calibration commit written to
+``CAL_CTRL`` (section 3) is taken by the first accepted descriptor that is
+given a bank (section 5.1), and every group of that descriptor and of the
+later descriptors of its slot is computed with the table and enable of that
+commit. A commit written while the open slot is being written therefore
+waits for the first descriptor of a later slot, however many descriptors of
+the open slot follow. Section 5.7 gives the binding of each bank.
+
 5. Slots and Banks
 ==================
 
@@ -1013,6 +1024,15 @@ accepted slot to compare it with (section 4.1) is marked as an order start.
 Its slot becomes the newest slot, however far it lies from the one before,
 because the two are not ordered.
 
+A task of an abandoned slot is dropped by the ingest, but two marks that it
+may carry are not. The calibration take (section 5.7) and the order start of
+a dropped task move to the next task that the ingest takes from its queue,
+and the group of that task carries them to the engine, whether it is computed
+or muted. This holds for a task still queued when its slot is abandoned and
+for a task whose group was being received. The marks wait in the ingest until
+a task arrives. The take is therefore never lost, and the engine copies the
+shadow table with the next group it is handed.
+
 Beats that arrive outside a group, after ``tlast`` and before the next
 ``group_start``, are dropped without an error. A ``group_start`` inside a
 group ends that group as malformed, and the beat opens the next group. A
@@ -1127,6 +1147,92 @@ shift. Neighbor 0 has ``M_0 = 1005`` and is shifted up by 4, neighbor 2 has
 ``M_2 = 1`` and is shifted up by 13, and neighbor 5 has ``M_5 = 32767`` and is
 halved with rounding. A block exponent shared by the three neighbor rows would
 leave neighbor 2 as zero.
+
+5.7 Calibration binding
+-----------------------
+
+The sequencer keeps a commit count, a calibration row and an active
+calibration enable. A commit that has been written and not yet taken
+(section 3) is taken in the cycle in which a bank is assigned to a slot, and
+the first task dispatched into that bank carries the take. At the take the
+count is incremented modulo 256, the row is inverted and the active enable
+becomes the ``ENABLE`` value written with the commit. Every bank assignment
+takes a pending commit, whichever bank and slot number it is. This includes a
+bank handed on at once after its slot was abandoned (sections 5.2 and 5.3) and
+a slot number that comes back after the wrap or after the last accepted slot
+has been forgotten (section 4.1), because slot numbers are not compared.
+
+Each bank records the row, enable and count in force once its assignment has
+been made, and a bank that takes no commit records those of the last commit
+taken. Every task dispatched into the bank carries this binding, so every
+group of one bank is computed with one table. The engine computes a group with
+the calibration row and enable that its task names, and a task that carries
+the take makes the engine copy the shadow table into that row first
+(Ivinghoe-MIMO Numerics Specification, section 15). The binding fields of a
+task are listed below.
+
+.. list-table:: Calibration binding of a task (``cal``)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Value
+   * - ``take``
+     - 1
+     - 1 on the first task into a bank that took a commit, 0 on every other
+       task
+   * - ``row``
+     - 1
+     - calibration row of the bank, ``ROW_CAL + row`` in the row file
+   * - ``enable``
+     - 1
+     - active calibration enable of the bank
+   * - ``count``
+     - 8
+     - commit count of the bank
+
+A take is carried to the engine even when its task is never computed. A task
+withdrawn before its dispatch because its slot was abandoned (sections 5.2
+and 5.3) passes the take on to the first task of the next bank assignment,
+and a task that the ingest drops passes it on as section 5.4 states. The
+next bank then keeps its own binding, which is the one of that take, because
+no commit can be written while one is pending. ``CAL_STATUS.PENDING`` stays
+set until the copy has been made.
+
+The sequencer reports the binding to the register file in the fields listed
+below, which ``CAL_STATUS`` shows (section 3).
+
+.. list-table:: Calibration status of the sequencer
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``cal_take``
+     - one-cycle pulse in the cycle after a take, which clears the commit in
+       the register file
+   * - ``cal_count``
+     - count of the last commit taken (``CAL_STATUS.COUNT``)
+   * - ``dl_cal_count``
+     - count recorded by the bank in force on the downlink stream, 0 while
+       ``STATUS.DL_BANK_VALID`` is clear (``CAL_STATUS.DL_COUNT``)
+   * - ``ul_cal_count``
+     - count recorded by the bank in force on the uplink stream, 0 while
+       ``STATUS.UL_BANK_VALID`` is clear (``CAL_STATUS.UL_COUNT``)
+
+A stream count changes only when the bank in force on that stream changes.
+This happens at the first symbol of a slot (section 5.2), when the bank is
+released (section 5.3) and when the stream record leaves the slot record
+window. A late slot is served from its fallback bank, so the stream counts
+show the count that the fallback bank was written with for the whole of the
+late slot. A commit taken by the bank of a late slot is counted in
+``cal_count`` but reaches a stream only with a later bank. In the
+weights-only build no stream has a bank in force, so both stream counts read
+0, and every group record carries the binding of its bank instead (section
+8.4).
+
+A core reset clears the count, the row and the active enable, so the first
+bank after it records count 0, row 0 and enable 0 unless it takes a commit. A
+bus reset alone leaves them unchanged.
 
 6. Resets
 =========
@@ -2121,7 +2227,8 @@ number ``K`` of set bits of ``own_mask``, the weights are those that the
 engine wrote into the bank, including the zero weights of a collapsed layer.
 The weights of layers ``k >= K`` are zero. A muted group has zero weights,
 zero gains and errors, and its side beat carries ``slot``, ``group``,
-``muted``, ``K``, ``own_mask`` and ``layer_map``, with every other field zero.
+``muted``, ``K``, ``own_mask``, ``layer_map``, ``cal_count`` and
+``cal_enable``, with every other field zero.
 Every record is written whole, so the memory image of a slot depends only on
 its descriptors, its channel estimates and the registers of section 3.
 
@@ -2164,6 +2271,12 @@ are zero.
    * - 5 to 8
      - 8 (k mod 4) + 7 : 8 (k mod 4) of word 5 + k / 4
      - ``ul_exp[k]`` of layer ``k`` (0 to 15), signed
+   * - 9
+     - 7:0
+     - ``cal_count``, commit count of the group's bank (section 5.7)
+   * - 9
+     - 8
+     - ``cal_enable``, active calibration enable of the group's bank
 
 8.5 Status records
 ------------------
@@ -2603,13 +2716,14 @@ every module takes them as type parameters. The boundaries are listed below.
      - one register access in flight, one response each
    * - ``ivm_regs``
      - ``ivm_job_seq``
-     - ``ivm_desc_push_t``, ``ivm_desc_push_rsp_t``
-     - descriptor push, queue not full
+     - ``ivm_desc_push_t``, ``ivm_desc_push_rsp_t``, ``ivm_cal_ctrl_t``
+     - descriptor push, queue not full, calibration commit not yet taken and
+       its enable
    * - ``ivm_job_seq``
      - ``ivm_chan_ingest``
      - ``ivm_task_req_t``, ``ivm_task_rsp_t``, ``ivm_abandon_t``
-     - groups in dispatch order with the order start (section 5.4), abandoned
-       slot
+     - groups in dispatch order with the order start (section 5.4) and the
+       calibration binding (section 5.7), abandoned slot
    * - ``ivm_chan_ingest``
      - weight engine
      - ``ivm_group_req_t``, ``ivm_buf_rd_req_t``, ``ivm_buf_release_t``
