@@ -81,7 +81,9 @@ at any later cycle.
      - The master releases a bank after the status record of its slot
        (section 8.6).
 
-The symbol ports of the weights-only build and the release port of the
+The calibration control from the register file (``cal_ctrl``) is free in
+every cycle, so a commit can rise, fall and rise again at any cycle, although
+the register file holds it until the take. The symbol ports of the weights-only build and the release port of the
 inline build are tied off as in the two tops.
 
 Note that the second rule keeps symbol decisions at least three cycles
@@ -191,6 +193,20 @@ The properties are grouped below by the rule that they show.
        slot is the slot of a stream, and neither a stream nor a remembered
        late slot is past it.
      - ``ivm_job_seq_stream``, ``ivm_job_seq``
+   * - A calibration commit binds to whole banks (section 5.7)
+     - Every task into a bank carries the row, enable and count of the first
+       task into that bank (``cal_one_binding``). The commit count equals
+       the number of take pulses since reset (``cal_count_steps``). A take
+       pulse follows a bank assignment made with the commit set
+       (``cal_take_assign``), and only the first task into a newly assigned
+       bank carries the take (``cal_take_first``), so a bank passes at most
+       one take to the ingest. A take withdrawn with its task rides on the
+       next load, which assigns a bank (``cal_take_carry``). The first four
+       are stated on the ports in the environment, and ``ivm_job_seq`` states
+       each rule again on its own signals (``cal_bank_binding``,
+       ``cal_take_count``, ``cal_take_commit``, ``cal_take_first``), so the
+       simulations check them too.
+     - ``ivm_job_seq``, ``ivm_job_seq_dispatch``
 
 The fallback property failed from reset in the sequencer testbench (case
 ``far_jump_before_late_slot``) until a symbol that sets the newest slot back
