@@ -115,8 +115,9 @@ layer index.
 ===========================
 
 A row holds ``N`` lanes, and lane ``l`` holds one complex value with an
-18-bit signed real and imaginary part. ``a`` is the row named by ``row_a``
-and ``b`` the row named by ``row_b``. The coefficient ``c`` is
+18-bit signed real and imaginary part. ``a`` is the row named by ``row_a``,
+``b`` the row named by ``row_b`` and ``w`` the row named by ``row_w``. The
+coefficient ``c`` is
 ``(coef_re, coef_im)`` and ``s`` is ``shift``. Every operation of a request
 acts on all ``N`` lanes, except ``VOP_WRITE`` and ``VOP_READ``, which act on
 lanes ``16 quarter`` to ``16 quarter + 15``.
@@ -159,6 +160,10 @@ The operations are listed below.
      - ``a``
      - ``b``
      - ``b[l] = a[l]``
+   * - ``VOP_CMUL``
+     - ``a``, ``b``
+     - ``w``
+     - ``w[l] = sat(rnd(a[l] conj(b[l]), s), 18)``
 
 The rules below complete the table.
 
@@ -175,12 +180,19 @@ The rules below complete the table.
   request. Callers keep the sum of one sweep below ``2^40``.
 * ``data`` holds 16 lanes. Lane ``i`` of the quarter is ``data[36 i +: 36]``,
   with the real part in bits 17:0 and the imaginary part in bits 35:18.
-* ``first`` and ``last`` matter only to ``VOP_POWER``. ``coef_re``,
-  ``coef_im`` and ``shift`` matter only to ``VOP_UPDATE`` and
-  ``VOP_SCALE``.
-* The response of ``VOP_UPDATE`` and ``VOP_SCALE`` carries ``sat``, set when
-  ``sat`` of the table changed the real or imaginary part of any lane. It is
-  zero for every other operation.
+* ``first`` and ``last`` matter only to ``VOP_POWER``. ``coef_re`` and
+  ``coef_im`` matter only to ``VOP_UPDATE`` and ``VOP_SCALE``, and ``shift``
+  only to these two and ``VOP_CMUL``.
+* ``VOP_CMUL`` is the lane-wise product of ``a`` with the conjugate of ``b``,
+  formed exactly as ``(a.re b.re + a.im b.im, a.im b.re - a.re b.im)``, then
+  rounded and saturated like ``VOP_SCALE``. Each lane takes the element of
+  ``b`` in place of the broadcast coefficient. ``row_w`` may equal ``row_a``
+  or ``row_b``.
+* ``row_w`` names the written row of ``VOP_CMUL`` only. Every other operation
+  writes ``b`` and ignores ``row_w``, and its requester sets it to 0.
+* The response of ``VOP_UPDATE``, ``VOP_SCALE`` and ``VOP_CMUL`` carries
+  ``sat``, set when ``sat`` of the table changed the real or imaginary part
+  of any lane. It is zero for every other operation.
 * Every accepted request (``valid`` and ``ready`` high in one cycle) gives
   exactly one response with its ``tag`` and ``op``, and responses return in
   request order. A response of an operation that writes a row is given no
@@ -334,7 +346,9 @@ downlink set gives every row ``g_k = 0``. The row prescale exponent
 is ``pre_k = pre + g_k``, which never exceeds 16. ``R_k`` is set to
 ``h_k 2^pre_k`` by ``VOP_SCALE`` with ``a`` the own row of layer ``k``. The
 coefficient is ``c = (2^pre_k, 0)`` with ``s = 0`` for
-``pre_k >= 0``, and ``c = (1, 0)`` with ``s = -pre_k`` otherwise.
+``pre_k >= 0``, and ``c = (1, 0)`` with ``s = -pre_k`` otherwise. When the
+calibration enable of the group is set, the downlink set uses the calibrated
+prescale of section 15.2 in place of this ``VOP_SCALE``.
 
 The gain raises the largest lane of a row by up to two bits, towards
 ``[2^15, 2^16)`` in magnitude, where ``pre`` alone leaves a Rayleigh row near
@@ -622,7 +636,9 @@ break the nulls.
 The weights then satisfy ``W[a][k] ~ w 2^(dl_exp - 11)`` with
 ``sum_a |W[a][k]|^2 = 1`` before the common factor. A collapsed layer has
 ``P_k = 0`` and zero weights, and it adds nothing to ``pmax``. The downlink
-weights do not depend on ``E``.
+weights do not depend on ``E``. With calibration enabled, ``W[a][k]`` is
+the weight of antenna ``a`` multiplied by ``c_a`` (section 15), and steps 1
+to 8 run unchanged on the calibrated rows.
 
 9. Uplink Weights
 =================
@@ -709,6 +725,9 @@ weight word. Its fields are listed below.
      - basis rows kept (section 13), 0 when steps 2 and 3 of section 1 do
        not run
      - 0
+   * - ``side.cal_enable``, ``side.cal_count``
+     - ``enable`` and ``count`` of the calibration binding of the task
+     - from the job
    * - ``gain[k]``, ``error[k]``
      - section 9 for ``k < K``, zero above
      - 0
@@ -1065,3 +1084,110 @@ The uplink gain of section 9 is taken against these rows.
 ``RANK_THRESHOLD`` and ``COLLAPSE_RATIO`` are read when each comparison is
 made. They must be changed only while the engine is idle (``STATUS`` bit 14
 clear), because a group in progress may otherwise see either value.
+
+15. Reciprocity Calibration
+===========================
+
+In TDD the downlink channel of antenna ``a`` is the uplink estimate divided
+by a complex coefficient ``c_a``, up to a factor common to every antenna.
+The engine therefore multiplies the downlink weight of antenna ``a`` by
+``c_a`` before the layer and antenna power normalization of section 8. The
+uplink set, the Gram matrix and both factorizations are unchanged. Each
+group carries the calibration binding of its task (``cal.take``,
+``cal.row``, ``cal.enable`` and ``cal.count``). With ``cal.enable`` clear the
+group is solved exactly as in sections 7 to 10.
+
+15.1 Calibration rows
+---------------------
+
+The coefficients are held in rows ``ROW_CAL`` and ``ROW_CAL + 1``. Lane
+``a`` of a calibration row holds ``c_a`` of ``CAL_COEF(a)`` (Ivinghoe-MIMO
+Interface Specification, section 3) in the element format below.
+
+.. list-table:: Calibration row element
+   :header-rows: 1
+
+   * - Part
+     - Value
+   * - real
+     - ``4 I_a``, the 16-bit ``I_a`` sign-extended and shifted left by two
+   * - imaginary
+     - ``4 Q_a``, the 16-bit ``Q_a`` sign-extended and shifted left by two
+
+The element is signed Q2.16, so 1.0 (``0x4000``) becomes ``2^16``. Every
+16-bit value fits the 18-bit lane exactly. The two extra fraction bits keep
+the shift of section 15.2 at or above zero for every ``pre``.
+
+For a group whose task carries ``cal.take``, ``ivm_load`` copies the shadow
+table into row ``ROW_CAL + cal.row`` with ``N / 16`` ``VOP_WRITE`` requests,
+one per quarter, quarter 0 first. The copy is issued only in cycles in which
+the phase that owns the vector engine presents no request, so no phase and
+no group takes longer. It starts when the load phase takes the job. It
+waits only while the group ahead of it in the engine has ``cal.enable``
+set, the same ``cal.row`` and another ``cal.count``, and has not yet issued
+its last calibrated prescale. ``status_o.cal_loaded`` pulses once the last
+write of the copy has been answered. A muted or empty group with
+``cal.take`` copies the table in the same way.
+
+A calibrated prescale never reads a row before the copy of its
+``cal.count`` is written. The solve holds the prescale until then, which
+cannot happen with the copy rules above, because the copy is issued in the
+idle cycles of the solve ahead of the group at the latest.
+
+15.2 Calibrated prescale
+------------------------
+
+When ``cal.enable`` of an unmuted group is set, row ``R_k`` of the downlink
+set is formed by ``VOP_CMUL`` (section 3) with ``a`` the own row of layer
+``k``, ``b`` the calibration row ``ROW_CAL + cal.row``, ``w = ROW_DL + k``
+and ``s = 16 - pre``. The downlink set has ``g_k = 0``, so ``pre_k = pre``,
+and ``s`` lies between 0 and 24. For every lane
+
+``R_k[a] = sat(rnd(h_k[a] conj(cq_a), 16 - pre), 18)``
+
+where ``cq_a = (4 I_a, 4 Q_a)`` is the element of section 15.1. The steps of
+section 7.2 and section 8 then run unchanged. The uplink set keeps the
+``VOP_SCALE`` prescale of section 7.1.
+
+The working rows hold a scaled ``W^H``, and step 8 of section 8 takes the
+conjugate of the row. The own row is therefore multiplied by
+``conj(c_a)``, so that the weight ``W[a][k]`` is multiplied by ``c_a``.
+Every step of section 7.2 combines rows with coefficients that are the same
+for every lane, so in exact arithmetic lane ``a`` of every downlink row
+keeps the factor ``conj(c_a)`` up to the end of the backward pass. The rows
+then hold ``(C W)^H`` with ``C = diag(c_a)``, and section 8 normalizes each
+layer of ``C W`` to unit power and applies the common factor to the
+calibrated antenna powers.
+
+The product is exact before the rounding, which rounds half up as in every
+other operation. A table of 1.0 on every antenna gives the result of
+``VOP_SCALE`` bit for bit, because ``rnd(h 2^16, 16 - pre)`` equals
+``h 2^pre`` for ``pre >= 0`` and ``rnd(h, -pre)`` otherwise. Any other
+coefficient adds at most half a unit per part where the uncalibrated
+prescale with ``pre >= 0`` is exact.
+
+15.3 Lane bounds
+----------------
+
+The registers refuse a coefficient with ``I^2 + Q^2 > 2^28``, so
+``|c_a| <= 1`` and each part of an element lies between ``-2^16`` and
+``2^16``. In exact arithmetic lane ``a`` of every downlink row, from the
+prescale to the end of the backward pass, is ``conj(c_a)`` times the lane of
+the uncalibrated solve. Every bound of section 7.3 is a bound on the
+magnitude of one lane, so each one holds with the factor ``|c_a| <= 1``. The
+prescale bound becomes ``|h_k[a] c_a| 2^pre <= |h_k[a]| 2^pre``, below
+``2^16.5``. The rounding of the prescale adds at most half a unit per part,
+which lies inside the margin that section 7.3 keeps for rounding. The layer
+normalization of section 8 returns every row to unit power, so the bounds
+of section 8 do not depend on the coefficients.
+
+15.4 Schedule
+-------------
+
+A calibrated prescale issues one request where ``VOP_SCALE`` issued one, and
+it reads and writes the same rows apart from the calibration row, which the
+solve never writes. The requests and cycles of section 7.5 therefore hold
+with calibration enabled, and
+``dv/tests/engine/test_solve_schedule.py`` checks them with calibration
+enabled as well as disabled. The copy of section 15.1 uses only idle cycles
+of the vector engine and adds no cycle to any group.
