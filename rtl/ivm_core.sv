@@ -346,6 +346,7 @@ module ivm_core
       .ws_wr_o      (ws_wr_o),
       .side_wr_o    (side_wr_o),
       .status_o     (engine_status),
+      .cal_table_i  (cal_table),
       .unit_active_o(engine_active),
       .unit_clk_en_i(engine_clk_en)
   );

@@ -5,6 +5,7 @@
 
 module ivm_load
   import ivm_pkg::*;
+  import ivm_num_pkg::*;
 #(
     parameter ivm_cfg_t CFG           = CFG_FULL,
     parameter type      engine_job_t  = ivm_pkg::ivm_engine_job_t,
@@ -14,19 +15,30 @@ module ivm_load
     parameter type      vop_req_t     = ivm_pkg::ivm_vop_req_t,
     parameter type      vop_rsp_t     = ivm_pkg::ivm_vop_rsp_t
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  engine_job_t  job_i,
-    output logic         job_ready_o,
-    output logic         done_o,
-    output buf_rd_req_t  buf_rd_req_o,
-    input  buf_rd_rsp_t  buf_rd_rsp_i,
-    output buf_release_t buf_release_o,
-    output vop_req_t     vop_req_o,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  engine_job_t                                  job_i,
+    output logic                                         job_ready_o,
+    output logic                                         done_o,
+    output buf_rd_req_t                                  buf_rd_req_o,
+    input  buf_rd_rsp_t                                  buf_rd_rsp_i,
+    output buf_release_t                                 buf_release_o,
+    output vop_req_t                                     vop_req_o,
     // Write responses are only counted
     /* verilator lint_off UNUSEDSIGNAL */
-    input  vop_rsp_t     vop_rsp_i
+    input  vop_rsp_t                                     vop_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Calibration row copy
+    input  logic         [CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table_i,
+    input  logic                                         cal_hold_i,
+    output vop_req_t                                     cal_req_o,
+    input  logic                                         cal_accept_i,
+    input  logic                                         cal_rsp_i,
+    output logic                                         cal_issuing_o,
+    output logic                                         cal_busy_o,
+    output logic                                         cal_row_o,
+    output logic         [CAL_COUNT_W-1:0]               cal_count_o,
+    output logic                                         cal_loaded_o
 );
 
   // --------------------------------------------------------------------------
@@ -281,6 +293,94 @@ module ivm_load
   end
 
   // --------------------------------------------------------------------------
+  // Calibration row copy
+  // --------------------------------------------------------------------------
+
+  // The copy runs beside the phases. The weight engine offers its beats to
+  // the vector engine only in cycles without an owner request, so it never
+  // delays a row write or a solve.
+  localparam int NUM_QUARTER = CFG.NUM_ANT / VEC_LANE_Q;
+  localparam int QUARTER_COUNT_W = $clog2(NUM_QUARTER + 1);
+
+  typedef logic [QUARTER_COUNT_W-1:0] quarter_count_t;
+
+  logic                             cal_take;
+  logic                             cal_busy_q;
+  logic                             cal_row_q;
+  logic           [CAL_COUNT_W-1:0] cal_count_q;
+  quarter_count_t                   cal_sent_q;
+  quarter_count_t                   cal_answered_q;
+  logic                             cal_last_answer;
+
+  assign cal_take        = job_accept && job_i.group_info.task_info.cal.take;
+  assign cal_last_answer = cal_rsp_i && (cal_answered_q == quarter_count_t'(NUM_QUARTER - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_busy_q     <= 1'b0;
+      cal_row_q      <= 1'b0;
+      cal_count_q    <= '0;
+      cal_sent_q     <= '0;
+      cal_answered_q <= '0;
+      cal_loaded_o   <= 1'b0;
+    end else begin
+      cal_loaded_o <= cal_last_answer;
+
+      if (cal_take) begin
+        cal_busy_q     <= 1'b1;
+        cal_row_q      <= job_i.group_info.task_info.cal.row;
+        cal_count_q    <= job_i.group_info.task_info.cal.count;
+        cal_sent_q     <= '0;
+        cal_answered_q <= '0;
+      end else begin
+        if (cal_accept_i) begin
+          cal_sent_q <= cal_sent_q + 1'b1;
+        end
+        if (cal_rsp_i) begin
+          cal_answered_q <= cal_answered_q + 1'b1;
+        end
+        if (cal_last_answer) begin
+          cal_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign cal_issuing_o = cal_busy_q && (cal_sent_q != quarter_count_t'(NUM_QUARTER));
+  assign cal_busy_o    = cal_busy_q;
+  assign cal_row_o     = cal_row_q;
+  assign cal_count_o   = cal_count_q;
+
+  logic [           1:0]               cal_quarter;
+  logic [VEC_LANE_Q-1:0][CAL_IQ_W-1:0] cal_slice;
+
+  assign cal_quarter = 2'(cal_sent_q);
+
+  always_comb begin
+    cal_slice = cal_table_i[0+:VEC_LANE_Q];
+    for (int q = 1; q < NUM_QUARTER; q++) begin
+      if (cal_quarter == 2'(q)) begin
+        cal_slice = cal_table_i[q*VEC_LANE_Q+:VEC_LANE_Q];
+      end
+    end
+  end
+
+  // Q2.14 parts go two bits up into the 18-bit lane, so 1.0 reads 2^16
+  always_comb begin
+    cal_req_o         = '0;
+    cal_req_o.valid   = cal_issuing_o && !cal_hold_i;
+    cal_req_o.op      = VOP_WRITE;
+    cal_req_o.row_b   = VEC_ROW_W'(ROW_CAL) + VEC_ROW_W'(cal_row_q);
+    cal_req_o.quarter = cal_quarter;
+    cal_req_o.tag     = CAL_COPY_TAG;
+    for (int lane = 0; lane < VEC_LANE_Q; lane++) begin
+      cal_req_o.data[lane] = {
+        cal_slice[lane][CAL_W+:CAL_W], CAL_ROW_UP'(0), cal_slice[lane][0+:CAL_W], CAL_ROW_UP'(0)
+      };
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
@@ -312,6 +412,22 @@ module ivm_load
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n) buf_release_o.valid |-> !buf_rd_req_o.valid);
+
+  // One copy at a time, because the registers refuse a commit until the
+  // previous copy is loaded
+  assert property (@(posedge clk) disable iff (!rst_n) cal_take |-> !cal_busy_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) cal_accept_i |-> cal_req_o.valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) cal_rsp_i |-> cal_answered_q < cal_sent_q);
+
+  // Own row writes carry tag 0, so they never pass for a copy beat
+  assert property (@(posedge clk) disable iff (!rst_n) vop_req_o.valid |-> (vop_req_o.tag == '0));
+
+  // The table holds still from the take until it is loaded
+  assert property (@(posedge clk) disable iff (!rst_n) cal_busy_q && !cal_take |=> $stable(
+      cal_table_i
+  ) || !cal_busy_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

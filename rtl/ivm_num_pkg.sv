@@ -102,6 +102,7 @@ package ivm_num_pkg;
     logic [VEC_SHIFT_W-1:0]       fwd_update;
     logic [VEC_SHIFT_W-1:0]       bwd_scale_base;
     logic [VEC_SHIFT_W-1:0]       bwd_update;
+    logic [VEC_SHIFT_W-1:0]       cal_shift;
   } set_shift_t;
 
   // One vector engine operation of the solve program, before its coefficient
@@ -114,13 +115,15 @@ package ivm_num_pkg;
     COEF_NORM       = 4'd5,
     COEF_BETA       = 4'd6,
     COEF_PRESCALE   = 4'd7,
-    COEF_RESCALE    = 4'd8
+    COEF_RESCALE    = 4'd8,
+    COEF_CAL        = 4'd9
   } coef_kind_e;
 
   typedef struct packed {
     ivm_vop_e              op;
     logic [VEC_ROW_W-1:0]  row_a;
     logic [VEC_ROW_W-1:0]  row_b;
+    logic [VEC_ROW_W-1:0]  row_w;
     logic                  first;
     logic                  last;
     logic [1:0]            quarter;
@@ -132,12 +135,32 @@ package ivm_num_pkg;
   } solve_step_t;
 
   function automatic logic step_reads_b(ivm_vop_e op);
-    return (op == VOP_DOT) || (op == VOP_UPDATE);
+    return (op == VOP_DOT) || (op == VOP_UPDATE) || (op == VOP_CMUL);
   endfunction
 
   function automatic logic step_writes(ivm_vop_e op);
-    return (op == VOP_COPY) || (op == VOP_SCALE) || (op == VOP_UPDATE) || (op == VOP_WRITE);
+    return (op == VOP_COPY) || (op == VOP_SCALE) || (op == VOP_UPDATE) || (op == VOP_WRITE)
+        || (op == VOP_CMUL);
   endfunction
+
+  function automatic logic [VEC_ROW_W-1:0] step_write_row(ivm_vop_e op, logic [VEC_ROW_W-1:0] row_b,
+                                                          logic [VEC_ROW_W-1:0] row_w);
+    return (op == VOP_CMUL) ? row_w : row_b;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Calibration
+  // --------------------------------------------------------------------------
+
+  // Tag of the calibration row writes of ivm_load. No other requester issues
+  // VOP_WRITE with a nonzero tag, so the weight engine can pick the copy
+  // responses out of the stream of any owner.
+  localparam logic [VEC_TAG_W-1:0] CAL_COPY_TAG = VEC_TAG_W'(1);
+
+  // Calibration row elements hold the Q2.14 coefficient two bits up, so 1.0
+  // is 2^16 and the calibrated prescale shift 16 - pre is never negative
+  localparam int CAL_ROW_UP = 2;
+  localparam int CAL_ROW_ONE_BITS = CAL_FRAC + CAL_ROW_UP;
 
   // --------------------------------------------------------------------------
   // Triangle addressing

@@ -30,7 +30,9 @@ module ivm_solve
     output side_wr_t          side_wr_o,
     output logic        [5:0] pivot_hits_o,
     output logic              chol_active_o,
-    input  logic              chol_clk_en_i
+    input  logic              chol_clk_en_i,
+    input  logic              cal_ready_i,
+    output logic              cal_read_done_o
 );
 
   // --------------------------------------------------------------------------
@@ -82,6 +84,7 @@ module ivm_solve
     shifts.fwd_update = VEC_SHIFT_W'(SHIFT_SH_W'(FWD_ROW_BITS) - pre - half);
     shifts.bwd_scale_base = VEC_SHIFT_W'(16 + BWD_ROW_BITS) - base;
     shifts.bwd_update = base - VEC_SHIFT_W'(BWD_ROW_BITS);
+    shifts.cal_shift = VEC_SHIFT_W'(SHIFT_SH_W'(CAL_ROW_ONE_BITS) - pre);
     return shifts;
   endfunction
 
@@ -393,6 +396,7 @@ module ivm_solve
 
   logic        [NUM_SET-1:0] stream_valid;
   logic        [NUM_SET-1:0] stream_busy;
+  logic        [NUM_SET-1:0] stream_prescale;
   solve_step_t [NUM_SET-1:0] stream_step;
   logic        [NUM_SET-1:0] stream_fac_read;
   tri_addr_t   [NUM_SET-1:0] stream_fac_addr;
@@ -445,8 +449,12 @@ module ivm_solve
         .fwd_rsp_i   (fwd_rsp && (set == SET_UL)),
         .fwd_sat_i   (vop_rsp_i.sat),
         .gained_i    (gained_q),
+        .cal_enable_i((set == SET_DL) && group_q.task_info.cal.enable),
+        .cal_row_i   (group_q.task_info.cal.row),
+        .cal_ready_i (cal_ready_i),
         .advance_i   (stream_advance[set]),
         .busy_o      (stream_busy[set]),
+        .prescale_o  (stream_prescale[set]),
         .valid_o     (stream_valid[set]),
         .step_o      (stream_step[set]),
         .fac_read_o  (stream_fac_read[set]),
@@ -479,7 +487,11 @@ module ivm_solve
     vop_req_o.valid && step_writes(vop_req_o.op),
     r_valid_q && step_writes(r_step_q.op)
   };
-  assign recent_row = {taken_row_q, vop_req_o.row_b, r_step_q.row_b};
+  assign recent_row = {
+    taken_row_q,
+    step_write_row(vop_req_o.op, vop_req_o.row_b, vop_req_o.row_w),
+    step_write_row(r_step_q.op, r_step_q.row_b, r_step_q.row_w)
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,7 +503,9 @@ module ivm_solve
         last_pick_q <= stream_pick;
       end
       taken_valid_q <= {taken_valid_q[HISTORY-2:0], accepted && step_writes(vop_req_o.op)};
-      taken_row_q   <= {taken_row_q[HISTORY-2:0], vop_req_o.row_b};
+      taken_row_q <= {
+        taken_row_q[HISTORY-2:0], step_write_row(vop_req_o.op, vop_req_o.row_b, vop_req_o.row_w)
+      };
     end
   end
 
@@ -658,6 +672,7 @@ module ivm_solve
     request.op      = r_step_q.op;
     request.row_a   = r_step_q.row_a;
     request.row_b   = r_step_q.row_b;
+    request.row_w   = r_step_q.row_w;
     request.first   = r_step_q.first;
     request.last    = r_step_q.last;
     request.quarter = r_step_q.quarter;
@@ -700,6 +715,9 @@ module ivm_solve
         request.coef_re = VEC_ELEM_W'(1);
         request.shift   = VEC_SHIFT_W'(BWD_HEADROOM);
       end
+      COEF_CAL: begin
+        request.shift = shift_q[SET_DL].cal_shift;
+      end
       default: ;
     endcase
   end
@@ -730,6 +748,25 @@ module ivm_solve
       pending_q <= '0;
     end else begin
       pending_q <= pending_q + PENDING_W'(accepted) - PENDING_W'(vop_rsp_i.valid);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Calibration row reads
+  // --------------------------------------------------------------------------
+
+  // Set once the last calibrated prescale of the job has been taken by the
+  // vector engine, from then on the calibration row may be rewritten
+  logic cal_pending;
+
+  assign cal_pending = stream_prescale[SET_DL] || (r_valid_q && (r_step_q.op == VOP_CMUL))
+                    || (vop_req_o.valid && (vop_req_o.op == VOP_CMUL));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_read_done_o <= 1'b0;
+    end else begin
+      cal_read_done_o <= (job_state_q inside {JOB_RUN, JOB_DRAIN, JOB_SIDE}) && !cal_pending;
     end
   end
 
@@ -806,6 +843,17 @@ module ivm_solve
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    ws_wr_o.valid |-> (job_state_q == JOB_RUN) || (job_state_q == JOB_DRAIN));
+
+  // Products only for the calibrated downlink prescale
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vop_req_o.valid && (vop_req_o.op == VOP_CMUL)
+                   |-> group_q.task_info.cal.enable && !group_q.muted
+                       && (vop_req_o.row_b == row_t'(ROW_CAL) + row_t'(group_q.task_info.cal.row))
+                       && (vop_req_o.row_w >= row_t'(ROW_DL))
+                       && (vop_req_o.row_w < row_t'(ROW_DL + NL)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vop_req_o.valid && (vop_req_o.op == VOP_CMUL) |-> !cal_read_done_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -22,8 +22,12 @@ module ivm_solve_stream
     input  logic                                        fwd_rsp_i,
     input  logic                                        fwd_sat_i,
     input  logic                                        gained_i,
+    input  logic                                        cal_enable_i,
+    input  logic                                        cal_row_i,
+    input  logic                                        cal_ready_i,
     input  logic                                        advance_i,
     output logic                                        busy_o,
+    output logic                                        prescale_o,
     output logic                                        valid_o,
     output solve_step_t                                 step_o,
     output logic                                        fac_read_o,
@@ -84,15 +88,22 @@ module ivm_solve_stream
   logic                           check_done;
   logic          [ROW_GAIN_W-1:0] row_gain;
 
-  assign busy_o   = (phase_q != STEP_END);
-  assign last_row = (row_q == last_layer_i);
-  assign row_gain = (UPLINK && !safe_q) ? gain_i[row_q] : '0;
+  assign busy_o     = (phase_q != STEP_END);
+  assign prescale_o = (phase_q == STEP_PRESCALE);
+  assign last_row   = (row_q == last_layer_i);
+  assign row_gain   = (UPLINK && !safe_q) ? gain_i[row_q] : '0;
 
   // The prescale of a row waits for its peak, and the check for the last
-  // forward response of the set
+  // forward response of the set. A calibrated prescale also waits for the
+  // copy of its table, which the copy rules of the weight engine make
+  // finish earlier.
+  logic calibrated;
+
+  assign calibrated = !UPLINK && cal_enable_i;
+
   always_comb begin
     unique case (phase_q)
-      STEP_PRESCALE:        valid_o = !UPLINK || peak_ready_i[row_q];
+      STEP_PRESCALE:        valid_o = UPLINK ? peak_ready_i[row_q] : (!calibrated || cal_ready_i);
       STEP_CHECK, STEP_END: valid_o = 1'b0;
       default:              valid_o = 1'b1;
     endcase
@@ -126,6 +137,12 @@ module ivm_solve_stream
         step_o.row_b = work_row(row_q);
         step_o.tag   = VEC_TAG_W'(fwd_tag);
         step_o.gain  = row_gain;
+        if (calibrated) begin
+          step_o.op    = VOP_CMUL;
+          step_o.coef  = COEF_CAL;
+          step_o.row_b = row_t'(ROW_CAL) + row_t'(cal_row_i);
+          step_o.row_w = work_row(row_q);
+        end
       end
       STEP_FWD: begin
         step_o.row_a = work_row(col_q);
@@ -308,6 +325,14 @@ module ivm_solve_stream
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    ((phase_q != STEP_PEAK) && (phase_q != STEP_CHECK)) || UPLINK);
+
+  // Only the downlink prescale is calibrated
+  if (UPLINK) begin : g_uplink_check
+    assert property (@(posedge clk) disable iff (!rst_n) valid_o |-> (step_o.op != VOP_CMUL));
+  end else begin : g_downlink_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     valid_o && (step_o.op == VOP_CMUL) |-> (phase_q == STEP_PRESCALE));
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -58,19 +58,24 @@ module ivm_vec_engine
   // --------------------------------------------------------------------------
 
   function automatic logic op_reads_a(ivm_vop_e op);
-    return op inside {VOP_DOT, VOP_UPDATE, VOP_SCALE, VOP_POWER, VOP_READ, VOP_COPY};
+    return op inside {VOP_DOT, VOP_UPDATE, VOP_SCALE, VOP_POWER, VOP_READ, VOP_COPY, VOP_CMUL};
   endfunction
 
   function automatic logic op_reads_b(ivm_vop_e op);
-    return op inside {VOP_DOT, VOP_UPDATE};
+    return op inside {VOP_DOT, VOP_UPDATE, VOP_CMUL};
   endfunction
 
   function automatic logic op_writes(ivm_vop_e op);
-    return op inside {VOP_UPDATE, VOP_SCALE, VOP_WRITE, VOP_COPY};
+    return op inside {VOP_UPDATE, VOP_SCALE, VOP_WRITE, VOP_COPY, VOP_CMUL};
   endfunction
 
   function automatic logic op_mac(ivm_vop_e op);
-    return op inside {VOP_DOT, VOP_UPDATE, VOP_SCALE, VOP_POWER};
+    return op inside {VOP_DOT, VOP_UPDATE, VOP_SCALE, VOP_POWER, VOP_CMUL};
+  endfunction
+
+  // Only the product names its written row, every other op writes row_b
+  function automatic row_t write_row(ivm_vop_e op, row_t row_b, row_t row_w);
+    return (op == VOP_CMUL) ? row_w : row_b;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -116,7 +121,7 @@ module ivm_vec_engine
     stage_in.op        = vop_req_i.op;
     stage_in.writes    = op_writes(vop_req_i.op);
     stage_in.whole_row = (vop_req_i.op != VOP_WRITE);
-    stage_in.row_w     = vop_req_i.row_b;
+    stage_in.row_w     = write_row(vop_req_i.op, vop_req_i.row_b, vop_req_i.row_w);
     stage_in.quarter   = vop_req_i.quarter;
     stage_in.first     = vop_req_i.first;
     stage_in.shift     = vop_req_i.shift;
@@ -196,14 +201,14 @@ module ivm_vec_engine
 
   assign lane_mac = stage_q[STAGE_READ].valid && op_mac(stage_q[STAGE_READ].op);
   assign lane_x_coef = stage_q[STAGE_READ].op inside {VOP_UPDATE, VOP_SCALE};
-  assign lane_y_from_b = (stage_q[STAGE_READ].op == VOP_DOT);
+  assign lane_y_from_b = stage_q[STAGE_READ].op inside {VOP_DOT, VOP_CMUL};
   assign lane_value_from_a = stage_q[STAGE_READ].op inside {VOP_READ, VOP_COPY};
   assign lane_value_from_data = (stage_q[STAGE_READ].op == VOP_WRITE);
-  assign lane_conj = (stage_q[STAGE_COMBINE].op == VOP_DOT);
-  assign lane_round = stage_q[STAGE_COMBINE].op inside {VOP_UPDATE, VOP_SCALE};
+  assign lane_conj = stage_q[STAGE_COMBINE].op inside {VOP_DOT, VOP_CMUL};
+  assign lane_round = stage_q[STAGE_COMBINE].op inside {VOP_UPDATE, VOP_SCALE, VOP_CMUL};
   assign lane_power_en = stage_q[STAGE_COMBINE].valid && (stage_q[STAGE_COMBINE].op == VOP_POWER);
   assign lane_out_update = (stage_q[STAGE_WRITE].op == VOP_UPDATE);
-  assign lane_out_scale = (stage_q[STAGE_WRITE].op == VOP_SCALE);
+  assign lane_out_scale = stage_q[STAGE_WRITE].op inside {VOP_SCALE, VOP_CMUL};
 
   logic [LANES-1:0][     PROD_W-1:0] lane_prod_re;
   logic [LANES-1:0][     PROD_W-1:0] lane_prod_im;
@@ -372,9 +377,8 @@ module ivm_vec_engine
                    |-> (32'(vop_req_i.quarter) < NUM_QUARTER));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_req_i.valid |-> (vop_req_i.op inside {VOP_DOT, VOP_UPDATE, VOP_SCALE,
-                                                              VOP_POWER, VOP_WRITE, VOP_READ,
-                                                              VOP_COPY}));
+                   vop_req_i.valid && (vop_req_i.op == VOP_CMUL)
+                   |-> (32'(vop_req_i.row_w) < NUM_ROW));
 
   // A stalled request holds still
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -387,6 +391,12 @@ module ivm_vec_engine
 
   cover property (@(posedge clk) disable iff (!rst_n)
                   accept && (vop_req_i.op == VOP_UPDATE) && (vop_req_i.row_a == vop_req_i.row_b));
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  vop_req_i.valid && (vop_req_i.op == VOP_CMUL) && hazard);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  accept && (vop_req_i.op == VOP_CMUL) && (vop_req_i.row_w == vop_req_i.row_a));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -130,7 +130,7 @@ module ivm_vec_lane
 
   // x conj(y) negates in the combining add, never an operand, because an
   // 18-bit operand of -2^17 has no negation. The rounding half of a later
-  // shift rides in the same add as a third input.
+  // shift rides in the same add as a third input, in both forms.
   logic signed [    ROUND_W-1:0] prod_re_q;
   logic signed [    ROUND_W-1:0] prod_im_q;
   logic        [  ELEM_IQ_W-1:0] value4_q;
@@ -143,8 +143,8 @@ module ivm_vec_lane
 
   always_ff @(posedge clk) begin
     if (conj_i) begin
-      prod_re_q <= ROUND_W'(rr_q) + ROUND_W'(ii_q);
-      prod_im_q <= ROUND_W'(ir_q) - ROUND_W'(ri_q);
+      prod_re_q <= ROUND_W'(rr_q) + ROUND_W'(ii_q) + half;
+      prod_im_q <= ROUND_W'(ir_q) - ROUND_W'(ri_q) + half;
     end else begin
       prod_re_q <= ROUND_W'(rr_q) - ROUND_W'(ii_q) + half;
       prod_im_q <= ROUND_W'(ri_q) + ROUND_W'(ir_q) + half;

@@ -5,6 +5,7 @@
 
 module ivm_weight_engine
   import ivm_pkg::*;
+  import ivm_num_pkg::*;
 #(
     parameter ivm_cfg_t CFG             = CFG_FULL,
     parameter type      ctrl_t          = ivm_pkg::ivm_ctrl_t,
@@ -17,21 +18,23 @@ module ivm_weight_engine
     parameter type      side_wr_t       = ivm_pkg::ivm_side_wr_t,
     parameter type      engine_status_t = ivm_pkg::ivm_engine_status_t
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  ctrl_t                             ctrl_i,
-    input  group_req_t                        group_req_i,
-    output group_rsp_t                        group_rsp_o,
-    output buf_rd_req_t                       buf_rd_req_o,
-    input  buf_rd_rsp_t                       buf_rd_rsp_i,
-    output buf_release_t                      buf_release_o,
-    output ws_wr_t                            ws_wr_o,
-    output side_wr_t                          side_wr_o,
-    output engine_status_t                    status_o,
-    output logic           [NUM_ENG_UNIT-1:0] unit_active_o,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  ctrl_t                                           ctrl_i,
+    input  group_req_t                                      group_req_i,
+    output group_rsp_t                                      group_rsp_o,
+    output buf_rd_req_t                                     buf_rd_req_o,
+    input  buf_rd_rsp_t                                     buf_rd_rsp_i,
+    output buf_release_t                                    buf_release_o,
+    output ws_wr_t                                          ws_wr_o,
+    output side_wr_t                                        side_wr_o,
+    output engine_status_t                                  status_o,
+    // Shadow table, held by the registers from the take until cal_loaded
+    input  logic           [ CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table_i,
+    output logic           [NUM_ENG_UNIT-1:0]               unit_active_o,
     // The Cholesky runs inside the solve, on the solve clock
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [NUM_ENG_UNIT-1:0] unit_clk_en_i
+    input  logic           [NUM_ENG_UNIT-1:0]               unit_clk_en_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -343,16 +346,32 @@ module ivm_weight_engine
   ivm_vop_rsp_t gram_vop_rsp;
   ivm_vop_rsp_t solve_vop_rsp;
 
+  ivm_vop_req_t owner_vop_req;
+  ivm_vop_req_t cal_vop_req;
+  logic         cal_select;
+  logic         cal_accept;
+  logic         cal_rsp;
+  logic         owner_ready;
+  logic         owner_rsp;
+
   always_comb begin
     unique case (owner_q)
-      OWNER_LOAD:  vop_req = load_vop_req;
-      OWNER_ORTH:  vop_req = orth_vop_req;
-      OWNER_PROJ:  vop_req = proj_vop_req;
-      OWNER_GRAM:  vop_req = gram_vop_req;
-      OWNER_SOLVE: vop_req = solve_vop_req;
-      default:     vop_req = '0;
+      OWNER_LOAD:  owner_vop_req = load_vop_req;
+      OWNER_ORTH:  owner_vop_req = orth_vop_req;
+      OWNER_PROJ:  owner_vop_req = proj_vop_req;
+      OWNER_GRAM:  owner_vop_req = gram_vop_req;
+      OWNER_SOLVE: owner_vop_req = solve_vop_req;
+      default:     owner_vop_req = '0;
     endcase
   end
+
+  // Calibration copy beats fill the cycles without an owner request
+  assign cal_select  = !owner_vop_req.valid && cal_vop_req.valid;
+  assign vop_req     = cal_select ? cal_vop_req : owner_vop_req;
+  assign cal_accept  = cal_select && vop_rsp.ready;
+  assign owner_ready = vop_rsp.ready && !cal_select;
+  assign cal_rsp     = vop_rsp.valid && (vop_rsp.op == VOP_WRITE) && (vop_rsp.tag == CAL_COPY_TAG);
+  assign owner_rsp   = vop_rsp.valid && !cal_rsp;
 
   always_comb begin
     load_vop_rsp        = vop_rsp;
@@ -360,16 +379,16 @@ module ivm_weight_engine
     proj_vop_rsp        = vop_rsp;
     gram_vop_rsp        = vop_rsp;
     solve_vop_rsp       = vop_rsp;
-    load_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_LOAD);
-    load_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_LOAD);
-    orth_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_ORTH);
-    orth_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_ORTH);
-    proj_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_PROJ);
-    proj_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_PROJ);
-    gram_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_GRAM);
-    gram_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_GRAM);
-    solve_vop_rsp.ready = vop_rsp.ready && (owner_q == OWNER_SOLVE);
-    solve_vop_rsp.valid = vop_rsp.valid && (owner_q == OWNER_SOLVE);
+    load_vop_rsp.ready  = owner_ready && (owner_q == OWNER_LOAD);
+    load_vop_rsp.valid  = owner_rsp && (owner_q == OWNER_LOAD);
+    orth_vop_rsp.ready  = owner_ready && (owner_q == OWNER_ORTH);
+    orth_vop_rsp.valid  = owner_rsp && (owner_q == OWNER_ORTH);
+    proj_vop_rsp.ready  = owner_ready && (owner_q == OWNER_PROJ);
+    proj_vop_rsp.valid  = owner_rsp && (owner_q == OWNER_PROJ);
+    gram_vop_rsp.ready  = owner_ready && (owner_q == OWNER_GRAM);
+    gram_vop_rsp.valid  = owner_rsp && (owner_q == OWNER_GRAM);
+    solve_vop_rsp.ready = owner_ready && (owner_q == OWNER_SOLVE);
+    solve_vop_rsp.valid = owner_rsp && (owner_q == OWNER_SOLVE);
   end
 
   ivm_vec_engine #(
@@ -386,6 +405,13 @@ module ivm_weight_engine
   // --------------------------------------------------------------------------
   // Load
   // --------------------------------------------------------------------------
+
+  logic                   cal_hold;
+  logic                   cal_issuing;
+  logic                   cal_busy;
+  logic                   cal_row;
+  logic [CAL_COUNT_W-1:0] cal_count;
+  logic                   cal_loaded;
 
   ivm_load #(
       .CFG          (CFG),
@@ -405,8 +431,72 @@ module ivm_weight_engine
       .buf_rd_rsp_i (buf_rd_rsp_i),
       .buf_release_o(buf_release_o),
       .vop_req_o    (load_vop_req),
-      .vop_rsp_i    (load_vop_rsp)
+      .vop_rsp_i    (load_vop_rsp),
+      .cal_table_i  (cal_table_i),
+      .cal_hold_i   (cal_hold),
+      .cal_req_o    (cal_vop_req),
+      .cal_accept_i (cal_accept),
+      .cal_rsp_i    (cal_rsp),
+      .cal_issuing_o(cal_issuing),
+      .cal_busy_o   (cal_busy),
+      .cal_row_o    (cal_row),
+      .cal_count_o  (cal_count),
+      .cal_loaded_o (cal_loaded)
   );
+
+  // --------------------------------------------------------------------------
+  // Calibration rows
+  // --------------------------------------------------------------------------
+
+  // A waiting group reads calibration row row in its prescale unless its
+  // binding is that of the copy
+  // Only the binding and the layers of the group matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic reads_cal_row(ivm_group_t group, logic row,
+                                         logic [CAL_COUNT_W-1:0] count);
+    return !group.muted && ((group.task_info.own_mask & LAYER_MASK) != '0)
+        && group.task_info.cal.enable && (group.task_info.cal.row == row)
+        && (group.task_info.cal.count != count);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The copy of a take can only meet the one group that waits for solve when
+  // the load phase takes the job, because a group is taken at the front only
+  // with a free waiting place and nothing is solved during the load. If that
+  // group still reads the same row for an older commit, the copy is held
+  // until the solve has issued the last calibrated prescale of that group.
+  logic cal_take;
+  logic solve_cal_read_done;
+  logic solve_cal_done;
+  logic cal_hold_q;
+
+  assign cal_take = load_job.valid && load_job_ready && load_job.group_info.task_info.cal.take;
+  assign solve_cal_done = (owner_q == OWNER_SOLVE) && job_sent_q && solve_cal_read_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_hold_q <= 1'b0;
+    end else if (cal_take) begin
+      cal_hold_q <= (waiting_count_q != '0) && reads_cal_row(
+          waiting_q[0].group_info,
+          load_job.group_info.task_info.cal.row,
+          load_job.group_info.task_info.cal.count
+      );
+    end else if (solve_cal_done || solve_done) begin
+      cal_hold_q <= 1'b0;
+    end
+  end
+
+  assign cal_hold = cal_hold_q;
+
+  // The solve holds a calibrated prescale until every beat of the copy of
+  // its own commit has been issued. The interlock of the vector engine
+  // covers the beats still in flight.
+  logic solve_cal_ready;
+
+  assign solve_cal_ready = !(cal_issuing
+                             && (waiting_q[0].group_info.task_info.cal.row == cal_row)
+                             && (waiting_q[0].group_info.task_info.cal.count == cal_count));
 
   // --------------------------------------------------------------------------
   // Neighbor basis
@@ -507,38 +597,49 @@ module ivm_weight_engine
       .ws_wr_t     (ws_wr_t),
       .side_wr_t   (side_wr_t)
   ) u_solve (
-      .clk           (unit_clk[ENG_SOLVE]),
-      .rst_n         (rst_n),
-      .ctrl_i        (ctrl_i),
-      .gram_i        (gram_entry),
-      .factor_ready_o(factor_ready),
-      .job_i         (solve_job),
-      .job_ready_o   (solve_job_ready),
-      .done_o        (solve_done),
-      .vop_req_o     (solve_vop_req),
-      .vop_rsp_i     (solve_vop_rsp),
-      .ws_wr_o       (ws_wr_o),
-      .side_wr_o     (solve_side_wr),
-      .pivot_hits_o  (pivot_hits),
-      .chol_active_o (chol_active),
-      .chol_clk_en_i (gate_en[ENG_CHOL])
+      .clk            (unit_clk[ENG_SOLVE]),
+      .rst_n          (rst_n),
+      .ctrl_i         (ctrl_i),
+      .gram_i         (gram_entry),
+      .factor_ready_o (factor_ready),
+      .job_i          (solve_job),
+      .job_ready_o    (solve_job_ready),
+      .done_o         (solve_done),
+      .vop_req_o      (solve_vop_req),
+      .vop_rsp_i      (solve_vop_rsp),
+      .ws_wr_o        (ws_wr_o),
+      .side_wr_o      (solve_side_wr),
+      .pivot_hits_o   (pivot_hits),
+      .chol_active_o  (chol_active),
+      .chol_clk_en_i  (gate_en[ENG_CHOL]),
+      .cal_ready_i    (solve_cal_ready),
+      .cal_read_done_o(solve_cal_read_done)
   );
 
-  // The solve keeps only the group of its job, so the rank of the group
-  // being solved is held here and put into its side entry
-  logic [NULL_W:0] solve_rank_q;
+  // The solve keeps only the group of its job, so the rank and the
+  // calibration binding of the group being solved are held here and put
+  // into its side entry
+  logic [       NULL_W:0] solve_rank_q;
+  logic                   solve_cal_enable_q;
+  logic [CAL_COUNT_W-1:0] solve_cal_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      solve_rank_q <= '0;
+      solve_rank_q       <= '0;
+      solve_cal_enable_q <= 1'b0;
+      solve_cal_count_q  <= '0;
     end else if (solve_job.valid && solve_job_ready) begin
-      solve_rank_q <= waiting_rank_q[0];
+      solve_rank_q       <= waiting_rank_q[0];
+      solve_cal_enable_q <= waiting_q[0].group_info.task_info.cal.enable;
+      solve_cal_count_q  <= waiting_q[0].group_info.task_info.cal.count;
     end
   end
 
   always_comb begin
-    side_wr_o           = solve_side_wr;
-    side_wr_o.side.rank = solve_side_wr.valid ? solve_rank_q : '0;
+    side_wr_o                 = solve_side_wr;
+    side_wr_o.side.rank       = solve_side_wr.valid ? solve_rank_q : '0;
+    side_wr_o.side.cal_enable = solve_side_wr.valid && solve_cal_enable_q;
+    side_wr_o.side.cal_count  = solve_side_wr.valid ? solve_cal_count_q : '0;
   end
 
   // --------------------------------------------------------------------------
@@ -570,13 +671,13 @@ module ivm_weight_engine
     end
   end
 
-  assign unit_active[UNIT_LOAD] = (owner_q == OWNER_LOAD);
+  assign unit_active[UNIT_LOAD] = (owner_q == OWNER_LOAD) || cal_busy;
   assign unit_active[UNIT_ORTH] = (owner_q == OWNER_ORTH) || orth_busy;
   assign unit_active[UNIT_PROJ] = (owner_q == OWNER_PROJ) || proj_busy;
   assign unit_active[UNIT_GRAM] = (owner_q == OWNER_GRAM);
   assign unit_active[UNIT_SOLVE] = (owner_q inside {OWNER_GRAM, OWNER_SOLVE})
                                 || (waiting_count_q != '0) || (solve_tail_q != '0);
-  assign unit_active[UNIT_VEC] = (owner_q != OWNER_NONE) || (vec_flight_q != '0);
+  assign unit_active[UNIT_VEC] = (owner_q != OWNER_NONE) || (vec_flight_q != '0) || cal_issuing;
 
   always_comb begin
     unit_active_o            = '0;
@@ -619,6 +720,7 @@ module ivm_weight_engine
       status_o.pivot_hits       <= (LAYER_W + 2)'(pivot_hits);
       status_o.solve_sat        <= solve_vop_rsp.valid && solve_vop_rsp.sat;
       status_o.basis_sat        <= basis_sat;
+      status_o.cal_loaded       <= cal_loaded;
     end
   end
 
@@ -677,14 +779,81 @@ module ivm_weight_engine
   // so responses always reach the phase that asked
   logic [4:0] in_flight_q;
   logic [4:0] in_flight_next;
+  logic [4:0] cal_flight_q;
 
-  assign in_flight_q    = vec_flight_q;
-  assign in_flight_next = in_flight_q + 5'(vop_rsp.ready) - 5'(vop_rsp.valid);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_flight_q <= '0;
+    end else begin
+      cal_flight_q <= cal_flight_q + 5'(cal_accept) - 5'(cal_rsp);
+    end
+  end
+
+  assign in_flight_q    = vec_flight_q - cal_flight_q;
+  assign in_flight_next = in_flight_q + 5'(vop_rsp.ready && !cal_select) - 5'(owner_rsp);
 
   assert property (@(posedge clk) disable iff (!rst_n) phase_done |-> (in_flight_next == '0));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vop_rsp.valid |-> (in_flight_q != '0) && (owner_q != OWNER_NONE));
+                   owner_rsp |-> (in_flight_q != '0) && (owner_q != OWNER_NONE));
+
+  assert property (@(posedge clk) disable iff (!rst_n) cal_rsp |-> (cal_flight_q != '0));
+
+  // Calibration rows: which commit each one holds, once its last beat is taken
+  logic [1:0]                  cal_row_valid_q;
+  logic [1:0][CAL_COUNT_W-1:0] cal_row_count_q;
+  logic                        cal_last_beat;
+  logic                        cmul_accept;
+  logic                        cmul_row;
+
+  assign cal_last_beat = cal_accept && (cal_vop_req.quarter == 2'(CFG.NUM_ANT / VEC_LANE_Q - 1));
+  assign cmul_accept   = vop_req.valid && vop_rsp.ready && (vop_req.op == VOP_CMUL);
+  assign cmul_row      = vop_req.row_b[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_row_valid_q <= '0;
+      cal_row_count_q <= '0;
+    end else begin
+      if (cal_accept && (cal_vop_req.quarter == '0)) begin
+        cal_row_valid_q[cal_row] <= 1'b0;
+      end
+      if (cal_last_beat) begin
+        cal_row_valid_q[cal_row] <= 1'b1;
+        cal_row_count_q[cal_row] <= cal_count;
+      end
+    end
+  end
+
+  // No product reads a calibration row before the copy of the commit of its
+  // group has been issued, and the engine interlock covers the rest
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmul_accept |-> (owner_q == OWNER_SOLVE)
+                                   && (vop_req.row_b == VEC_ROW_W'(ROW_CAL) + VEC_ROW_W'(cmul_row))
+                                   && cal_row_valid_q[cmul_row]
+                                   && (cal_row_count_q[cmul_row]
+                                       == waiting_q[0].group_info.task_info.cal.count));
+
+  // No copy overwrites a row that a waiting group still reads for an older
+  // commit, the group in solve counting until its last product is taken
+  for (genvar w = 0; w < SOLVE_SLOTS; w++) begin : g_cal_reader
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cal_accept && (waiting_count_q > 2'(w))
+                     |-> !reads_cal_row(
+        waiting_q[w].group_info, cal_row, cal_count
+    ) || ((w == 0) && solve_cal_done));
+  end
+
+  // Copy beats are writes of a calibration row
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cal_vop_req.valid |-> (cal_vop_req.op == VOP_WRITE)
+                                         && (cal_vop_req.tag == CAL_COPY_TAG)
+                                         && (cal_vop_req.row_b == VEC_ROW_W'(ROW_CAL)
+                                                                  + VEC_ROW_W'(cal_row)));
+
+  // No owner answer is taken for a copy beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vop_rsp.valid && (vop_rsp.op == VOP_WRITE) |-> (owner_q == OWNER_LOAD) || cal_rsp);
 
   // Job offers hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
