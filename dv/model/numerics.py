@@ -707,6 +707,8 @@ class GroupWeights:
     solve_sat: int = 0
     basis_sat: int = 0
     group_exp: int = 0
+    cal_enable: int = 0
+    cal_count: int = 0
     result: GroupResult = None
 
     @property
@@ -717,7 +719,8 @@ class GroupWeights:
         return {"muted": int(self.muted), "own_mask": self.own_mask,
                 "layer_map": list(self.layer_map), "dl_exp": self.dl_exp & 0xFF,
                 "ul_exp": [exponent & 0xFF for exponent in self.ul_exp],
-                "collapsed": self.collapsed, "rank": self.rank}
+                "collapsed": self.collapsed, "rank": self.rank,
+                "cal_enable": self.cal_enable, "cal_count": self.cal_count}
 
 
 def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
