@@ -21,15 +21,22 @@ GRAM_W       = 48
 TERM_LIMIT   = (1 << 47) - 1
 TERM_FRAC_W  = 16
 RSQRT_Y_MAX  = (1 << 17) - 1
-NUM_ROW      = 72
+NUM_ROW      = 74
 
 ROW_BASIS    = 0
 ROW_OWN0     = 8
 ROW_OWN1     = 24
 ROW_DL       = 40
 ROW_UL       = 56
+ROW_CAL      = 72
 
 LANE_MASK    = (1 << VEC_ELEM_W) - 1
+
+CAL_W         = 16
+CAL_FRAC      = 14
+CAL_ONE       = 1 << CAL_FRAC
+CAL_MAG_LIMIT = 1 << 28
+CAL_COUNT_W   = 8
 
 
 # ----------------------------------------------------------------------------
@@ -271,8 +278,15 @@ class VectorEngine:
         self.re[row_b] = self.re[row_a]
         self.im[row_b] = self.im[row_a]
 
+    def cmul(self, row_a, row_b, row_w, shift):
+        self.log("VOP_CMUL", row_a, row_b, row_w, shift)
+        a_re, a_im = self.re[row_a], self.im[row_a]
+        b_re, b_im = self.re[row_b], self.im[row_b]
+        return self.write_saturated(row_w, rnd(a_re * b_re + a_im * b_im, shift),
+                                    rnd(a_im * b_re - a_re * b_im, shift))
+
     def execute(self, op, row_a=0, row_b=0, coef_re=0, coef_im=0, shift=0,
-                first=False, last=False, quarter=0, data=0):
+                first=False, last=False, quarter=0, data=0, row_w=0):
         """One request by its ivm_vop_e name; returns the defined response fields."""
         if op == "VOP_DOT":
             dot_re, dot_im = self.dot(row_a, row_b)
@@ -281,6 +295,8 @@ class VectorEngine:
             return {"sat": int(self.update(row_a, row_b, coef_re, coef_im, shift))}
         if op == "VOP_SCALE":
             return {"sat": int(self.scale(row_a, row_b, coef_re, coef_im, shift))}
+        if op == "VOP_CMUL":
+            return {"sat": int(self.cmul(row_a, row_b, row_w, shift))}
         if op == "VOP_POWER":
             power_max = self.power(row_a, first)
             return {"power_max": power_max} if last else {}
@@ -293,6 +309,55 @@ class VectorEngine:
         else:
             raise ValueError(op)
         return {}
+
+
+# ----------------------------------------------------------------------------
+# Reciprocity calibration
+# ----------------------------------------------------------------------------
+
+@dataclass(frozen=True)
+class Calibration:
+    """Binding of a bank: the enable, commit count and calibration row it was
+    written with, and the table of CAL_COEF words copied into that row."""
+    enable: bool = False
+    count: int = 0
+    row: int = 0
+    table: tuple = ()
+
+
+def cal_word(coef_re, coef_im):
+    """CAL_COEF word of a coefficient, I in bits 15:0 and Q in bits 31:16."""
+    return (int(coef_re) & 0xFFFF) | (int(coef_im) & 0xFFFF) << 16
+
+
+def cal_parts(word):
+    return to_signed(word, CAL_W), to_signed(int(word) >> CAL_W, CAL_W)
+
+
+def cal_in_range(word):
+    coef_re, coef_im = cal_parts(word)
+    return coef_re * coef_re + coef_im * coef_im <= CAL_MAG_LIMIT
+
+
+def cal_coefficients(table):
+    """c_a of every antenna as complex floats."""
+    return np.array([complex(*cal_parts(word)) for word in table]) / CAL_ONE
+
+
+def cal_row_lanes(table, num_ant):
+    """Calibration row as ivm_load writes it: 4 I_a and 4 Q_a, Q2.16."""
+    if len(table) != num_ant:
+        raise ValueError(f"calibration table of {len(table)} entries for {num_ant} antennas")
+    parts = np.array([cal_parts(word) for word in table], dtype=np.int64)
+    return 4 * parts[:, 0], 4 * parts[:, 1]
+
+
+def cal_prescale_shift(pre):
+    """Shift of the calibrated prescale, 16 - pre, from 0 to 24."""
+    shift = 16 - pre
+    if not 0 <= shift <= 24:
+        raise ValueError(f"calibrated prescale shift {shift} for pre {pre}")
+    return shift
 
 
 # ----------------------------------------------------------------------------
@@ -447,13 +512,17 @@ def solve_shifts(factor, prescales):
     }
 
 
-def forward_pass(engine, own_rows, rows, factor, shifts):
-    """Prescale and forward substitution of one set; True when any operation clipped."""
+def forward_pass(engine, own_rows, rows, factor, shifts, cal_row=None):
+    """Prescale and forward substitution of one set; True when any operation
+    clipped. With a calibration row the prescale is the product with that row."""
     lower = factor.lower
     clipped = False
     for k, pre_k in enumerate(shifts["prescales"]):
-        coef, shift = prescale_coef(pre_k)
-        clipped |= engine.scale(own_rows[k], rows[k], coef, 0, shift)
+        if cal_row is None:
+            coef, shift = prescale_coef(pre_k)
+            clipped |= engine.scale(own_rows[k], rows[k], coef, 0, shift)
+        else:
+            clipped |= engine.cmul(own_rows[k], cal_row, rows[k], cal_prescale_shift(pre_k))
     for j in range(len(rows)):
         clipped |= engine.scale(rows[j], rows[j], factor.y[j], 0, shifts["fs"][j])
         for i in range(j + 1, len(rows)):
@@ -462,10 +531,11 @@ def forward_pass(engine, own_rows, rows, factor, shifts):
     return clipped
 
 
-def solve_set(engine, own_rows, rows, factor, exponents=None):
+def solve_set(engine, own_rows, rows, factor, exponents=None, cal_row=None):
     """Prescale, forward substitution, headroom shift and backward substitution
     of one set, in place. The uplink set passes q_k of row_peak_exponents, and
-    the downlink set None, which keeps every row at the set prescale."""
+    the downlink set None, which keeps every row at the set prescale. A
+    calibrated downlink set names its calibration row."""
     if exponents is None:
         shifts = solve_shifts(factor, [factor.pre] * len(rows))
     else:
@@ -473,7 +543,7 @@ def solve_set(engine, own_rows, rows, factor, exponents=None):
 
     # One repeat at the set prescale when an uplink pass with a row gain clipped
     gained = any(pre_k != factor.pre for pre_k in shifts["prescales"])
-    if forward_pass(engine, own_rows, rows, factor, shifts) and gained:
+    if forward_pass(engine, own_rows, rows, factor, shifts, cal_row) and gained:
         shifts = solve_shifts(factor, [factor.pre] * len(rows))
         shifts["repeated"] = True
         forward_pass(engine, own_rows, rows, factor, shifts)
@@ -604,8 +674,10 @@ class GroupResult:
         return (self.ul_re + 1j * self.ul_im) * scale[:, np.newaxis]
 
 
-def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_power_limit):
-    """Weights of one unmuted group from its normalized own rows, layer order."""
+def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_power_limit,
+                cal=None):
+    """Weights of one unmuted group from its normalized own rows, layer order.
+    With an enabled calibration the downlink prescale takes its table."""
     own_re = np.asarray(own_re, dtype=np.int64)
     own_im = np.asarray(own_im, dtype=np.int64)
     num_layer, num_ant = own_re.shape
@@ -615,6 +687,10 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
     ul_rows = [ROW_UL + k for k in range(num_layer)]
     for k in range(num_layer):
         engine.load_row(own_rows[k], own_re[k], own_im[k])
+    cal_row = None
+    if cal is not None and cal.enable:
+        cal_row = ROW_CAL + cal.row
+        engine.load_row(cal_row, *cal_row_lanes(cal.table, num_ant))
 
     # Gram and terms
     entries = gram_upper(engine, own_rows)
@@ -628,7 +704,7 @@ def solve_group(own_re, own_im, dl_reg, ul_noise, group_exp, pivot_floor, dl_pow
     ul_factor = cholesky(gram, sigma2, pivot_floor, collapsed)
 
     # Solves, the uplink set with its row gains
-    dl_shifts = solve_set(engine, own_rows, dl_rows, dl_factor)
+    dl_shifts = solve_set(engine, own_rows, dl_rows, dl_factor, cal_row=cal_row)
     exponents = row_peak_exponents(engine, own_rows)
     ul_shifts = solve_set(engine, own_rows, ul_rows, ul_factor, exponents)
 
@@ -725,14 +801,17 @@ class GroupWeights:
 
 def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
                  pivot_floor, dl_power_limit, muted=False, neighbor_rows=None,
-                 rank_threshold=0x100, collapse_ratio=0x100):
+                 rank_threshold=0x100, collapse_ratio=0x100, cal=None):
     """Weights of one job.
 
     rows maps own user u to its normalized (re, im) lanes, and neighbor_rows
     maps neighbor index n to its lanes (or lists them in ascending index order).
+    cal is the Calibration of the bank, None for the reset binding.
     """
+    cal = cal or Calibration()
     if muted:
-        return GroupWeights(True, own_mask, list(layer_map), [], [])
+        return GroupWeights(True, own_mask, list(layer_map), [], [],
+                            cal_enable=int(cal.enable), cal_count=cal.count)
     users = active_users(own_mask)
     own_re = np.array([rows[user][0] for user in users], dtype=np.int64)
     own_im = np.array([rows[user][1] for user in users], dtype=np.int64)
@@ -750,7 +829,7 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
         solve_exp = group_exp + nulled.exp_shift
 
     result = solve_group(own_re, own_im, dl_reg, ul_noise, solve_exp, pivot_floor,
-                         dl_power_limit)
+                         dl_power_limit, cal)
     result.detail["nulling"] = nulled
     gain = result.gain + [0] * (16 - len(users))
     error = result.error + [0] * (16 - len(users))
@@ -761,7 +840,7 @@ def engine_group(own_mask, layer_map, dl_reg, ul_noise, rows, group_exp,
         dl_exp=result.dl_exp, ul_exp=list(result.ul_exp) + [0] * (16 - len(users)),
         collapsed=result.collapsed_mask(), gain=gain, error=error,
         pivot_hits=result.pivot_hits, solve_sat=result.solve_sat, group_exp=group_exp,
-        result=result)
+        cal_enable=int(cal.enable), cal_count=cal.count, result=result)
     if nulled is not None:
         weights.rank = nulled.rank
         weights.basis_sat = nulled.saturated

@@ -201,6 +201,39 @@ def mmse_gains(channel, sigma2):
 
 
 # ----------------------------------------------------------------------------
+# Reciprocity calibration
+# ----------------------------------------------------------------------------
+
+def calibrate(weights, coefficients):
+    """Downlink weights (antennas by layers) with the row of antenna a
+    multiplied by c_a."""
+    return np.asarray(coefficients, dtype=complex)[:, np.newaxis] * np.asarray(weights)
+
+
+def downlink_channel(channel, coefficients):
+    """True downlink rows h[a] / c_a of uplink estimates h."""
+    return np.asarray(channel, dtype=complex) / np.asarray(coefficients)[np.newaxis, :]
+
+
+def calibrated_downlink(channel, alpha, power_limit, neighbor=None, coefficients=None,
+                        active=None):
+    """Downlink weights in the order of the design: RZF weights of the
+    projected rows, antenna a multiplied by c_a, unit power per layer, then one
+    common factor when an antenna exceeds the power limit (a float, 1.0 for one
+    unit-power layer)."""
+    channel = np.asarray(channel, dtype=complex)
+    if neighbor is not None and len(neighbor):
+        channel = project(channel, nulling_basis(neighbor))
+    weights = rzf_weights(channel, alpha)
+    if coefficients is not None:
+        weights = calibrate(weights, coefficients)
+    weights = normalize_layers(weights, active)
+    if antenna_power(weights).max() > power_limit:
+        weights = scale_to_power_limit(weights, power_limit)
+    return weights
+
+
+# ----------------------------------------------------------------------------
 # Streams
 # ----------------------------------------------------------------------------
 
