@@ -406,6 +406,7 @@ VOP_REQ = Layout("ivm_vop_req_t", [
     ("op",      3),
     ("row_a",   VEC_ROW_W),
     ("row_b",   VEC_ROW_W),
+    ("row_w",   VEC_ROW_W),
     ("coef_re", VEC_ELEM_W),
     ("coef_im", VEC_ELEM_W),
     ("shift",   VEC_SHIFT_W),
@@ -429,7 +430,7 @@ VOP_RSP = Layout("ivm_vop_rsp_t", [
 ])
 
 VOP_NAMES = ["VOP_DOT", "VOP_UPDATE", "VOP_SCALE", "VOP_POWER", "VOP_WRITE", "VOP_READ",
-             "VOP_COPY"]
+             "VOP_COPY", "VOP_CMUL"]
 
 WS_WR = Layout("ivm_ws_wr_t", [
     ("valid",   1),
@@ -449,6 +450,7 @@ ENGINE_STATUS = Layout("ivm_engine_status_t", [
     ("pivot_hits",       LAYER_W + 2),
     ("solve_sat",        1),
     ("basis_sat",        1),
+    ("cal_loaded",       1),
 ])
 
 DIR_DL = 0

@@ -35,6 +35,15 @@ class GroupCase:
     muted: bool = False
     label: str = ""
     neighbors: dict = field(default_factory=dict)
+    # Calibration binding of the bank (num.Calibration), and whether this job
+    # takes the commit and so carries the table to copy
+    cal: object = None
+    cal_take: bool = False
+
+    def cal_bind(self):
+        cal = self.cal or num.Calibration()
+        return {"take": int(self.cal_take), "row": cal.row, "enable": int(cal.enable),
+                "count": cal.count}
 
     @property
     def null_mask(self):
@@ -48,7 +57,7 @@ class GroupCase:
             nulling = {}
         return num.engine_group(self.own_mask, self.layer_map, self.dl_reg, self.ul_noise,
                                 self.rows, self.group_exp, pivot_floor, dl_power_limit,
-                                muted=self.muted, **nulling)
+                                muted=self.muted, cal=self.cal, **nulling)
 
     def gram_entries(self):
         users = num.active_users(self.own_mask)

@@ -24,6 +24,7 @@ from cocotb.triggers import ClockCycles  # noqa: E402
 import engine_bench as bench  # noqa: E402
 import test_weight_engine as engine  # noqa: E402
 from common import runner  # noqa: E402
+from common.packed import VOP_NAMES, VOP_REQ  # noqa: E402
 from model import numerics as num  # noqa: E402
 from solve_bench import GroupCase  # noqa: E402
 
@@ -83,12 +84,15 @@ class ScheduleBench(engine.EngineBench):
         self.requests = 0
         self.start_cycle = None
         self.groups = []
+        self.products = 0
 
     def _sample(self):
         super()._sample()
         solve = self.solve
         if int(solve.accepted.value):
             self.requests += 1
+            request = VOP_REQ.unpack(int(solve.vop_req_o.value))
+            self.products += int(VOP_NAMES[request["op"]] == "VOP_CMUL")
         if int(solve.factor_start.value):
             self.start_cycle = self.cycle
             self.requests = 0
@@ -98,9 +102,11 @@ class ScheduleBench(engine.EngineBench):
             self.start_cycle = None
 
 
-@cocotb.test()
-async def solve_schedule(dut):
-    """Back-to-back groups at the preset maximum of layers."""
+async def run_schedule(dut, calibrated):
+    """Back-to-back groups at the preset maximum of layers. A calibrated run
+    binds every group to one enabled commit of unit-magnitude coefficients,
+    taken by the first group, so the antenna powers and with them the common
+    factor stay those of the plain run."""
     num_ant, max_layer = engine.sizes()
     rng = np.random.default_rng(91)
     full = (1 << max_layer) - 1
@@ -108,6 +114,10 @@ async def solve_schedule(dut):
              for index in range(PLAIN_GROUPS)]
     cases += [repeat_case(len(cases) + index, seed, num_ant, max_layer)
               for index, seed in enumerate(REPEAT_SEEDS[(num_ant, max_layer)])]
+    if calibrated:
+        cal = num.Calibration(enable=True, count=1, row=1,
+                              table=engine.cal_table(random.Random(93), num_ant, phase_only=True))
+        engine.bind(cases, cal)
     ctrl = dict(engine.RESET_CTRL)
     bench = ScheduleBench(dut, random.Random(91), num_ant)
     await bench.start(ctrl)
@@ -131,33 +141,52 @@ async def solve_schedule(dut):
             kinds.append("repeat" if result.detail["ul_shifts"]["repeated"] else "plain")
     out = pathlib.Path(os.environ["IVM_SCHEDULE_OUT"])
     out.write_text(json.dumps({"num_ant": num_ant, "num_layer": max_layer,
-                               "groups": bench.groups, "kinds": kinds}, indent=1))
+                               "groups": bench.groups, "kinds": kinds,
+                               "products": bench.products}, indent=1))
     for index, (group, kind) in enumerate(zip(bench.groups, kinds)):
         dut._log.info("group %d (%s): %d solve requests in %d cycles", index, kind,
                       group["requests"], group["cycles"])
+
+
+@cocotb.test()
+async def solve_schedule(dut):
+    await run_schedule(dut, calibrated=False)
+
+
+@cocotb.test()
+async def solve_schedule_cal(dut):
+    await run_schedule(dut, calibrated=True)
 
 
 # ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
 
-@pytest.fixture(scope="module", params=["full", "layout"])
+@pytest.fixture(scope="module", params=[("full", "plain"), ("layout", "plain"),
+                                        ("full", "calibrated"), ("layout", "calibrated")],
+                ids=lambda param: "-".join(param))
 def schedule(request):
-    preset = request.param
-    out = runner.BUILD / "sim" / f"solve_schedule_{preset}.json"
+    preset, mode = request.param
+    out = runner.BUILD / "sim" / f"solve_schedule_{preset}_{mode}.json"
     if out.exists():
         out.unlink()
     os.environ["IVM_SCHEDULE_OUT"] = str(out)
     os.environ["VNUM_PRESET"] = preset
     runner.run("ivm_weight_engine", "test_solve_schedule", ["ivm_top.f"], preset=preset,
-               build_name=f"vnum_weight_engine_{preset}", testcase="solve_schedule")
+               build_name=f"vnum_weight_engine_{preset}",
+               testcase="solve_schedule_cal" if mode == "calibrated" else "solve_schedule")
     assert out.exists(), "the schedule run wrote no results"
-    return json.loads(out.read_text())
+    return dict(json.loads(out.read_text()), mode=mode)
 
 
 def test_solve_schedule(schedule):
     key = (schedule["num_ant"], schedule["num_layer"])
     groups, kinds = schedule["groups"], schedule["kinds"]
+
+    # A calibrated run issues one product per downlink layer of every group
+    want_products = len(kinds) * key[1] if schedule["mode"] == "calibrated" else 0
+    assert schedule["products"] == want_products, \
+        f"{schedule['products']} calibrated prescales, expected {want_products}"
     want_kinds = ["plain"] * PLAIN_GROUPS + ["repeat"] * len(REPEAT_SEEDS[key])
     assert kinds == want_kinds, f"groups by kind {kinds}, expected {want_kinds}"
     assert len(groups) == len(kinds), f"{len(groups)} groups timed of {len(kinds)}"

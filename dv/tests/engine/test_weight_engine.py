@@ -31,6 +31,7 @@ from model import numerics as num  # noqa: E402
 from solve_bench import GroupCase, UnitBench, compare_writes, expected_writes  # noqa: E402
 
 BUF_READ_LATENCY  = 3
+CAL_ONE_WORD      = 0x0000_4000
 BUF_ENTRIES       = 4
 GROUP_TARGET      = 2400
 RESET_CTRL = {"enable": 1, "num_group_active": 68, "rank_threshold": 0x100,
@@ -59,6 +60,10 @@ class EngineBench(UnitBench):
         self.cycle = 0
         self.taken = 0
         self.null_cycles = 0
+        self.cal_table = [CAL_ONE_WORD] * num_ant
+        self.cal_takes = 0
+        self.cal_loaded = 0
+        self.cal_hold_cycles = 0
 
     def empty_buffer(self):
         self.request = None
@@ -82,7 +87,14 @@ class EngineBench(UnitBench):
         dut.group_req_i.value = 0
         dut.buf_rd_rsp_i.value = 0
         dut.unit_clk_en_i.value = 0
+        self.drive_cal_table()
         await self.start_clock()
+
+    def drive_cal_table(self):
+        word = 0
+        for antenna, entry in enumerate(self.cal_table):
+            word |= (int(entry) & 0xFFFF_FFFF) << (32 * antenna)
+        self.dut.cal_table_i.value = word
 
     def _drive(self):
         dut = self.dut
@@ -139,6 +151,8 @@ class EngineBench(UnitBench):
         self.pivot_hits += status["pivot_hits"]
         self.solve_sat += status["solve_sat"]
         self.basis_sat += status["basis_sat"]
+        self.cal_loaded += status["cal_loaded"]
+        self.cal_hold_cycles += int(dut.cal_hold.value)
         if self.request and int(dut.group_rsp_o.value) & 1:
             self.request = None
             self.taken += 1
@@ -174,6 +188,18 @@ class EngineBench(UnitBench):
                 await RisingEdge(self.dut.clk)
             else:
                 raise AssertionError(f"no buffer entry for group {index}")
+            # The registers refuse a commit until the previous copy is loaded,
+            # and hold the table from the take until its copy is loaded
+            if case.cal_take:
+                for _ in range(limit):
+                    if self.cal_loaded == self.cal_takes:
+                        break
+                    await RisingEdge(self.dut.clk)
+                else:
+                    raise AssertionError(f"calibration copy before group {index} never loaded")
+                self.cal_table = list(case.cal.table)
+                self.drive_cal_table()
+                self.cal_takes += 1
             if case.muted:
                 buf_index = 0
                 self.handed.append(None)
@@ -185,7 +211,7 @@ class EngineBench(UnitBench):
                     "buf_index": buf_index, "group_exp": case.group_exp}
             self.request = (index, GROUP_REQ.pack(valid=1, group_info=info))
         for _ in range(limit * 4):
-            if len(self.side_writes) >= len(cases):
+            if len(self.side_writes) >= len(cases) and self.cal_loaded >= self.cal_takes:
                 break
             await RisingEdge(self.dut.clk)
         else:
@@ -214,6 +240,9 @@ class EngineBench(UnitBench):
         if self.basis_sat != want_basis_sat:
             errors.append(f"status basis_sat summed to {self.basis_sat}, "
                           f"expected {want_basis_sat}")
+        takes = sum(int(case.cal_take) for case in cases)
+        if self.cal_loaded != takes:
+            errors.append(f"status cal_loaded pulsed {self.cal_loaded} times for {takes} takes")
         for line in errors[:12]:
             self.dut._log.error(line)
         assert not errors, f"{len(errors)} mismatches against the model, first: {errors[0]}"
@@ -229,7 +258,7 @@ def num_pack16(re, im):
 def task_fields(case):
     return {"slot": case.slot, "group": case.group, "bank": case.bank,
             "own_mask": case.own_mask, "null_mask": case.null_mask, "dl_reg": case.dl_reg,
-            "ul_noise": case.ul_noise, "layer_map": case.layer_map}
+            "ul_noise": case.ul_noise, "layer_map": case.layer_map, "cal": case.cal_bind()}
 
 
 # ----------------------------------------------------------------------------
@@ -408,6 +437,121 @@ async def weight_engine_basis_sat(dut):
 
 
 # ----------------------------------------------------------------------------
+# Reciprocity calibration
+# ----------------------------------------------------------------------------
+
+def cal_table(rng, num_ant, phase_only=False):
+    """CAL_COEF words with |c| <= 1, the corner values of the range among them."""
+    corners = [0x0000_4000, 0x0000_C000, 0x4000_0000, 0xC000_0000, 0x2D41_2D41, 0xD2BF_2D41,
+               0x0000_0000]
+    words = []
+    for antenna in range(num_ant):
+        if not phase_only and antenna < len(corners):
+            words.append(corners[antenna])
+            continue
+        magnitude = 1.0 if phase_only else rng.uniform(0.3, 1.0)
+        angle = rng.uniform(-np.pi, np.pi)
+        coef_re = int(round(magnitude * np.cos(angle) * num.CAL_ONE))
+        coef_im = int(round(magnitude * np.sin(angle) * num.CAL_ONE))
+        while coef_re * coef_re + coef_im * coef_im > num.CAL_MAG_LIMIT:
+            coef_re -= int(np.sign(coef_re))
+        words.append(num.cal_word(coef_re, coef_im))
+    assert all(num.cal_in_range(word) for word in words)
+    return tuple(words)
+
+
+def bind(cases, cal, take_first=True):
+    for index, case in enumerate(cases):
+        case.cal = cal
+        case.cal_take = take_first and index == 0
+    return cases
+
+
+@cocotb.test()
+async def weight_engine_cal(dut):
+    """Commits taken in turn into both calibration rows, one of them disabled and one by
+    a muted group, and a group of an older commit still waiting when the next commit
+    rewrites its row. Every weight word against the model."""
+    num_ant, max_layer = sizes()
+    rng = np.random.default_rng(61)
+    draw = random.Random(61)
+    full = (1 << max_layer) - 1
+    commits = [num.Calibration(enable=True, count=254, row=1, table=cal_table(draw, num_ant)),
+               num.Calibration(enable=False, count=255, row=0, table=cal_table(draw, num_ant)),
+               num.Calibration(enable=True, count=0, row=1, table=cal_table(draw, num_ant)),
+               num.Calibration(enable=True, count=1, row=0, table=cal_table(draw, num_ant))]
+
+    def group(index, mask, **options):
+        return make_case(rng, index, mask, num_ant, **options)
+
+    cases = bind([group(0, full), group(1, random_mask(rng, 3, max_layer)),
+                  group(2, random_mask(rng, 1, max_layer))], commits[0])
+    cases += bind([group(3, full), group(4, random_mask(rng, 2, max_layer))], commits[1])
+
+    # A late group of the first commit sits in the waiting list when the third
+    # commit is copied into the same row
+    cases += bind([group(5, full)], commits[0], take_first=False)
+    cases += bind([group(6, full), group(7, random_mask(rng, max_layer - 1, max_layer))],
+                  commits[2])
+    cases += bind([group(8, random_mask(rng, 3, max_layer), muted=True),
+                   group(9, full), group(10, full, zero_users=[1])], commits[3])
+    for case in cases:
+        case.label = f"{case.label} commit {case.cal.count}"
+
+    ctrl = dict(RESET_CTRL)
+    engine = EngineBench(dut, random.Random(61), num_ant)
+    await engine.start(ctrl)
+    try:
+        await engine.run(cases)
+    finally:
+        engine.stop()
+    engine.check(cases, ctrl)
+    dut._log.info("%d copies loaded, copy held for %d cycles", engine.cal_loaded,
+                  engine.cal_hold_cycles)
+    assert engine.cal_hold_cycles > 0, "no copy met a waiting group of an older commit"
+
+    # The enabled commits change the downlink words, so the check above has
+    # compared calibrated weights
+    calibrated = [case.expected(ctrl["pivot_floor"], ctrl["dl_power_limit"]).dl_words
+                  for case in cases]
+    for case in cases:
+        case.cal = None
+    plain = [case.expected(ctrl["pivot_floor"], ctrl["dl_power_limit"]).dl_words
+             for case in cases]
+    changed = sum(1 for words, plain_words in zip(calibrated, plain) if words != plain_words)
+    dut._log.info("%d of %d groups with changed downlink words", changed, len(cases))
+    assert changed > 0, "calibration changed no downlink weight in the model"
+
+
+@cocotb.test()
+async def weight_engine_cal_unit(dut):
+    """A committed table of 1.0 on every antenna leaves every word as the plain solve."""
+    num_ant, max_layer = sizes()
+    rng = np.random.default_rng(67)
+    unit = num.Calibration(enable=True, count=1, row=1,
+                           table=tuple([CAL_ONE_WORD] * num_ant))
+    cases = bind([make_case(rng, index, mask, num_ant)
+                  for index, mask in enumerate([(1 << max_layer) - 1,
+                                                random_mask(rng, 2, max_layer)])], unit)
+    ctrl = dict(RESET_CTRL)
+    engine = EngineBench(dut, random.Random(67), num_ant)
+    await engine.start(ctrl)
+    try:
+        await engine.run(cases)
+    finally:
+        engine.stop()
+    engine.check(cases, ctrl)
+    got = [word for word in engine.ws_writes]
+    for case in cases:
+        case.cal = None
+    want = []
+    for case in cases:
+        want += expected_writes(case, case.expected(ctrl["pivot_floor"],
+                                                    ctrl["dl_power_limit"]))[0]
+    assert got == want, "a unit table changed a weight word"
+
+
+# ----------------------------------------------------------------------------
 # Vector engine, load and Gram phases on their own
 # ----------------------------------------------------------------------------
 
@@ -468,6 +612,131 @@ async def vec_dot_rate(dut):
         operands = [int(reg.value) for reg in (unit.x_re_q, unit.x_im_q, unit.y_re_q,
                                                unit.y_im_q)]
         assert operands == [0, 0, 0, 0], f"lane {lane} operands {operands} while idle"
+
+
+@cocotb.test()
+async def vec_cmul_random(dut):
+    """Products mixed into the random op stream, row_w often on a row in flight."""
+    num_ant, _ = sizes()
+    rng = random.Random(17 + num_ant)
+    await vec.start_clock(dut, ["vop_req_i"])
+    driver = vec.VecDriver(dut, num_ant)
+    rows = [0, num.ROW_OWN0, num.ROW_OWN1 + 3, num.ROW_DL, num.ROW_DL + 1, num.ROW_CAL,
+            num.ROW_CAL + 1]
+    setup = []
+    for row in rows:
+        setup += vec.write_row(rng, row, num_ant)
+    await driver.run(setup)
+    weights = dict(vec.BASE_OP_WEIGHTS, VOP_CMUL=6)
+    count = 1200 if num_ant == 16 else 500
+    requests = vec.random_requests(rng, num_ant, count, rows, weights)
+    await driver.run(requests, idle_chance=0.2, rng=rng)
+    await driver.run(vec.random_requests(rng, num_ant, count // 2, rows, weights))
+    assert not driver.errors, "\n".join(driver.errors[:20])
+    products = sum(request["op"] == "VOP_CMUL" for request in requests)
+    dut._log.info("%d requests, %d products, in %d cycles", len(driver.accept_cycles), products,
+                  driver.cycle)
+    assert products > count // 8
+
+
+def extreme_row(values, num_ant):
+    """Quarter writes of a row that cycles through the given (re, im) lanes."""
+    lanes = [values[lane % len(values)] for lane in range(num_ant)]
+    return [num.pack_lanes([re for re, _ in lanes[16 * quarter:16 * quarter + 16]],
+                           [im for _, im in lanes[16 * quarter:16 * quarter + 16]])
+            for quarter in range(num_ant // 16)]
+
+
+@cocotb.test()
+async def vec_cmul_extremes(dut):
+    """Full-scale lanes against full-scale and unit calibration elements at every shift."""
+    num_ant, _ = sizes()
+    await vec.start_clock(dut, ["vop_req_i"])
+    driver = vec.VecDriver(dut, num_ant)
+    low, high = vec.ELEM_MIN, vec.ELEM_MAX
+    one = 1 << 16
+    rows = {
+        num.ROW_OWN0: [(low, low), (high, high), (low, high), (high, low), (0, low), (low, 0),
+                       (1, -1), (0, 0)],
+        num.ROW_OWN0 + 1: [(high, 0), (0, high), (-1, -1), (12345, -54321)],
+        num.ROW_CAL: [(low, low), (low, high), (high, low), (low, 0), (one, 0), (-one, 0),
+                      (0, one), (0, -one), (46341, 46341), (-46341, 46341)],
+        num.ROW_CAL + 1: [(one, 0)] * 3 + [(0, 0)],
+    }
+    setup = []
+    for row, values in rows.items():
+        setup += [dict(op="VOP_WRITE", row_b=row, quarter=quarter, data=data)
+                  for quarter, data in enumerate(extreme_row(values, num_ant))]
+    await driver.run(setup)
+
+    requests = []
+    for shift in [0, 1, 14, 16, 17, 18, 24, 34, 35, 36, 37, 38, 63]:
+        for row_a in (num.ROW_OWN0, num.ROW_OWN0 + 1):
+            for row_b in (num.ROW_CAL, num.ROW_CAL + 1, row_a):
+                requests.append(dict(op="VOP_CMUL", row_a=row_a, row_b=row_b,
+                                     row_w=num.ROW_DL + len(requests) % 16, shift=shift,
+                                     tag=len(requests) & 0xFF))
+                requests.append(dict(op="VOP_READ", row_a=requests[-1]["row_w"],
+                                     quarter=len(requests) % (num_ant // 16),
+                                     tag=len(requests) & 0xFF))
+    await driver.run(requests)
+    assert not driver.errors, "\n".join(driver.errors[:20])
+    dut._log.info("%d products, %d saturated in the model", len(requests) // 2,
+                  driver.model.saturated)
+    assert driver.model.saturated > 0
+
+
+@cocotb.test()
+async def vec_cmul_hazard(dut):
+    """Reads of row_w wait for the product, a product waits for its operands, and
+    independent products issue every cycle."""
+    num_ant, _ = sizes()
+    rng = random.Random(23)
+    await vec.start_clock(dut, ["vop_req_i"])
+    driver = vec.VecDriver(dut, num_ant)
+    setup = []
+    for row in [num.ROW_OWN0 + user for user in range(16)] + [num.ROW_CAL, num.ROW_CAL + 1]:
+        setup += vec.write_row(rng, row, num_ant)
+    await driver.run(setup)
+
+    # Read after write of row_w, through the three read forms
+    for index, follower in enumerate([
+            dict(op="VOP_DOT", row_a=num.ROW_DL, row_b=num.ROW_OWN0 + 1),
+            dict(op="VOP_DOT", row_a=num.ROW_OWN0 + 1, row_b=num.ROW_DL),
+            dict(op="VOP_CMUL", row_a=num.ROW_OWN0 + 2, row_b=num.ROW_DL, row_w=num.ROW_DL + 1,
+                 shift=16),
+            dict(op="VOP_CMUL", row_a=num.ROW_DL, row_b=num.ROW_CAL, row_w=num.ROW_DL,
+                 shift=16),
+            dict(op="VOP_READ", row_a=num.ROW_DL, quarter=0)]):
+        driver.accept_cycles.clear()
+        await driver.run([dict(op="VOP_CMUL", row_a=num.ROW_OWN0 + index, row_b=num.ROW_CAL,
+                               row_w=num.ROW_DL, shift=17, tag=1), dict(follower, tag=2)])
+        assert not driver.errors, "\n".join(driver.errors[:20])
+        gap = driver.accept_cycles[1] - driver.accept_cycles[0]
+        dut._log.info("%s after a product into its row: accepted %d cycles later",
+                      follower["op"], gap)
+        assert gap >= 4, f"{follower['op']} read row_w {gap} cycles after the product"
+
+    # A product waits for a write of either operand row
+    for operand in ("row_a", "row_b"):
+        driver.accept_cycles.clear()
+        product = dict(op="VOP_CMUL", row_a=num.ROW_OWN0 + 3, row_b=num.ROW_CAL + 1,
+                       row_w=num.ROW_UL, shift=16, tag=4)
+        await driver.run([dict(op="VOP_SCALE", row_a=num.ROW_OWN0 + 4, row_b=product[operand],
+                               coef_re=3 << 14, coef_im=-(1 << 13), shift=15, tag=3), product])
+        assert not driver.errors, "\n".join(driver.errors[:20])
+        assert driver.accept_cycles[1] - driver.accept_cycles[0] >= 4
+
+    # Independent products into distinct rows, back to back
+    products = [dict(op="VOP_CMUL", row_a=num.ROW_OWN0 + k, row_b=num.ROW_CAL + (k & 1),
+                     row_w=num.ROW_DL + k, shift=16, tag=k) for k in range(16)]
+    driver.accept_cycles.clear()
+    await driver.run(products + [dict(op="VOP_DOT", row_a=num.ROW_DL + 15,
+                                      row_b=num.ROW_DL + 15, tag=99)])
+    assert not driver.errors, "\n".join(driver.errors[:20])
+    span = driver.accept_cycles[15] - driver.accept_cycles[0] + 1
+    dut._log.info("16 products: issue span %d cycles", span)
+    assert span == 16
 
 
 def load_writes(group, copy, num_ant):
@@ -646,12 +915,16 @@ async def gram_backpressure(dut):
 # ----------------------------------------------------------------------------
 
 ENGINE_TESTS = ["weight_engine_mixed", "weight_engine_extremes", "weight_engine_gaps",
-                "weight_engine_reset", "weight_engine_rate", "weight_engine_basis_sat"]
+                "weight_engine_reset", "weight_engine_rate", "weight_engine_basis_sat",
+                "weight_engine_cal", "weight_engine_cal_unit"]
 UNIT_RUNS = {
     "ivm_vec_engine": (["ivm_pkg.sv", "ivm_ram_pkg.sv", "ivm_ram_1r1w.sv", "ivm_vec_row_file.sv",
                         "ivm_vec_adder_tree.sv", "ivm_vec_max_tree.sv", "ivm_vec_lane.sv",
-                        "ivm_vec_engine.sv"], ["vec_random_ops", "vec_dot_rate"]),
-    "ivm_load": (["ivm_pkg.sv", "ivm_fifo.sv", "ivm_load.sv"], ["load_backpressure"]),
+                        "ivm_vec_engine.sv"], ["vec_random_ops", "vec_dot_rate",
+                                               "vec_cmul_random", "vec_cmul_extremes",
+                                               "vec_cmul_hazard"]),
+    "ivm_load": (["ivm_pkg.sv", "ivm_num_pkg.sv", "ivm_fifo.sv", "ivm_load.sv"],
+                 ["load_backpressure"]),
     "ivm_gram": (["ivm_pkg.sv", "ivm_gram.sv"], ["gram_backpressure"]),
 }
 

@@ -16,6 +16,10 @@ CLK_PERIOD_PS = 2713
 ELEM_MAX      = (1 << (num.VEC_ELEM_W - 1)) - 1
 ELEM_MIN      = -(1 << (num.VEC_ELEM_W - 1))
 OP_CODE       = {name: code for code, name in enumerate(VOP_NAMES)}
+# Op mix of the random runs of release 1.0, kept so that their seeds give the
+# same request streams
+BASE_OP_WEIGHTS = {"VOP_DOT": 4, "VOP_UPDATE": 4, "VOP_SCALE": 3, "VOP_POWER": 3,
+                   "VOP_WRITE": 2, "VOP_READ": 2, "VOP_COPY": 1}
 
 
 async def start_clock(dut, inputs):
@@ -58,12 +62,13 @@ def write_row(rng, row, num_ant, tag=0):
             for quarter in range(num_ant // 16)]
 
 
-def random_requests(rng, num_ant, count, rows):
+def random_requests(rng, num_ant, count, rows, op_weights=None):
     """Random op mix over a few rows, so that most requests meet a hazard."""
+    op_weights = op_weights or BASE_OP_WEIGHTS
     requests = []
     power_left = 0
     for index in range(count):
-        op = rng.choices(list(OP_CODE), weights=[4, 4, 3, 3, 2, 2, 1])[0]
+        op = rng.choices(list(op_weights), weights=list(op_weights.values()))[0]
         row_a = rng.choice(rows)
         row_b = rng.choice(rows) if rng.random() > 0.1 else row_a
         coef = random_elem(rng) if rng.random() < 0.3 else (
@@ -79,13 +84,50 @@ def random_requests(rng, num_ant, count, rows):
             request["last"] = int(power_left == 0)
         if op == "VOP_WRITE":
             request["data"] = random_data(rng)
+        if op == "VOP_CMUL":
+            pick = rng.random()
+            request["row_w"] = row_a if pick < 0.15 else row_b if pick < 0.3 else rng.choice(rows)
+            request["shift"] = rng.choice([0, 1, 2, 14, 16, 17, 18, 24, 33, 35, 36, 37, 38, 63])
         requests.append(request)
     return requests
 
 
+# ----------------------------------------------------------------------------
+# Vector product, lane by lane from the Numerics Specification
+# ----------------------------------------------------------------------------
+
+def spec_cmul(a_re, a_im, b_re, b_im, shift):
+    """w = sat(rnd(a conj(b), s), 18) of one lane, in Python integers."""
+    def rounded(value):
+        return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+
+    def saturated(value):
+        return min(max(value, ELEM_MIN), ELEM_MAX)
+
+    wide_re = rounded(a_re * b_re + a_im * b_im)
+    wide_im = rounded(a_im * b_re - a_re * b_im)
+    return saturated(wide_re), saturated(wide_im), (saturated(wide_re), saturated(wide_im)) != (
+        wide_re, wide_im)
+
+
+def spec_cmul_row(model, request):
+    """Row and saturation flag that the text gives for one VOP_CMUL request."""
+    a_re, a_im = model.row(request["row_a"])
+    b_re, b_im = model.row(request["row_b"])
+    lanes = [spec_cmul(int(a_re[lane]), int(a_im[lane]), int(b_re[lane]), int(b_im[lane]),
+                       request.get("shift", 0)) for lane in range(model.num_ant)]
+    return ([lane[0] for lane in lanes], [lane[1] for lane in lanes],
+            int(any(lane[2] for lane in lanes)))
+
+
 def expected_response(model, request):
+    spec = spec_cmul_row(model, request) if request["op"] == "VOP_CMUL" else None
     fields = model.execute(request["op"], **{key: value for key, value in request.items()
                                              if key not in ("op", "tag")})
+    if spec is not None:
+        got_re, got_im = model.row(request["row_w"])
+        if (list(got_re), list(got_im), fields["sat"]) != spec:
+            raise AssertionError(f"model and the text of VOP_CMUL differ for {request}")
     return dict(fields, op=OP_CODE[request["op"]], tag=request.get("tag", 0))
 
 
