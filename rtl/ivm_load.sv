@@ -347,7 +347,8 @@ module ivm_load
   end
 
   assign cal_issuing_o = cal_busy_q && (cal_sent_q != quarter_count_t'(NUM_QUARTER));
-  assign cal_busy_o    = cal_busy_q;
+  // The load clock runs one cycle past the copy to clear the loaded pulse
+  assign cal_busy_o    = cal_busy_q || cal_loaded_o;
   assign cal_row_o     = cal_row_q;
   assign cal_count_o   = cal_count_q;
 

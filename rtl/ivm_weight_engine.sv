@@ -448,9 +448,7 @@ module ivm_weight_engine
   // Calibration rows
   // --------------------------------------------------------------------------
 
-  // A waiting group reads calibration row row in its prescale unless its
-  // binding is that of the copy
-  // Only the binding and the layers of the group matter here
+  // Group that still reads calibration row row for a commit other than count
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic reads_cal_row(ivm_group_t group, logic row,
                                          logic [CAL_COUNT_W-1:0] count);
@@ -460,11 +458,10 @@ module ivm_weight_engine
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The copy of a take can only meet the one group that waits for solve when
-  // the load phase takes the job, because a group is taken at the front only
-  // with a free waiting place and nothing is solved during the load. If that
-  // group still reads the same row for an older commit, the copy is held
-  // until the solve has issued the last calibrated prescale of that group.
+  // When the load takes a job, at most one group waits for solve and none is
+  // being solved, so only that group can still read the row of an older
+  // commit. The copy is then held until the solve of that group has issued
+  // its last product.
   logic cal_take;
   logic solve_cal_read_done;
   logic solve_cal_done;
@@ -677,7 +674,8 @@ module ivm_weight_engine
   assign unit_active[UNIT_GRAM] = (owner_q == OWNER_GRAM);
   assign unit_active[UNIT_SOLVE] = (owner_q inside {OWNER_GRAM, OWNER_SOLVE})
                                 || (waiting_count_q != '0) || (solve_tail_q != '0);
-  assign unit_active[UNIT_VEC] = (owner_q != OWNER_NONE) || (vec_flight_q != '0) || cal_issuing;
+  assign unit_active[UNIT_VEC] = (owner_q != OWNER_NONE) || (vec_flight_q != '0)
+                              || cal_vop_req.valid;
 
   always_comb begin
     unit_active_o            = '0;
