@@ -774,6 +774,14 @@ testbench or the sequencer relies on are listed below.
      - enable of the clock gate of ``ivm_chol`` (``ivm_clock_gate`` with
        ``test_en`` low). It must be high whenever ``chol_active_o`` is high,
        and it changes no result.
+   * - ``cal_ready_i``
+     - low while the copy of the calibration row of the group is still being
+       issued. A calibrated prescale waits for it (section 15.1). It is
+       ignored when ``cal.enable`` of the job is clear.
+   * - ``cal_read_done_o``
+     - high from one cycle after the last calibrated prescale of the job has
+       been taken by the vector engine until the job ends, and low while no
+       job runs
 
 The solve waits for the factorization of its group inside the unit. The
 factorization of the next group runs while the current group is solved, so
