@@ -779,9 +779,8 @@ testbench or the sequencer relies on are listed below.
        issued. A calibrated prescale waits for it (section 15.1). It is
        ignored when ``cal.enable`` of the job is clear.
    * - ``cal_read_done_o``
-     - high from one cycle after the last calibrated prescale of the job has
-       been taken by the vector engine until the job ends, and low while no
-       job runs
+     - high, one cycle late, while a job runs and has no calibrated
+       prescale left to hand to the vector engine
 
 The solve waits for the factorization of its group inside the unit. The
 factorization of the next group runs while the current group is solved, so
