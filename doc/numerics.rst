@@ -185,9 +185,10 @@ The rules below complete the table.
   only to these two and ``VOP_CMUL``.
 * ``VOP_CMUL`` is the lane-wise product of ``a`` with the conjugate of ``b``,
   formed exactly as ``(a.re b.re + a.im b.im, a.im b.re - a.re b.im)``, then
-  rounded and saturated like ``VOP_SCALE``. Each lane takes the element of
-  ``b`` in place of the broadcast coefficient. ``row_w`` may equal ``row_a``
-  or ``row_b``.
+  rounded and saturated like ``VOP_SCALE``. The lane multipliers take
+  ``a`` and ``b`` as for ``VOP_DOT``, one product per multiplier, and the
+  result is written as for ``VOP_SCALE``. ``row_w`` may equal ``row_a`` or
+  ``row_b``.
 * ``row_w`` names the written row of ``VOP_CMUL`` only. Every other operation
   writes ``b`` and ignores ``row_w``, and its requester sets it to 0.
 * The response of ``VOP_UPDATE``, ``VOP_SCALE`` and ``VOP_CMUL`` carries
@@ -1135,6 +1136,11 @@ set, the same ``cal.row`` and another ``cal.count``, and has not yet issued
 its last calibrated prescale. ``status_o.cal_loaded`` pulses once the last
 write of the copy has been answered. A muted or empty group with
 ``cal.take`` copies the table in the same way.
+
+The engine checks only the groups it holds. A group bound to an older commit
+that reaches the load phase after a later commit has been copied into its
+row reads the later table. Jobs must therefore not be dispatched for a
+commit two or more commits older than the last one taken.
 
 A calibrated prescale never reads a row before the copy of its
 ``cal.count`` is written. The solve holds the prescale until then, which
