@@ -105,21 +105,23 @@ module ivm_solve_dl_slice
   ivm_solve #(
       .CFG(CFG)
   ) u_solve (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctrl_i        (ctrl),
-      .gram_i        (gram_i),
-      .factor_ready_o(factor_ready_o),
-      .job_i         (job_i),
-      .job_ready_o   (job_ready_o),
-      .done_o        (done_o),
-      .vop_req_o     (vop_req),
-      .vop_rsp_i     (vop_rsp),
-      .ws_wr_o       (ws_wr_o),
-      .side_wr_o     (side_wr_o),
-      .pivot_hits_o  (pivot_hits_o),
-      .chol_active_o (chol_active_o),
-      .chol_clk_en_i (chol_clk_en_i)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_i         (ctrl),
+      .gram_i         (gram_i),
+      .factor_ready_o (factor_ready_o),
+      .job_i          (job_i),
+      .job_ready_o    (job_ready_o),
+      .done_o         (done_o),
+      .vop_req_o      (vop_req),
+      .vop_rsp_i      (vop_rsp),
+      .ws_wr_o        (ws_wr_o),
+      .side_wr_o      (side_wr_o),
+      .pivot_hits_o   (pivot_hits_o),
+      .chol_active_o  (chol_active_o),
+      .chol_clk_en_i  (chol_clk_en_i),
+      .cal_ready_i    (1'b1),
+      .cal_read_done_o()
   );
 
   assign vop_valid_o   = vop_req.valid;
