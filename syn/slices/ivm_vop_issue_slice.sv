@@ -17,6 +17,7 @@
 // clock gate enables.
 module ivm_vop_issue_slice
   import ivm_pkg::*;
+  import ivm_num_pkg::*;
 #(
     parameter  ivm_cfg_t CFG          = CFG_FULL,
     localparam int       LANES        = CFG.NUM_ANT,
@@ -26,30 +27,34 @@ module ivm_vop_issue_slice
     localparam int       STAGE_WRITE  = 4,
     localparam int       STAGE_RESULT = STAGE_WRITE + TREE_STAGES
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  ivm_ctrl_t                           ctrl_i,
-    input  logic             [             2:0] owner_i,
-    input  logic                                job_sent_i,
-    input  ivm_engine_job_t                     front_job_i,
-    input  ivm_engine_job_t                     solve_job_i,
-    input  logic                                force_on_i,
-    input  logic                                solve_waiting_i,
-    input  logic             [    MAX_NULL-1:0] basis_i,
-    input  ivm_buf_rd_rsp_t                     buf_rd_rsp_i,
-    output ivm_buf_rd_req_t                     buf_rd_req_o,
-    output ivm_buf_release_t                    buf_release_o,
-    output ivm_ws_wr_t                          ws_wr_o,
-    output ivm_side_wr_t                        side_wr_o,
-    output logic             [             4:0] job_ready_o,
-    output logic             [             4:0] done_o,
-    output logic             [    MAX_NULL-1:0] orth_basis_o,
-    output logic             [        NULL_W:0] orth_rank_o,
-    output logic             [        NULL_W:0] orth_drops_o,
-    output logic             [   MAX_LAYER-1:0] proj_flagged_o,
-    output ivm_exp_t                            proj_exp_shift_o,
-    output logic             [             5:0] pivot_hits_o,
-    output logic             [NUM_ENG_UNIT-1:0] unit_enable_o,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  ivm_ctrl_t                                         ctrl_i,
+    input  logic             [             2:0]               owner_i,
+    input  logic                                              job_sent_i,
+    input  ivm_engine_job_t                                   front_job_i,
+    input  ivm_engine_job_t                                   solve_job_i,
+    input  logic                                              force_on_i,
+    input  logic                                              solve_waiting_i,
+    input  logic             [    MAX_NULL-1:0]               basis_i,
+    input  logic                                              cal_hold_i,
+    input  logic             [ CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table_i,
+    input  ivm_buf_rd_rsp_t                                   buf_rd_rsp_i,
+    output ivm_buf_rd_req_t                                   buf_rd_req_o,
+    output ivm_buf_release_t                                  buf_release_o,
+    output ivm_ws_wr_t                                        ws_wr_o,
+    output ivm_side_wr_t                                      side_wr_o,
+    output logic             [             4:0]               job_ready_o,
+    output logic             [             4:0]               done_o,
+    output logic             [    MAX_NULL-1:0]               orth_basis_o,
+    output logic             [        NULL_W:0]               orth_rank_o,
+    output logic             [        NULL_W:0]               orth_drops_o,
+    output logic             [   MAX_LAYER-1:0]               proj_flagged_o,
+    output ivm_exp_t                                          proj_exp_shift_o,
+    output logic             [             5:0]               pivot_hits_o,
+    output logic             [NUM_ENG_UNIT-1:0]               unit_enable_o,
+    output logic                                              cal_loaded_o,
+    output logic                                              cal_read_done_o,
 
     // Lane cut
     input  logic         [     LANES-1:0][ELEM_IQ_W-1:0] lane_write_i,
@@ -71,17 +76,19 @@ module ivm_vop_issue_slice
   // Engine state, from ports
   // --------------------------------------------------------------------------
 
-  ivm_ctrl_t                                     ctrl_q;
-  logic            [         2:0]                owner_q;
-  logic                                          job_sent_q;
-  ivm_engine_job_t                               front_job_q;
-  ivm_engine_job_t                               solve_job_q;
-  logic                                          force_on_q;
-  logic                                          solve_waiting_q;
-  logic            [MAX_NULL-1:0]                basis_q;
-  ivm_buf_rd_rsp_t                               buf_rd_rsp_q;
-  logic            [   LANES-1:0][ELEM_IQ_W-1:0] lane_write_q;
-  ivm_vop_rsp_t                                  lane_rsp_q;
+  ivm_ctrl_t                                        ctrl_q;
+  logic            [            2:0]                owner_q;
+  logic                                             job_sent_q;
+  ivm_engine_job_t                                  front_job_q;
+  ivm_engine_job_t                                  solve_job_q;
+  logic                                             force_on_q;
+  logic                                             solve_waiting_q;
+  logic            [   MAX_NULL-1:0]                basis_q;
+  logic                                             cal_hold_q;
+  logic            [CFG.NUM_ANT-1:0][ CAL_IQ_W-1:0] cal_table_q;
+  ivm_buf_rd_rsp_t                                  buf_rd_rsp_q;
+  logic            [      LANES-1:0][ELEM_IQ_W-1:0] lane_write_q;
+  ivm_vop_rsp_t                                     lane_rsp_q;
 
   always_ff @(posedge clk) begin
     ctrl_q          <= ctrl_i;
@@ -92,6 +99,8 @@ module ivm_vop_issue_slice
     force_on_q      <= force_on_i;
     solve_waiting_q <= solve_waiting_i;
     basis_q         <= basis_i;
+    cal_hold_q      <= cal_hold_i;
+    cal_table_q     <= cal_table_i;
     buf_rd_rsp_q    <= buf_rd_rsp_i;
     lane_write_q    <= lane_write_i;
     lane_rsp_q      <= lane_rsp_i;
@@ -165,16 +174,31 @@ module ivm_vop_issue_slice
   ivm_vop_rsp_t gram_vop_rsp;
   ivm_vop_rsp_t solve_vop_rsp;
 
+  ivm_vop_req_t owner_vop_req;
+  ivm_vop_req_t cal_vop_req;
+  logic         cal_select;
+  logic         cal_accept;
+  logic         cal_rsp;
+  logic         owner_ready;
+  logic         owner_rsp;
+
   always_comb begin
     unique case (owner_q)
-      OWNER_LOAD:  vop_req = load_vop_req;
-      OWNER_ORTH:  vop_req = orth_vop_req;
-      OWNER_PROJ:  vop_req = proj_vop_req;
-      OWNER_GRAM:  vop_req = gram_vop_req;
-      OWNER_SOLVE: vop_req = solve_vop_req;
-      default:     vop_req = '0;
+      OWNER_LOAD:  owner_vop_req = load_vop_req;
+      OWNER_ORTH:  owner_vop_req = orth_vop_req;
+      OWNER_PROJ:  owner_vop_req = proj_vop_req;
+      OWNER_GRAM:  owner_vop_req = gram_vop_req;
+      OWNER_SOLVE: owner_vop_req = solve_vop_req;
+      default:     owner_vop_req = '0;
     endcase
   end
+
+  assign cal_select  = !owner_vop_req.valid && cal_vop_req.valid;
+  assign vop_req     = cal_select ? cal_vop_req : owner_vop_req;
+  assign cal_accept  = cal_select && vop_rsp.ready;
+  assign owner_ready = vop_rsp.ready && !cal_select;
+  assign cal_rsp     = vop_rsp.valid && (vop_rsp.op == VOP_WRITE) && (vop_rsp.tag == CAL_COPY_TAG);
+  assign owner_rsp   = vop_rsp.valid && !cal_rsp;
 
   always_comb begin
     load_vop_rsp        = vop_rsp;
@@ -182,16 +206,16 @@ module ivm_vop_issue_slice
     proj_vop_rsp        = vop_rsp;
     gram_vop_rsp        = vop_rsp;
     solve_vop_rsp       = vop_rsp;
-    load_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_LOAD);
-    load_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_LOAD);
-    orth_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_ORTH);
-    orth_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_ORTH);
-    proj_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_PROJ);
-    proj_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_PROJ);
-    gram_vop_rsp.ready  = vop_rsp.ready && (owner_q == OWNER_GRAM);
-    gram_vop_rsp.valid  = vop_rsp.valid && (owner_q == OWNER_GRAM);
-    solve_vop_rsp.ready = vop_rsp.ready && (owner_q == OWNER_SOLVE);
-    solve_vop_rsp.valid = vop_rsp.valid && (owner_q == OWNER_SOLVE);
+    load_vop_rsp.ready  = owner_ready && (owner_q == OWNER_LOAD);
+    load_vop_rsp.valid  = owner_rsp && (owner_q == OWNER_LOAD);
+    orth_vop_rsp.ready  = owner_ready && (owner_q == OWNER_ORTH);
+    orth_vop_rsp.valid  = owner_rsp && (owner_q == OWNER_ORTH);
+    proj_vop_rsp.ready  = owner_ready && (owner_q == OWNER_PROJ);
+    proj_vop_rsp.valid  = owner_rsp && (owner_q == OWNER_PROJ);
+    gram_vop_rsp.ready  = owner_ready && (owner_q == OWNER_GRAM);
+    gram_vop_rsp.valid  = owner_rsp && (owner_q == OWNER_GRAM);
+    solve_vop_rsp.ready = owner_ready && (owner_q == OWNER_SOLVE);
+    solve_vop_rsp.valid = owner_rsp && (owner_q == OWNER_SOLVE);
   end
 
   // --------------------------------------------------------------------------
@@ -214,15 +238,19 @@ module ivm_vop_issue_slice
   } stage_t;
 
   function automatic logic op_reads_a(ivm_vop_e op);
-    return op inside {VOP_DOT, VOP_UPDATE, VOP_SCALE, VOP_POWER, VOP_READ, VOP_COPY};
+    return op inside {VOP_DOT, VOP_UPDATE, VOP_SCALE, VOP_POWER, VOP_READ, VOP_COPY, VOP_CMUL};
   endfunction
 
   function automatic logic op_reads_b(ivm_vop_e op);
-    return op inside {VOP_DOT, VOP_UPDATE};
+    return op inside {VOP_DOT, VOP_UPDATE, VOP_CMUL};
   endfunction
 
   function automatic logic op_writes(ivm_vop_e op);
-    return op inside {VOP_UPDATE, VOP_SCALE, VOP_WRITE, VOP_COPY};
+    return op inside {VOP_UPDATE, VOP_SCALE, VOP_WRITE, VOP_COPY, VOP_CMUL};
+  endfunction
+
+  function automatic row_t write_row(ivm_vop_e op, row_t row_b, row_t row_w);
+    return (op == VOP_CMUL) ? row_w : row_b;
   endfunction
 
   stage_t    stage_q  [1:STAGE_RESULT];
@@ -254,7 +282,7 @@ module ivm_vop_issue_slice
     stage_in.op        = vop_req.op;
     stage_in.writes    = op_writes(vop_req.op);
     stage_in.whole_row = (vop_req.op != VOP_WRITE);
-    stage_in.row_w     = vop_req.row_b;
+    stage_in.row_w     = write_row(vop_req.op, vop_req.row_b, vop_req.row_w);
     stage_in.quarter   = vop_req.quarter;
     stage_in.first     = vop_req.first;
     stage_in.shift     = vop_req.shift;
@@ -326,6 +354,7 @@ module ivm_vop_issue_slice
   localparam int FLIGHT_W = 5;
 
   logic [    FLIGHT_W-1:0] vec_flight_q;
+  logic                    cal_busy;
   logic                    orth_busy;
   logic                    proj_busy;
   logic                    chol_active;
@@ -341,8 +370,8 @@ module ivm_vop_issue_slice
 
   always_comb begin
     engine_active = '0;
-    engine_active[ENG_VEC] = (owner_q != '0) || (vec_flight_q != '0);
-    engine_active[ENG_LOAD] = (owner_q == OWNER_LOAD);
+    engine_active[ENG_VEC] = (owner_q != '0) || (vec_flight_q != '0) || cal_vop_req.valid;
+    engine_active[ENG_LOAD] = (owner_q == OWNER_LOAD) || cal_busy;
     engine_active[ENG_ORTH] = (owner_q == OWNER_ORTH) || orth_busy;
     engine_active[ENG_PROJ] = (owner_q == OWNER_PROJ) || proj_busy;
     engine_active[ENG_GRAM] = (owner_q == OWNER_GRAM);
@@ -365,6 +394,10 @@ module ivm_vop_issue_slice
   // Requesting units
   // --------------------------------------------------------------------------
 
+  logic                   cal_issuing;
+  logic                   cal_row;
+  logic [CAL_COUNT_W-1:0] cal_count;
+
   ivm_load #(
       .CFG(CFG)
   ) u_load (
@@ -377,8 +410,24 @@ module ivm_vop_issue_slice
       .buf_rd_rsp_i (buf_rd_rsp_q),
       .buf_release_o(buf_release_o),
       .vop_req_o    (load_vop_req),
-      .vop_rsp_i    (load_vop_rsp)
+      .vop_rsp_i    (load_vop_rsp),
+      .cal_table_i  (cal_table_q),
+      .cal_hold_i   (cal_hold_q),
+      .cal_req_o    (cal_vop_req),
+      .cal_accept_i (cal_accept),
+      .cal_rsp_i    (cal_rsp),
+      .cal_issuing_o(cal_issuing),
+      .cal_busy_o   (cal_busy),
+      .cal_row_o    (cal_row),
+      .cal_count_o  (cal_count),
+      .cal_loaded_o (cal_loaded_o)
   );
+
+  // Calibrated prescale gate, as in ivm_weight_engine
+  logic solve_cal_ready;
+
+  assign solve_cal_ready = !(cal_issuing && (solve_job_q.group_info.task_info.cal.row == cal_row)
+                             && (solve_job_q.group_info.task_info.cal.count == cal_count));
 
   ivm_orth #(
       .CFG(CFG)
@@ -435,21 +484,23 @@ module ivm_vop_issue_slice
   ivm_solve #(
       .CFG(CFG)
   ) u_solve (
-      .clk           (unit_clk[ENG_SOLVE]),
-      .rst_n         (rst_n),
-      .ctrl_i        (ctrl_q),
-      .gram_i        (gram_entry),
-      .factor_ready_o(factor_ready),
-      .job_i         (solve_job),
-      .job_ready_o   (job_ready_o[4]),
-      .done_o        (done_o[4]),
-      .vop_req_o     (solve_vop_req),
-      .vop_rsp_i     (solve_vop_rsp),
-      .ws_wr_o       (ws_wr_o),
-      .side_wr_o     (side_wr_o),
-      .pivot_hits_o  (pivot_hits_o),
-      .chol_active_o (chol_active),
-      .chol_clk_en_i (gate_en[ENG_CHOL])
+      .clk            (unit_clk[ENG_SOLVE]),
+      .rst_n          (rst_n),
+      .ctrl_i         (ctrl_q),
+      .gram_i         (gram_entry),
+      .factor_ready_o (factor_ready),
+      .job_i          (solve_job),
+      .job_ready_o    (job_ready_o[4]),
+      .done_o         (done_o[4]),
+      .vop_req_o      (solve_vop_req),
+      .vop_rsp_i      (solve_vop_rsp),
+      .ws_wr_o        (ws_wr_o),
+      .side_wr_o      (side_wr_o),
+      .pivot_hits_o   (pivot_hits_o),
+      .chol_active_o  (chol_active),
+      .chol_clk_en_i  (gate_en[ENG_CHOL]),
+      .cal_ready_i    (solve_cal_ready),
+      .cal_read_done_o(cal_read_done_o)
   );
 
 endmodule
