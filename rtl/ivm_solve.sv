@@ -755,8 +755,8 @@ module ivm_solve
   // Calibration row reads
   // --------------------------------------------------------------------------
 
-  // Set once the last calibrated prescale of the job has been taken by the
-  // vector engine, from then on the calibration row may be rewritten
+  // High once the vector engine has taken the last calibrated prescale of
+  // the job, after which its calibration row may be rewritten
   logic cal_pending;
 
   assign cal_pending = stream_prescale[SET_DL] || (r_valid_q && (r_step_q.op == VOP_CMUL))
