@@ -90,6 +90,7 @@ class NullPlan(engine_bench.PlanTerms):
     label: str = ""
     muted: bool = False
     weights: num.GroupWeights = None
+    cal: num.Calibration = None
 
     @property
     def neighbors(self):
@@ -130,8 +131,15 @@ class NullPlan(engine_bench.PlanTerms):
             control.dl_power_limit, muted=self.muted,
             neighbor_rows=dict(zip(self.neighbors, normalized[:count])),
             rank_threshold=control.rank_threshold,
-            collapse_ratio=control.collapse_ratio)
+            collapse_ratio=control.collapse_ratio, cal=self.cal)
         return self.weights
+
+    @property
+    def coefficients(self):
+        """c_a of an enabled calibration, or None."""
+        if self.cal is None or not self.cal.enable:
+            return None
+        return num.cal_coefficients(self.cal.table)
 
 
 def random_mask(rng, count, width):
@@ -440,20 +448,30 @@ def captured_weights(words, sides, plan, num_ant):
 # Figures
 # ----------------------------------------------------------------------------
 
-def null_depths(plan, dl_weights, ul_weights, collapsed):
+def null_depths(plan, dl_weights, ul_weights, collapsed, coefficients=None):
     """Null depth of both weight sets against unprojected float64 weights.
 
     The unprojected weights serve only the layers that are not collapsed.
     With a collapsed layer left in, they would already null a neighbor that
     is parallel to it, and the ratio would say nothing about the projection.
+    With calibration coefficients the downlink nulls are measured on the true
+    downlink rows h_n[a] / c_a, and the unprojected weights are calibrated
+    as well. Without them the coefficients of the plan apply.
     """
+    if coefficients is None:
+        coefficients = plan.coefficients
     neighbor = plan.neighbor
     active = [not (collapsed >> k & 1) for k in range(len(plan.users))]
     own = plan.channel[active]
     dl_plain = ref.rzf_weights(own, plan.alpha)
     ul_plain = ref.mmse_weights(own, plan.sigma2)
-    dl = ref.null_depth_db(ref.downlink_leakage(dl_weights, neighbor, active),
-                           ref.downlink_leakage(dl_plain, neighbor))
+    dl_neighbor = neighbor
+    if coefficients is not None:
+        dl_neighbor = ref.downlink_channel(neighbor, coefficients)
+        if plan.coefficients is not None:
+            dl_plain = ref.calibrate(dl_plain, coefficients)
+    dl = ref.null_depth_db(ref.downlink_leakage(dl_weights, dl_neighbor, active),
+                           ref.downlink_leakage(dl_plain, dl_neighbor))
     ul = ref.null_depth_db(ref.uplink_leakage(ul_weights, neighbor, active),
                            ref.uplink_leakage(ul_plain, neighbor))
     return dl, ul
@@ -466,10 +484,8 @@ def accuracy(plan, dl_weights, ul_weights, collapsed, dl_power_limit):
     if not any(active):
         return None
     own = plan.channel[active]
-    dl_want = ref.normalize_layers(ref.nulled_rzf_weights(own, plan.neighbor, plan.alpha))
-    limit = dl_power_limit / 2.0 ** 14
-    if ref.antenna_power(dl_want).max() > limit:
-        dl_want = ref.scale_to_power_limit(dl_want, limit)
+    dl_want = ref.calibrated_downlink(own, plan.alpha, dl_power_limit / 2.0 ** 14,
+                                      plan.neighbor, plan.coefficients)
     dl_got = np.asarray(dl_weights)[:, active]
     dl_error = 10 * np.log10(np.sum(np.abs(dl_got - dl_want) ** 2) / np.sum(np.abs(dl_want) ** 2))
     ul_want = ref.nulled_mmse_weights(own, plan.neighbor, plan.sigma2)
