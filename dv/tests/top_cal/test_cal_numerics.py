@@ -1,5 +1,5 @@
 # ============================================================================
-# test_cal_model.py
+# test_cal_numerics.py
 # Calibrated model against its own rules and float64
 # ============================================================================
 
@@ -15,8 +15,8 @@ for path in (DV, HERE):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-import cal_bench as cb  # noqa: E402
-from cal_bench import nb, num, ref  # noqa: E402
+import accuracy_bench as ab  # noqa: E402
+from accuracy_bench import nb, num, ref  # noqa: E402
 from common.cal_tables import coefficient_word  # noqa: E402
 
 PRESETS = {"full": (64, 16), "layout": (16, 4)}
@@ -24,7 +24,7 @@ PRESETS = {"full": (64, 16), "layout": (16, 4)}
 
 def class_weights(preset, binding, seed=91):
     num_ant, num_layer = PRESETS[preset]
-    plans = cb.with_binding(cb.class_plans(np.random.default_rng(seed), num_ant, num_layer),
+    plans = ab.with_binding(ab.class_plans(np.random.default_rng(seed), num_ant, num_layer),
                             binding)
     for plan in plans:
         plan.compute(nb.Control())
@@ -94,7 +94,7 @@ def test_unit_table_exact(preset):
     uncalibrated solve bit for bit, and a random table with the enable clear
     does too. The side entry carries the enable and the count."""
     num_ant, _ = PRESETS[preset]
-    table = cb.random_table(np.random.default_rng(93), num_ant)
+    table = ab.random_table(np.random.default_rng(93), num_ant)
     plain = class_weights(preset, None)
     unit = class_weights(preset, num.Calibration(True, 7, 1, (num.CAL_ONE,) * num_ant))
     clear = class_weights(preset, num.Calibration(False, 200, 0, table))
@@ -126,16 +126,16 @@ def test_calibrated_class(preset, table):
     on the true downlink rows and no saturated solve operation."""
     num_ant, _ = PRESETS[preset]
     rng = np.random.default_rng(94)
-    words = {"random": cb.random_table(rng, num_ant),
-             "unit": cb.circle_table(rng, num_ant, 1.0),
-             "half": cb.circle_table(rng, num_ant, 0.5)}[table]
+    words = {"random": ab.random_table(rng, num_ant),
+             "unit": ab.circle_table(rng, num_ant, 1.0),
+             "half": ab.circle_table(rng, num_ant, 0.5)}[table]
     plain = class_weights(preset, None)
     plans = class_weights(preset, num.Calibration(True, 1, 1, words))
     errors = []
     for plan, base in zip(plans, plain):
         weights = plan.weights
         result = weights.result
-        figures = cb.group_figures(plan, result.dl_re, result.dl_im, result.dl_exp,
+        figures = ab.group_figures(plan, result.dl_re, result.dl_im, result.dl_exp,
                                    result.ul_float(), weights.collapsed, 0x4000, rng)
         if figures["evm_db"] > nb.EVM_TARGET_DB or figures["sinr_delta_db"] > nb.SINR_TARGET_DB:
             errors.append(f"{plan.label}: EVM {figures['evm_db']:.1f} dB, uplink SINR off by "
@@ -155,7 +155,7 @@ def test_reference_nulls_true_channel():
     the uncalibrated ones null the estimates, and keep the own users apart."""
     rng = np.random.default_rng(95)
     own, neighbor = ref.stacked_channel(rng, 8, 4, 32)
-    coefficients = num.cal_coefficients(cb.random_table(rng, 32))
+    coefficients = num.cal_coefficients(ab.random_table(rng, 32))
     weights = ref.calibrated_downlink(own, 1e-9, 1.0, neighbor, coefficients)
     true_own = ref.downlink_channel(own, coefficients)
     true_neighbor = ref.downlink_channel(neighbor, coefficients)

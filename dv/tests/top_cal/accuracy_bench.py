@@ -1,5 +1,5 @@
 # ============================================================================
-# cal_bench.py
+# accuracy_bench.py
 # Calibration tables, commits and figures of the top-level tests
 # ============================================================================
 
