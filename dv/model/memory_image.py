@@ -58,6 +58,7 @@ def side_beat(slot, group, weights):
     _put(beat, 4, (weights.own_mask & 0xFFFF) | (collapsed & 0xFFFF) << 16)
     _put(beat, 8, layer_map & 0xFFFFFFFF)
     _put(beat, 12, layer_map >> 32)
+    _put(beat, 36, (weights.cal_count & 0xFF) | (weights.cal_enable & 1) << 8)
     if not weights.muted:
         _put(beat, 16, (weights.dl_exp & 0xFF) | (weights.rank & 0xF) << 16)
         exponents = list(weights.ul_exp) + [0] * (16 - len(weights.ul_exp))
