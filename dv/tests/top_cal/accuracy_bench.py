@@ -9,7 +9,9 @@ import os
 import pathlib
 import sys
 
+import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge
 
 TESTS = pathlib.Path(__file__).resolve().parents[1]
 for path in (TESTS / "engine", TESTS / "chol", TESTS / "top_null"):
@@ -194,7 +196,26 @@ def group_figures(plan, dl_re, dl_im, dl_exp, ul_weights, collapsed, dl_power_li
                                             true_coefficients)
         figures["dl_depth_db"] = float(dl_depth)
         figures["ul_depth_db"] = float(ul_depth)
+        figures["dl_user_depth_db"] = user_depths(plan, full.T, collapsed, true_coefficients)
     return figures
+
+
+def user_depths(plan, dl_weights, collapsed, true_coefficients=None):
+    """Downlink null depth of each protected user on its true downlink row,
+    against unprojected weights formed the same way. A user that the
+    unprojected weights happen to miss gets a shallow figure, so these are
+    reported and the summed leakage is asserted."""
+    coefficients = plan.coefficients if true_coefficients is None else true_coefficients
+    active = [not (collapsed >> k & 1) for k in range(len(plan.users))]
+    plain = ref.rzf_weights(plan.channel[active], plan.alpha)
+    neighbor = plan.neighbor
+    if coefficients is not None:
+        neighbor = ref.downlink_channel(neighbor, coefficients)
+        if plan.coefficients is not None:
+            plain = ref.calibrate(plain, coefficients)
+    leakage = ref.downlink_leakage(dl_weights, neighbor, active)
+    plain_leakage = ref.downlink_leakage(plain, neighbor)
+    return [float(value) for value in 10.0 * np.log10(leakage / plain_leakage)]
 
 
 def mantissas(words, plan, num_ant, direction):
@@ -211,6 +232,34 @@ def mantissas(words, plan, num_ant, direction):
         mant_re[word["layer"], lanes] = re
         mant_im[word["layer"], lanes] = im
     return mant_re, mant_im
+
+
+# ----------------------------------------------------------------------------
+# Engine rate
+# ----------------------------------------------------------------------------
+
+class GroupStarts:
+    """Cycle in which s_chan takes the first beat of each group sent from
+    now on. The ingest takes a group when the engine frees its buffer entry,
+    so the intervals are those of the engine."""
+
+    def __init__(self, env, beats_per_group):
+        self.env = env
+        self.cycles = []
+        self.task = cocotb.start_soon(self._watch([int(count) for count in beats_per_group]))
+
+    async def _watch(self, counts):
+        first = self.env.chan_source.sent
+        bounds = np.cumsum([0] + counts[:-1]).tolist()
+        while bounds:
+            await FallingEdge(self.env.dut.clk)
+            sent = self.env.chan_source.sent - first
+            while bounds and sent > bounds[0]:
+                self.cycles.append(self.env.cycle)
+                bounds.pop(0)
+
+    def rate(self, first, last):
+        return (self.cycles[last] - self.cycles[first]) / (last - first)
 
 
 # ----------------------------------------------------------------------------

@@ -12,12 +12,13 @@ import pytest
 
 HERE = pathlib.Path(__file__).resolve().parent
 DV = HERE.parents[1]
-for path in (DV, HERE):
+for path in (DV, HERE, HERE.parent / "top_cal"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
 
+import accuracy_bench as ab  # noqa: E402
 import null_bench as nb  # noqa: E402
 from model import nulling  # noqa: E402
 from model import reference as ref  # noqa: E402
@@ -500,10 +501,17 @@ async def ports_only_slot(dut):
     nb.report(dut._log, errors)
 
 
+# Calibrated slot of the rate test: its groups and the steady window
+CAL_RATE_GROUPS = 34
+CAL_RATE_WINDOW = (10, 30)
+
+
 @cocotb.test(skip=preset() != "full")
 async def engine_rate(dut):
     """68 groups of 16 layers and 8 nulls: cycles per group in steady state and
-    slot completion after the last estimate."""
+    slot completion after the last estimate. A second slot commits a random
+    calibration table with the enable set and repeats the channels of the
+    first 34 groups, which must take the same cycles as without it."""
     rng = np.random.default_rng(67)
     groups = 68
     env = await nb.start_env(dut, seed=67, num_groups=groups)
@@ -519,6 +527,26 @@ async def engine_rate(dut):
                   steady, nb.GROUP_TARGET, completion, nb.SLOT_TARGET)
     assert steady <= nb.GROUP_TARGET, f"{steady:.0f} cycles per group"
     assert completion <= nb.SLOT_TARGET, f"slot ready {completion} cycles after the last estimate"
+
+    # Calibrated slot on the same channels
+    regs = ab.CalRegisters(env.num_ant)
+    binding = await ab.commit(env, regs, ab.Commits(env.num_ant),
+                              ab.random_table(rng, env.num_ant), True)
+    calibrated = ab.with_binding(plans[:CAL_RATE_GROUPS], binding)
+    for counter in ab.COUNTERS:
+        await env.write(counter, 0)
+    cal_run, _ = await run_and_check(dut, env, tap, rng, 10, calibrated, CAL_RATE_GROUPS,
+                                     limit=900000, stream=False)
+    seen = await env.read("CNT_SOLVE_SAT")
+    assert seen == ab.model_count("CNT_SOLVE_SAT", calibrated) == 0, \
+        f"CNT_SOLVE_SAT reads {seen} with calibration"
+    cal_steady = cal_run.steady_rate(*CAL_RATE_WINDOW)
+    plain_steady = run.steady_rate(*CAL_RATE_WINDOW)
+    dut._log.info("engine rate with calibration %.1f cycles per group, without %.1f (groups "
+                  "%d to %d)", cal_steady, plain_steady, *CAL_RATE_WINDOW)
+    assert cal_steady <= nb.GROUP_TARGET, f"{cal_steady:.0f} cycles per group with calibration"
+    assert cal_steady == plain_steady, \
+        f"{cal_steady:.1f} cycles per group with calibration, {plain_steady:.1f} without"
 
 
 # ----------------------------------------------------------------------------

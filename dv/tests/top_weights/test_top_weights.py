@@ -3,6 +3,7 @@
 # Weights-only build against the memory image model
 # ============================================================================
 
+import dataclasses
 import os
 import pathlib
 import sys
@@ -11,10 +12,11 @@ import pytest
 
 HERE = pathlib.Path(__file__).resolve().parent
 DV = HERE.parents[1]
-for path in (DV, HERE):
+for path in (DV, HERE, HERE.parent / "top_cal"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
+import accuracy_bench as ab  # noqa: E402
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
@@ -31,6 +33,10 @@ from weights_bench import (AXI_CTRL, AXI_STOP, NULL_CONTROL, OKAY, RING_BASE,  #
                            null_bench, preset, record_bursts, wait_cycles_until)
 
 GROUP_TARGET = 2400
+
+# Calibrated slot of the 8-null rate test: its groups and the steady window
+CAL_RATE_GROUPS = 34
+CAL_RATE_WINDOW = (10, 30)
 
 # Slow unaligned write-out
 SLOW_WRITES      = (550, 650)
@@ -370,10 +376,12 @@ async def throughput(dut):
     assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
 
 
-def send_nulled(bench, job, rng):
+def send_nulled(bench, job, rng, cal=None):
     """Random neighbor rows at the scale of the own rows for every group of a
     descriptor of 8 nulls, sent on s_chan, and the expected records from the
-    nulling model on the rows as sent."""
+    nulling model on the rows as sent. Returns the nulling plans and the
+    beats of each group."""
+    nulled_plans, beats = [], []
     for plan in job.plans:
         rows, exps = plan.chan_rows()
         neighbors = ref.rayleigh(rng, 8, bench.num_ant) * 4096.0
@@ -382,16 +390,34 @@ def send_nulled(bench, job, rng):
                                       int(np.clip(round(v.imag), -32767, 32767)))
                               for v in neighbors[k]]
             exps[("n", k)] = -12
-        bench.env.chan.send_group(job.slot, plan.group, 0xFF, job.descriptor.own_mask,
-                                  rows=rows, row_exp=exps)
         neighbor = [(np.array([int(v.real) for v in rows[("n", k)]]),
                      np.array([int(v.imag) for v in rows[("n", k)]])) for k in range(8)]
         nulled = null_bench.NullPlan(
             group=plan.group, own_mask=plan.own_mask, null_mask=0xFF,
             layer_map=plan.layer_map, mantissa=plan.mantissa, row_exp=plan.row_exp,
             neighbor_mantissa=neighbor, neighbor_exp=[-12] * 8, dl_reg=plan.dl_reg,
-            ul_noise=plan.ul_noise)
+            ul_noise=plan.ul_noise, cal=cal)
+        nulled.sent = (rows, exps)
+        beats.append(len(bench.env.chan.send_group(job.slot, plan.group, 0xFF,
+                                                   job.descriptor.own_mask, rows=rows,
+                                                   row_exp=exps)))
         bench.image.expect_group(job.descriptor, plan.group, nulled.compute(NULL_CONTROL))
+        nulled_plans.append(nulled)
+    return nulled_plans, beats
+
+
+def resend_nulled(bench, job, nulled_plans, cal):
+    """The rows of earlier nulling plans again, for the groups of ``job``, with
+    the records of the calibration binding. Returns the beats of each group."""
+    beats = []
+    for nulled in nulled_plans[:len(job.plans)]:
+        rows, exps = nulled.sent
+        beats.append(len(bench.env.chan.send_group(job.slot, nulled.group, 0xFF,
+                                                   job.descriptor.own_mask, rows=rows,
+                                                   row_exp=exps)))
+        again = dataclasses.replace(nulled, cal=cal, weights=None)
+        bench.image.expect_group(job.descriptor, nulled.group, again.compute(NULL_CONTROL))
+    return beats
 
 
 def nulled_job(bench, slot, groups, misalign_lines=0):
@@ -425,7 +451,8 @@ async def throughput_nulls(dut):
     bench.pending.append(job)
     bench.expect_ok(jobs)
 
-    send_nulled(bench, job, rng)
+    nulled, beats = send_nulled(bench, job, rng)
+    starts = ab.GroupStarts(env, beats)
     await bench.fill_ring()
 
     def done_cycles():
@@ -449,6 +476,35 @@ async def throughput_nulls(dut):
     assert ranks == [8] * groups, f"neighbor rows kept per group: {ranks}"
     await bench.check()
     assert steady <= GROUP_TARGET, f"{steady:.0f} cycles per group"
+
+    # Calibrated slot on the channels of the first groups
+    regs = ab.CalRegisters(bench.num_ant)
+    binding = await ab.commit(env, regs, ab.Commits(bench.num_ant),
+                              ab.random_table(rng, bench.num_ant), True)
+    first = job.descriptor
+    cal_job = Job(Descriptor(slot=51, first_group=0, last_group=CAL_RATE_GROUPS - 1,
+                             own_mask=first.own_mask, null_mask=0xFF, end_of_slot=True,
+                             dl_reg=first.dl_reg, ul_noise=first.ul_noise,
+                             layer_map=list(first.layer_map),
+                             dest_addr=bench.allocate(CAL_RATE_GROUPS)),
+                  job.plans[:CAL_RATE_GROUPS])
+    bench.pending.append(cal_job)
+    bench.expect_ok([cal_job])
+    cal_starts = ab.GroupStarts(env, resend_nulled(bench, cal_job, nulled, binding))
+    await bench.fill_ring()
+    await bench.wait_status(2, timeout=200000, period=1000)
+    await env.core_cycles(300)
+    await bench.check()
+    seen = await env.read("CNT_SOLVE_SAT")
+    assert seen == 0, f"CNT_SOLVE_SAT reads {seen}"
+    cal_steady = cal_starts.rate(*CAL_RATE_WINDOW)
+    plain_steady = starts.rate(*CAL_RATE_WINDOW)
+    dut._log.info("%s preset, 8 nulls: engine takes a group every %.1f cycles with "
+                  "calibration and %.1f without (groups %d to %d on s_chan)", preset(),
+                  cal_steady, plain_steady, *CAL_RATE_WINDOW)
+    assert cal_steady <= GROUP_TARGET, f"{cal_steady:.0f} cycles per group with calibration"
+    assert cal_steady == plain_steady, \
+        f"{cal_steady:.1f} cycles per group with calibration, {plain_steady:.1f} without"
 
 
 @cocotb.test()
