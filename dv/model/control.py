@@ -14,6 +14,8 @@ model shows the state that the design reaches once it is idle.
 from collections import deque
 from dataclasses import dataclass, field
 
+from .numerics import Calibration, cal_in_range
+
 DL = 0
 UL = 1
 DIRECTIONS = (DL, UL)
@@ -43,13 +45,16 @@ ERR_STALE_SLOT      = 8
 ERR_SYMBOL_COUNT    = 9
 ERR_WATCHDOG        = 10
 ERR_AXI             = 11
+ERR_CAL_RANGE       = 12
+ERR_CAL_PENDING     = 13
 
 ERR_NAME = {
     ERR_LATE_JOB: "LATE_JOB", ERR_DESC_REJECT: "DESC_REJECT", ERR_QUEUE_FULL: "QUEUE_FULL",
     ERR_GROUP_MALFORMED: "GROUP_MALFORMED", ERR_GROUP_ORDER: "GROUP_ORDER",
     ERR_SYMBOL_LENGTH: "SYMBOL_LENGTH", ERR_PORT_MISMATCH: "PORT_MISMATCH",
     ERR_STALE_SLOT: "STALE_SLOT", ERR_SYMBOL_COUNT: "SYMBOL_COUNT",
-    ERR_WATCHDOG: "WATCHDOG", ERR_AXI: "AXI",
+    ERR_WATCHDOG: "WATCHDOG", ERR_AXI: "AXI", ERR_CAL_RANGE: "CAL_RANGE",
+    ERR_CAL_PENDING: "CAL_PENDING",
 }
 
 # Take responses of the sequencer (ivm_take_e), one per descriptor popped
@@ -80,6 +85,12 @@ IRQ_UL_SWAP    = 3
 
 COUNTER_MAX = 0xFFFFFFFF
 
+# Calibration registers
+CAL_ONE_WORD    = 0x0000_4000
+CAL_COUNT_MOD   = 256
+CAL_CTRL_ENABLE = 1 << 0
+CAL_CTRL_COMMIT = 1 << 1
+
 
 def slot_later(a, b):
     """True when slot a is later than slot b, by serial comparison modulo 256."""
@@ -96,6 +107,12 @@ def far_behind(slot, current):
     """True when ``slot`` is older than ``current`` by 64 to 128, outside the slot
     record window, so that a symbol of it begins a new slot."""
     return WINDOW_BEHIND < (current - slot) % SLOT_MOD <= SLOT_MOD // 2
+
+
+def merge_strobes(old, value, strobes):
+    """A 32-bit register after a write of ``value`` with byte strobes ``strobes``."""
+    mask = sum(0xFF << (8 * byte) for byte in range(4) if strobes >> byte & 1)
+    return (old & ~mask | value & mask) & 0xFFFFFFFF
 
 
 def in_window(slot, newest):
@@ -128,6 +145,8 @@ class Task:
     dl_reg: int
     ul_noise: int
     layer_map: tuple
+    cal: Calibration = Calibration()
+    cal_take: bool = False
 
 
 @dataclass
@@ -161,6 +180,8 @@ class SlotRecord:
     fallback: object = None
     started: dict = field(default_factory=lambda: {DL: False, UL: False})
     completed: dict = field(default_factory=lambda: {DL: 0, UL: 0})
+    cal: object = None
+    cal_take: bool = False
 
 
 @dataclass
@@ -168,6 +189,8 @@ class Bank:
     state: int = FREE
     slot: int = 0
     forgotten: bool = False
+    cal: Calibration = Calibration()
+    serial: int = 0
 
 
 @dataclass
@@ -248,6 +271,71 @@ class RegisterModel:
 
 
 # ----------------------------------------------------------------------------
+# Calibration registers
+# ----------------------------------------------------------------------------
+
+class CalRegisters:
+    """CAL_CTRL, CAL_STATUS.PENDING and the shadow table of the register file.
+
+    ``commit`` is the commit that the sequencer has still to take, and
+    ``pending`` stays set after the take until the engine has copied the
+    table (``loaded``). Refused writes log their error in ``regs`` and return
+    False. The commit count and the stream counts of CAL_STATUS live in the
+    sequencer (``ControlModel.cal_status``).
+    """
+
+    def __init__(self, num_ant, regs=None):
+        self.num_ant = num_ant
+        self.regs = regs if regs is not None else RegisterModel()
+        self.reset()
+
+    def reset(self):
+        self.table = [CAL_ONE_WORD] * self.num_ant
+        self.enable = False
+        self.pending = False
+        self.commit = False
+        self.commit_enable = False
+
+    def _refuse(self, code, group):
+        self.regs.errors([ErrorEvent(code, 0, group)])
+        return False
+
+    def write_coef(self, antenna, value, strobes=0xF):
+        if self.pending:
+            return self._refuse(ERR_CAL_PENDING, antenna)
+        word = merge_strobes(self.table[antenna], value, strobes)
+        if not cal_in_range(word):
+            return self._refuse(ERR_CAL_RANGE, antenna)
+        self.table[antenna] = word
+        return True
+
+    def write_ctrl(self, value, strobes=0xF):
+        if self.pending:
+            return self._refuse(ERR_CAL_PENDING, 0)
+        if not strobes & 1:
+            return True
+        self.enable = bool(value & CAL_CTRL_ENABLE)
+        if value & CAL_CTRL_COMMIT:
+            self.pending = True
+            self.commit = True
+            self.commit_enable = self.enable
+        return True
+
+    def read_ctrl(self):
+        return int(self.enable)
+
+    def take(self):
+        """The sequencer takes the commit. Returns its enable and table."""
+        if not self.commit:
+            raise AssertionError("calibration take without a commit")
+        self.commit = False
+        return self.commit_enable, tuple(self.table)
+
+    def loaded(self):
+        self.pending = False
+
+
+# ----------------------------------------------------------------------------
 # Sequencer: descriptors, slots, banks and streams
 # ----------------------------------------------------------------------------
 
@@ -261,11 +349,13 @@ class ControlModel:
     for every descriptor popped, in queue order. ``take_events`` empties it.
     """
 
-    def __init__(self, num_group=68, num_layer=16, regs=None, weights_only=False):
+    def __init__(self, num_group=68, num_layer=16, regs=None, weights_only=False,
+                 calibration=None):
         self.num_group = num_group
         self.num_layer = num_layer
         self.regs = regs if regs is not None else RegisterModel()
         self.weights_only = weights_only
+        self.calibration = calibration
         self.choose_bank = min
         self.reset()
 
@@ -282,6 +372,13 @@ class ControlModel:
         self.late_slots = []
         self.newest = None
         self.regs.reset()
+
+        # Commit binding in force, and the assignment that took the last commit
+        self.cal = Calibration()
+        self.assignments = 0
+        self.take_serial = None
+        if self.calibration is not None:
+            self.calibration.reset()
 
     # ---- records -----------------------------------------------------------
 
@@ -412,8 +509,12 @@ class ControlModel:
                     if not free:
                         break
                     bank = self.choose_bank(free)
-                    self.banks[bank] = Bank(WRITING, slot)
+                    self.assignments += 1
+                    take = self._take_commit(bank, slot)
+                    self.banks[bank] = Bank(WRITING, slot, cal=self.cal, serial=self.assignments)
                     record.bank = bank
+                    record.cal = self.cal
+                    record.cal_take = take
                     self.events.append(("assign", bank, slot))
 
                 self.queue.popleft()
@@ -427,7 +528,9 @@ class ControlModel:
                     record.accepted_groups.append(group)
                     self.pending_tasks.append(Task(
                         slot, group, record.bank, desc.own_mask, desc.null_mask,
-                        desc.dl_reg, desc.ul_noise, tuple(desc.layer_map)))
+                        desc.dl_reg, desc.ul_noise, tuple(desc.layer_map),
+                        self.banks[record.bank].cal, record.cal_take))
+                    record.cal_take = False
                 if desc.end_of_slot:
                     self._close(record, desc)
                 progressed = True
@@ -538,6 +641,7 @@ class ControlModel:
         """A group written into a bank. Returns False if the weight store would drop it."""
         if self.banks[bank].state != WRITING or self.banks[bank].slot != slot:
             return False
+        self._cal_copied(self.banks[bank].serial)
         self.slot(slot).done_groups.add(group)
         self.settle()
         return True
@@ -702,6 +806,53 @@ class ControlModel:
         if slot is not None:
             self.slot(slot).completed[direction] += 1
         self.settle()
+
+    # ---- calibration -------------------------------------------------------
+
+    def _take_commit(self, bank, slot):
+        """A pending commit is taken with the first job into a newly assigned bank.
+        The first job leaves in the cycle after the assignment, so the take is
+        made here."""
+        if self.calibration is None or not self.calibration.commit:
+            return False
+        enable, table = self.calibration.take()
+        self.cal = Calibration(enable=enable, count=(self.cal.count + 1) % CAL_COUNT_MOD,
+                               row=1 - self.cal.row, table=table)
+        self.take_serial = self.assignments
+        self.events.append(("cal_take", bank, slot, self.cal))
+        return True
+
+    def _cal_copied(self, serial):
+        """A group of the taking bank or of a later one has been written, so the
+        engine has copied the table, even when the taking job itself was
+        dropped by the ingest."""
+        if self.take_serial is None or serial < self.take_serial:
+            return
+        self.take_serial = None
+        if self.calibration is not None:
+            self.calibration.loaded()
+
+    def bank_binding(self, index):
+        return self.banks[index].cal
+
+    def slot_binding(self, slot):
+        """Binding that the bank of ``slot`` was given, or None when the slot never
+        had a bank or its record has been dropped."""
+        record = self.slots.get(slot % SLOT_MOD)
+        return None if record is None else record.cal
+
+    def stream_cal_count(self, direction):
+        """Commit count of the bank in force on a stream, 0 while it has none."""
+        bank = self.streams[direction].bank
+        return 0 if bank is None else self.banks[bank].cal.count
+
+    def cal_status(self):
+        """CAL_STATUS as the registers show it."""
+        pending = self.calibration is not None and self.calibration.pending
+        value = int(pending) | self.cal.count << 8
+        if not self.weights_only:
+            value |= self.stream_cal_count(DL) << 16 | self.stream_cal_count(UL) << 24
+        return value
 
     # ---- views -------------------------------------------------------------
 
