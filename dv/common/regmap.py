@@ -77,6 +77,9 @@ _TABLE = [
     Register("PM_STATUS",           0x07C, RO,  0, _fields(COLUMN=(0, 8), UNIT=(8, 7))),
     Register("DESC_PUSH",           0x240, WO,  0, {}),
     Register("DESC_LEVEL",          0x244, RO,  0, _fields(LEVEL=(0, 5))),
+    Register("CAL_CTRL",            0x260, RW,  0, _fields(ENABLE=(0, 1))),
+    Register("CAL_STATUS",          0x264, RO,  0, _fields(
+        PENDING=(0, 1), COUNT=(8, 8), DL_COUNT=(16, 8), UL_COUNT=(24, 8))),
 ]
 
 for _port in range(8):
@@ -109,6 +112,17 @@ WEIGHTS_ONLY_TABLE = [
         QUIET=(7, 1))),
     Register("AXI_CTRL",       0x0A8, RW, 0, _fields(STOP=(0, 1))),
 ]
+
+# Calibration window, one entry for each antenna below NUM_ANT, so it is kept
+# out of the preset-independent table
+CAL_COEF_BASE  = 0x300
+CAL_COEF_RESET = 0x0000_4000
+
+
+def cal_coef(antenna):
+    """Offset of CAL_COEF(antenna), I in bits 15:0 and Q in bits 31:16."""
+    return CAL_COEF_BASE + 4 * antenna
+
 
 REGISTERS = {register.name: register for register in _TABLE}
 WEIGHTS_ONLY_REGISTERS = {register.name: register for register in WEIGHTS_ONLY_TABLE}
