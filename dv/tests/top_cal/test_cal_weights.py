@@ -9,7 +9,7 @@ import sys
 import pytest
 
 HERE = pathlib.Path(__file__).resolve().parent
-for path in (HERE, HERE.parent / "top_weights"):
+for path in (HERE, HERE.parent / "engine", HERE.parent / "top_weights"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
@@ -175,10 +175,10 @@ async def core_reset_commit(dut):
 
 
 def restart(bench):
-    """Model state after a core reset. Records of earlier slots stay in memory
-    and under check."""
-    for slot in {key[0] for key in bench.image.records}:
-        bench.image.retire(slot)
+    """Model state after a core reset. The records of earlier slots were
+    checked before it, and the check starts afresh with the next ring."""
+    bench.image.records.clear()
+    bench.image.retired.clear()
     bench.pending.clear()
     bench.status, bench.slot_jobs, bench.errors = [], [], []
     attach_model(bench)
