@@ -17,13 +17,13 @@ from cocotb.triggers import RisingEdge  # noqa: E402
 
 import engine_bench  # noqa: E402
 import null_bench  # noqa: E402
-from common import regmap  # noqa: E402
+from common import cal_tables, regmap  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
 from common.env import OKAY, SLVERR  # noqa: E402
 from model import control  # noqa: E402
 from model import numerics as num  # noqa: E402
 from model.control import DL  # noqa: E402
-from model.numerics import CAL_MAG_LIMIT, Calibration, cal_word  # noqa: E402
+from model.numerics import Calibration, cal_word  # noqa: E402
 from top_bench import ScoreboardError, TopBench  # noqa: E402
 
 PIVOT_FLOOR    = 0x100
@@ -51,21 +51,10 @@ def expect_binding(binding, enable, count, row, table, what):
 # Tables
 # ----------------------------------------------------------------------------
 
-def random_table(rng, num_ant, low=0.5, high=1.0, units=True):
-    """Coefficients of uniform magnitude in [low, high] and any phase. With
+def random_table(rng, num_ant, units=True):
+    """Coefficients of any phase and a magnitude from 0.5 to 1.0. With
     ``units`` the first antennas take the coefficients of magnitude 1.0."""
-    magnitude = rng.uniform(low, high, num_ant)
-    phase = rng.uniform(-np.pi, np.pi, num_ant)
-    words = []
-    for value in magnitude * np.exp(1j * phase):
-        i = int(round(value.real * (1 << 14)))
-        q = int(round(value.imag * (1 << 14)))
-
-        # Rounding can lift a coefficient near 1.0 just above the limit
-        while i * i + q * q > CAL_MAG_LIMIT:
-            i -= int(np.sign(i))
-            q -= int(np.sign(q))
-        words.append(cal_word(i, q))
+    words = list(cal_tables.random_table(rng, num_ant))
     if units:
         words[:len(UNIT_WORDS)] = UNIT_WORDS[:num_ant]
     return words
