@@ -9,7 +9,7 @@ import sys
 import pytest
 
 HERE = pathlib.Path(__file__).resolve().parent
-for path in (HERE, HERE.parent / "engine", HERE.parent / "top_weights"):
+for path in (HERE.parents[1], HERE, HERE.parent / "engine", HERE.parent / "top_weights"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
