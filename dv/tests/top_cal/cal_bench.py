@@ -202,9 +202,16 @@ class CalBench(TopBench):
         with the binding of that bank."""
         slot %= 256
         await self.push(self.descriptor(slot, first, last, eos))
+        return self.bind(slot, first, last)
+
+    def bind(self, slot, first=0, last=None):
+        """Compute the groups of a slot with the binding of its bank, if it has
+        one yet. Returns the binding."""
+        slot %= 256
         binding = self.model.slot_binding(slot)
         if binding is not None:
             self.bindings[slot] = binding
+            last = self.group_active - 1 if last is None else last
             for plan in self.groups[slot][first:last + 1]:
                 group_weights(plan, binding)
         return binding

@@ -79,6 +79,12 @@ async def refusals(dut):
     await bench.check_error_registers()
     await clear_errors(bench)
 
+    # Reserved bits of CAL_CTRL and the read-only CAL_STATUS
+    await software.write_ctrl(0xFFFF_FFF1)
+    await bench.env.write("CAL_STATUS", 0xFFFF_FFFF)
+    await software.check(where="reserved bits written")
+    await software.write_ctrl(0)
+
     # A commit that nothing takes stays pending
     table = random_table(bench.np_rng, num_ant)
     await software.write_table(table)
@@ -176,7 +182,9 @@ async def commit_late_slot(dut):
     """The slot that takes a commit is late, so both streams run it from the
     fallback bank and show its count. Its bank goes to the next slot with the
     binding of the commit, and the table is copied with that slot's first
-    group although the taking job never reached the engine."""
+    group although the taking job never reached the engine. A second late
+    slot hands its bank at once to a queued slot, which takes the commit
+    written meanwhile."""
     bench = CalBench(dut, seed=72)
     await bench.start()
     software = bench.software
@@ -213,6 +221,34 @@ async def commit_late_slot(dut):
     status = await software.status()
     expect((status["DL_COUNT"], status["UL_COUNT"], status["PENDING"]) == (2, 2, 0),
            f"CAL_STATUS {status} in slot 22")
+
+    # Slot 23 is late too, and its bank is handed at once to slot 24, which
+    # waits in the queue with a third commit pending
+    bench.plan_slot(23, 1, 1)
+    binding = await bench.push_range(23, 0, bench.group_active - 1, eos=True)
+    expect_binding(binding, True, 2, 0, second, "slot 23")
+    third = random_table(bench.np_rng, num_ant)
+    await software.write_table(third)
+    await software.commit(enable=True)
+    bench.plan_slot(24, 1, 1)
+    expect(await bench.push_range(24, 0, bench.group_active - 1, eos=True) is None,
+           "slot 24 found a free bank")
+    for direction in (DL, UL):
+        decision = await bench.cal_symbol(direction, 23)
+        expect(decision.serving_slot == 22, f"{decision}")
+    status = await software.status()
+    expect((status["DL_COUNT"], status["UL_COUNT"], status["COUNT"]) == (2, 2, 3),
+           f"CAL_STATUS {status} in the second late slot")
+    binding = bench.bind(24)
+    expect_binding(binding, True, 3, 1, third, "slot 24")
+    bench.send_range(24, 0, bench.group_active - 1)
+    await bench.env.chan_source.wait_idle()
+    await bench.wait_complete(24)
+    bench.check_weights(24)
+    await symbols(bench, 24, (DL, UL))
+    status = await software.status()
+    expect((status["DL_COUNT"], status["UL_COUNT"], status["PENDING"]) == (3, 3, 0),
+           f"CAL_STATUS {status} in slot 24")
     await bench.check_error_registers()
 
 

@@ -21,7 +21,7 @@ from cal_bench import (CalSoftware, expect, expect_binding, group_weights,  # no
 from common import regmap  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
 from model import control  # noqa: E402
-from model.control import ERR_CAL_PENDING  # noqa: E402
+from model.control import ERR_CAL_PENDING, ERR_CAL_RANGE  # noqa: E402
 from model.numerics import cal_word  # noqa: E402
 from model.ring import RingModel  # noqa: E402
 from weights_bench import RING_BASE, STATUS_BASE, Job, WeightsBench, preset  # noqa: E402
@@ -118,12 +118,15 @@ async def slot_reuse(dut):
     binding = await run_slot(bench, REUSED_SLOT)
     expect_binding(binding, False, 2, 0, tables[1], "third slot")
 
-    # Bus reset with the next table written
+    # Bus reset with the next table written, one entry refused as above 1.0
     await software.write_table(tables[2])
+    expect(not await software.write_coef(num_ant - 1, cal_word(0x4000, 0x0001)),
+           "coefficient above 1.0 accepted")
     await env.reset_bus(cycles=4, offset_ps=int(bench.env.rng.randint(1, 9999)))
     value = await env.read(regmap.cal_coef(1))
     expect(value == tables[2][1], f"CAL_COEF(1) {value:#010x} at the bus release")
     await software.check(table=True, where="after the bus reset")
+    expect(bench.ring.regs.log[-1].code == ERR_CAL_RANGE, "model logged no CAL_RANGE")
     await software.commit(enable=True)
     binding = await run_slot(bench, REUSED_SLOT)
     expect_binding(binding, True, 3, 1, tables[2], "fourth slot")
