@@ -780,6 +780,7 @@ module ivm_job_seq
   logic                   task_bank;
   logic [   NUM_BANK-1:0] bank_used_q;
   logic [CAL_COUNT_W-1:0] cal_count_prev_q;
+  logic                   cal_owed_q;
 
   assign task_issue = task_req_o.valid && task_rsp_i.ready;
   assign task_take  = task_req_o.valid && task_req_o.task_info.cal.take;
@@ -789,8 +790,14 @@ module ivm_job_seq
     if (!rst_n) begin
       bank_used_q      <= '0;
       cal_count_prev_q <= '0;
+      cal_owed_q       <= 1'b0;
     end else begin
       cal_count_prev_q <= cal_q.count;
+      if (cal_take) begin
+        cal_owed_q <= 1'b1;
+      end else if (task_issue && task_take) begin
+        cal_owed_q <= 1'b0;
+      end
       for (int b = 0; b < NUM_BANK; b++) begin
         if (head_alloc && (free_bank == 1'(b))) begin
           bank_used_q[b] <= 1'b0;
@@ -823,6 +830,12 @@ module ivm_job_seq
   // bank passes at most one take to the engine
   cal_take_first :
   assert property (@(posedge clk) disable iff (!rst_n) !task_take || !bank_used_q[task_bank]);
+
+  // A take not yet handed to the ingest waits on the task in dispatch or in
+  // the carry, and it is handed over once
+  cal_take_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cal_owed_q == (task_take || u_dispatch.take_carry_q));
 
   // A take withdrawn with its task rides on the next load, which assigns a
   // bank because the abandon closed the open slot of that task

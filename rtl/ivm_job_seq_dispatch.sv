@@ -38,7 +38,9 @@ module ivm_job_seq_dispatch
   // A task of an abandoned slot is withdrawn even when it has not been taken,
   // in the cycle in which the abandon pulse reaches the ingest. A calibration
   // take withdrawn that way moves to the next task loaded, so the engine still
-  // copies the table.
+  // copies the table. A task taken by the ingest in the withdraw cycle keeps
+  // its take, which the ingest passes on, because a second copy could write a
+  // newer shadow table into a row still in use.
   logic take_carry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,7 +50,7 @@ module ivm_job_seq_dispatch
       take_carry_q <= 1'b0;
     end else if (kill) begin
       task_q.valid <= 1'b0;
-      take_carry_q <= take_carry_q || task_q.task_info.cal.take;
+      take_carry_q <= take_carry_q || (task_q.task_info.cal.take && !issue);
     end else if (load_i.valid) begin
       task_q                    <= load_i;
       task_q.task_info.cal.take <= load_i.task_info.cal.take || take_carry_q;
