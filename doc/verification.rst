@@ -201,17 +201,27 @@ The properties are grouped below by the rule that they show.
        (``cal_take_assign``), and only the first task into a newly assigned
        bank carries the take (``cal_take_first``), so a bank passes at most
        one take to the ingest. A take withdrawn with its task rides on the
-       next load, which assigns a bank (``cal_take_carry``). The first four
+       next load, which assigns a bank (``cal_take_carry``), and a take not
+       yet handed to the ingest waits either on the task in dispatch or in
+       that carry, never in both (``cal_take_kept``). The first four
        are stated on the ports in the environment, and ``ivm_job_seq`` states
        each rule again on its own signals (``cal_bank_binding``,
-       ``cal_take_count``, ``cal_take_commit``, ``cal_take_first``), so the
-       simulations check them too.
+       ``cal_take_count``, ``cal_take_commit``, ``cal_take_first``,
+       ``cal_take_kept``), so the simulations check them too.
      - ``ivm_job_seq``, ``ivm_job_seq_dispatch``
 
 The fallback property failed from reset in the sequencer testbench (case
 ``far_jump_before_late_slot``) until a symbol that sets the newest slot back
 also dropped the remembered late slots ahead of it (Interface Specification,
 section 5.2).
+
+``cal_take_kept`` did not close by induction while the dispatch stage moved
+the take of every withdrawn task into its carry, including a task that the
+ingest took in the withdraw cycle. That take would then reach the engine
+twice, and the second copy could write a newer shadow table into a row still
+in use. A task taken in that cycle now keeps its take, which the ingest
+passes on (Interface Specification, section 5.4). No simulation had reached
+the case, and it was not run from reset.
 
 .. list-table:: Weight store and apply loader properties
    :header-rows: 1

@@ -239,6 +239,7 @@ module ivm_job_seq_env
   ivm_cal_bind_t [   NUM_BANK-1:0] binding_q;
   logic          [CAL_COUNT_W-1:0] take_count_q;
   logic                            commit_q;
+  logic                            owed_q;
 
   assign task_issue = task_req.valid && task_rsp_i.ready;
 
@@ -256,9 +257,15 @@ module ivm_job_seq_env
       binding_q    <= '0;
       take_count_q <= '0;
       commit_q     <= 1'b0;
+      owed_q       <= 1'b0;
     end else begin
       take_count_q <= take_count_q + CAL_COUNT_W'(status.cal_take);
       commit_q     <= cal_ctrl_i.commit;
+      if (u_dut.cal_take) begin
+        owed_q <= 1'b1;
+      end else if (task_issue && task_req.task_info.cal.take) begin
+        owed_q <= 1'b0;
+      end
       for (int b = 0; b < NUM_BANK; b++) begin
         if (u_dut.head_alloc && (u_dut.free_bank == 1'(b))) begin
           used_q[b]  <= 1'b0;
@@ -294,6 +301,13 @@ module ivm_job_seq_env
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(task_req.valid && task_req.task_info.cal.take)
                    || !used_q[task_req.task_info.bank]);
+
+  // A take not yet handed to the ingest waits on the task in dispatch or in
+  // the carry for the next load, so none is lost in the sequencer
+  cal_take_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   owed_q == ((task_req.valid && task_req.task_info.cal.take)
+                              || u_dut.u_dispatch.take_carry_q));
 
   // Supporting invariants
   for (genvar b = 0; b < NUM_BANK; b++) begin : g_cal_bank
