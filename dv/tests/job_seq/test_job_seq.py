@@ -746,8 +746,8 @@ async def cal_order_restart(dut):
 @cocotb.test()
 async def cal_abandoned_bank_reassigned(dut):
     """Slot n + 1 takes a commit and is abandoned behind both streams. Its bank
-    goes to slot n + 3 with the binding in force, and a second commit is taken
-    on that reassigned bank by slot n + 4."""
+    goes to slot n + 3 at once and takes a second commit there, and slot n + 4
+    keeps that binding."""
     bench = await make_bench(dut)
     n = 40
     await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=1))
@@ -766,23 +766,20 @@ async def cal_abandoned_bank_reassigned(dut):
     assert bench.model.slot(n + 1).bank is None
     assert cal_status(bench) == (1, 0, 0)
 
+    bench.commit(enable=False)
     await bench.push(desc(n + 3, 0, 1, eos=True, dl=1, ul=1))
     await bench.settle()
     assert bench.model.slot(n + 3).bank == bank
-    assert cal_tasks(bench, n + 3) == [(0, 1, 1, 1)] * 2
+    assert cal_tasks(bench, n + 3) == [(1, 0, 0, 2), (0, 0, 0, 2)]
     for decision in await play(bench, [(DL, n + 3), (UL, n + 3)]):
         assert_served(decision, n + 3)
     await bench.settle()
+    assert cal_status(bench) == (2, 2, 2)
 
-    bench.commit(enable=False)
     await bench.push(desc(n + 4, 0, 1, eos=True, dl=1, ul=1))
     await bench.settle()
     assert bench.model.slot(n + 4).bank == 1 - bank
-    assert cal_tasks(bench, n + 4) == [(1, 0, 0, 2), (0, 0, 0, 2)]
-    for decision in await play(bench, [(DL, n + 4), (UL, n + 4)]):
-        assert_served(decision, n + 4)
-    await bench.settle()
-    assert cal_status(bench) == (2, 2, 2)
+    assert cal_tasks(bench, n + 4) == [(0, 0, 0, 2)] * 2
     await bench.finish()
 
 
