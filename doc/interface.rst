@@ -2716,9 +2716,8 @@ every module takes them as type parameters. The boundaries are listed below.
      - one register access in flight, one response each
    * - ``ivm_regs``
      - ``ivm_job_seq``
-     - ``ivm_desc_push_t``, ``ivm_desc_push_rsp_t``, ``ivm_cal_ctrl_t``
-     - descriptor push, queue not full, calibration commit not yet taken and
-       its enable
+     - ``ivm_desc_push_t``, ``ivm_desc_push_rsp_t``
+     - descriptor push, queue not full
    * - ``ivm_job_seq``
      - ``ivm_chan_ingest``
      - ``ivm_task_req_t``, ``ivm_task_rsp_t``, ``ivm_abandon_t``
