@@ -451,9 +451,10 @@ module ivm_regs
   logic         [CAL_COUNT_W-1:0] cal_dl_count;
   logic         [CAL_COUNT_W-1:0] cal_ul_count;
 
-  // The weights-only build has no streams, so its stream counts read zero
-  assign cal_dl_count = (!WEIGHTS_ONLY && seq_q.dl_bank_valid) ? seq_q.dl_cal_count : '0;
-  assign cal_ul_count = (!WEIGHTS_ONLY && seq_q.ul_bank_valid) ? seq_q.ul_cal_count : '0;
+  // Stream counts read zero without a bank in force, and always in the
+  // weights-only build, which has no streams
+  assign cal_dl_count = seq_q.dl_cal_count & {CAL_COUNT_W{seq_q.dl_bank_valid && !WEIGHTS_ONLY}};
+  assign cal_ul_count = seq_q.ul_cal_count & {CAL_COUNT_W{seq_q.ul_bank_valid && !WEIGHTS_ONLY}};
 
   // The take is used before its status flop, so that the commit has fallen
   // by the cycle after the take and the sequencer cannot take it twice
