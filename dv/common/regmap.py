@@ -28,9 +28,14 @@ class Register:
         if self.access != RW:
             return 0
         mask = 0
-        for lsb, width in self.fields.values():
-            mask |= ((1 << width) - 1) << lsb
+        for name, (lsb, width) in self.fields.items():
+            if (self.name, name) not in WRITE_ONLY_FIELDS:
+                mask |= ((1 << width) - 1) << lsb
         return mask
+
+
+# Fields of an RW register that act on a write and read zero
+WRITE_ONLY_FIELDS = {("CAL_CTRL", "COMMIT")}
 
 
 def _fields(**spec):
@@ -58,7 +63,7 @@ _TABLE = [
     Register("IRQ_ENABLE",          0x030, RW,  0, _fields(ENABLE=(0, 4))),
     Register("IRQ_STATUS",          0x034, W1C, 0, _fields(
         ERROR=(0, 1), SLOT_READY=(1, 1), DL_SWAP=(2, 1), UL_SWAP=(3, 1))),
-    Register("ERR_STATUS",          0x040, W1C, 0, _fields(BITS=(0, 12))),
+    Register("ERR_STATUS",          0x040, W1C, 0, _fields(BITS=(0, 14))),
     Register("ERR_FIRST",           0x044, RO,  0, _fields(
         CODE=(0, 4), SLOT=(8, 8), GROUP=(16, 7), VALID=(31, 1))),
     Register("ERR_COUNT",           0x048, RC,  0, _fields(VALUE=(0, 32))),
@@ -77,7 +82,14 @@ _TABLE = [
     Register("PM_STATUS",           0x07C, RO,  0, _fields(COLUMN=(0, 8), UNIT=(8, 7))),
     Register("DESC_PUSH",           0x240, WO,  0, {}),
     Register("DESC_LEVEL",          0x244, RO,  0, _fields(LEVEL=(0, 5))),
+    Register("CAL_CTRL",            0x260, RW,  0, _fields(ENABLE=(0, 1), COMMIT=(1, 1))),
+    Register("CAL_STATUS",          0x264, RO,  0, _fields(
+        PENDING=(0, 1), COUNT=(8, 8), DL_COUNT=(16, 8), UL_COUNT=(24, 8))),
 ]
+
+CAL_COEF_BASE = 0x300
+CAL_COEF_RESET = 0x00004000
+CAL_MAG_LIMIT = 1 << 28
 
 for _port in range(8):
     _TABLE.append(Register(f"SAT_ANT[{_port}]", 0x100 + 4 * _port, RC, 0, _fields(VALUE=(0, 32))))
@@ -92,6 +104,12 @@ for _unit in range(7):
     _TABLE.append(Register(f"PM_UNIT[{_unit}]", 0x0E0 + 4 * _unit, RO, 0, _fields(VALUE=(0, 32))))
 for _word in range(16):
     _TABLE.append(Register(f"DESC_DATA[{_word}]", 0x200 + 4 * _word, RW, 0, _fields(VALUE=(0, 32))))
+
+# The window holds NUM_ANT coefficients. The table names the 16 of the layout
+# preset, and cal_coef_offset() reaches the rest of the full preset.
+for _antenna in range(16):
+    _TABLE.append(Register(f"CAL_COEF[{_antenna}]", CAL_COEF_BASE + 4 * _antenna, RW,
+                           CAL_COEF_RESET, _fields(I=(0, 16), Q=(16, 16))))
 
 # Weights-only build, answered SLVERR by the inline build
 WEIGHTS_ONLY_TABLE = [
@@ -140,6 +158,10 @@ def field(name, field_name, value):
 def place(name, field_name, value):
     lsb, width = REGISTERS[name].fields[field_name]
     return (value & ((1 << width) - 1)) << lsb
+
+
+def cal_coef_offset(antenna):
+    return CAL_COEF_BASE + 4 * antenna
 
 
 def err_first(code, slot, group):

@@ -1,6 +1,6 @@
 // ============================================================================
 // ivm_cover_regs.sv
-// Cover points of the error log and counters
+// Cover points of the error log, counters and calibration
 // ============================================================================
 
 module ivm_cover_regs
@@ -11,7 +11,8 @@ module ivm_cover_regs
     input logic [NUM_ERR_CODE-1:0] err_set,
     input logic [MAX_ANT_PORT-1:0] sat_ant,
     input logic [    NUM_LANE-1:0] sat_layer,
-    input logic                    sat_total
+    input logic                    sat_total,
+    input logic                    cal_commit
 );
 
   // --------------------------------------------------------------------------
@@ -33,6 +34,15 @@ module ivm_cover_regs
   err_symbol_count: cover property (@(posedge clk) disable iff (!rst_n) err_set[ERR_SYMBOL_COUNT]);
   err_watchdog: cover property (@(posedge clk) disable iff (!rst_n) err_set[ERR_WATCHDOG]);
   err_axi: cover property (@(posedge clk) disable iff (!rst_n) err_set[ERR_AXI]);
+  err_cal_range: cover property (@(posedge clk) disable iff (!rst_n) err_set[ERR_CAL_RANGE]);
+  err_cal_pending: cover property (@(posedge clk) disable iff (!rst_n) err_set[ERR_CAL_PENDING]);
+
+  // --------------------------------------------------------------------------
+  // Calibration commit
+  // --------------------------------------------------------------------------
+
+  // A commit can only be written while none is pending
+  cal_commit_idle: cover property (@(posedge clk) disable iff (!rst_n) $rose(cal_commit));
 
   // --------------------------------------------------------------------------
   // Saturation counters of every port and lane
@@ -76,5 +86,6 @@ bind ivm_regs ivm_cover_regs u_cover_regs (
     .err_set    (err_set),
     .sat_ant    (apply_q.sat_ant),
     .sat_layer  (apply_q.sat_layer),
-    .sat_total  (sat_total != '0)
+    .sat_total  (sat_total != '0),
+    .cal_commit (cal_ctrl_o.commit)
 );
