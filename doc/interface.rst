@@ -492,7 +492,7 @@ zero. All registers are reset by the core reset.
      - ``ERR_STATUS``
      - W1C
      - 0
-     - [11:1] sticky error bits, bit ``c`` for error code ``c``
+     - [13:1] sticky error bits, bit ``c`` for error code ``c``
        (section 9). Bit 0 reads zero
    * - 0x044
      - ``ERR_FIRST``
@@ -592,9 +592,30 @@ zero. All registers are reset by the core reset.
      - RO
      - 0
      - [4:0] descriptors waiting in the queue
+   * - 0x260
+     - ``CAL_CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``: calibration enable of the next commit, [1]
+       ``COMMIT``: a write of 1 commits the shadow table, reads zero
+       (section 3.2)
+   * - 0x264
+     - ``CAL_STATUS``
+     - RO
+     - 0
+     - [0] ``PENDING``, [15:8] ``COUNT``: count of the last commit taken,
+       [23:16] ``DL_COUNT`` and [31:24] ``UL_COUNT``: commit count of the
+       bank in force on the downlink and uplink stream
+   * - 0x300 + 4a
+     - ``CAL_COEF[a]``
+     - RW
+     - 0x0000_4000
+     - calibration coefficient of antenna ``a`` (a = 0 to ``NUM_ANT`` - 1),
+       [15:0] I and [31:16] Q, each signed with 14 fraction bits
 
 Offsets 0x080 to 0x0BC hold the registers of the weights-only build
-(section 8.2) and are answered SLVERR in the inline build.
+(section 8.2) and are answered SLVERR in the inline build. ``CAL_COEF[a]``
+for ``a`` at or above ``NUM_ANT`` is answered SLVERR.
 
 The values of ``BUILD`` are listed below. ``BUILD[30:28]`` reads
 ``NUM_COLUMN`` in the weights-only build too, although that build has no
@@ -670,6 +691,71 @@ cycle, the outcomes are as follows.
 
 A push writes ``DESC_DATA`` as it stands. Staged words are kept after a push,
 so software rewrites only the words that change.
+
+3.2 Reciprocity calibration
+---------------------------
+
+In TDD the downlink channel of antenna ``a`` equals its uplink estimate
+divided by a complex coefficient ``c_a``, up to a factor common to all
+antennas. When calibration is enabled, the block multiplies every downlink
+weight of antenna ``a`` by ``c_a`` before the layer and antenna power
+normalization (Ivinghoe-MIMO Numerics Specification). Uplink weights are not
+changed. With calibration disabled, every weight word, record and cycle
+count is that of release 1.0.
+
+Software writes the coefficients into the shadow table ``CAL_COEF`` and then
+writes ``CAL_CTRL`` with ``COMMIT`` set. The value of ``ENABLE`` written in
+that same access is the enable of the commit. The write sets ``PENDING``, and
+the job sequencer takes the commit with the first job that it dispatches
+into a newly assigned bank (section 5). Every job of that bank is computed
+with the committed table and enable, and ``COUNT`` advances by one, modulo
+256, at the take. ``PENDING`` stays set after the take until the weight
+engine has copied the shadow table, and software must wait for it to clear
+before it writes the table for the next commit. A bank that takes no commit
+uses the table and enable in force when it was assigned.
+``DL_COUNT`` and ``UL_COUNT`` name the commit that each stream is served
+with, and read 0 while the stream has no bank in force (``STATUS[10]`` or
+``STATUS[12]`` clear) and always in the weights-only build. Writing
+``ENABLE`` without ``COMMIT`` takes effect only at the next commit.
+
+A coefficient ``I + jQ`` is accepted when ``I^2 + Q^2 <= 2^28``, that is
+when its magnitude is at most 1.0. The test is applied to the word that
+results after the byte strobes are merged into the stored value. For
+example 0x0000_4000 (1.0), 0x0000_C000 (-1.0) and I = Q = 0x2D41 are
+accepted, and 0x7FFF in either part is refused. A write to the window is answered two core cycles later than any
+other access, because the magnitude is computed in a pipeline.
+
+The outcome of a write to the calibration registers is listed below. Every
+refused write is answered SLVERR, changes nothing and logs its error with
+slot 0 (section 9).
+
+.. list-table:: Calibration writes
+   :header-rows: 1
+
+   * - Write
+     - ``PENDING``
+     - Outcome
+   * - ``CAL_COEF[a]``, magnitude at most 1.0
+     - clear
+     - the coefficient is stored
+   * - ``CAL_COEF[a]``, magnitude above 1.0
+     - clear
+     - refused, ``CAL_RANGE`` with group ``a``
+   * - ``CAL_CTRL``
+     - clear
+     - ``ENABLE`` is stored, and ``COMMIT`` = 1 in byte 0 sets ``PENDING``
+   * - ``CAL_COEF[a]``
+     - set
+     - refused, ``CAL_PENDING`` with group ``a``
+   * - ``CAL_CTRL``
+     - set
+     - refused, ``CAL_PENDING`` with group 0
+   * - ``CAL_STATUS``
+     - either
+     - ignored, answered OKAY
+
+The calibration registers can be read at any time, also while ``PENDING``
+is set.
 
 4. Descriptors
 ==============
@@ -1143,6 +1229,11 @@ In-flight subcarriers and estimates are dropped. Both banks become free, both
 stream pointers become invalid, the descriptor queue is emptied and every
 register returns to its reset value.
 
+The core reset returns every calibration coefficient to 1.0 (0x0000_4000),
+clears ``ENABLE`` and ``PENDING`` and drops a commit that has not been copied.
+The commit count returns to 0, so ``COUNT``, ``DL_COUNT`` and ``UL_COUNT``
+read 0, and calibration stays disabled until the next commit is taken.
+
 The release of ``rst_n`` passes a two-flop synchronizer. The ``clk`` edges
 are counted from the first one at which the synchronizer samples ``rst_n``
 high (e1). The core leaves reset at e2, and its registers take their first
@@ -1158,7 +1249,9 @@ has been swapped in. The ingest discards beats until the next ``group_start``.
 The bus reset ``s_axil_aresetn`` clears only the bus half of the register
 bridge. While it is asserted the register port accepts nothing. A request
 already handed to the core completes there, its effect on the register takes
-place, and its response is discarded. The core keeps running.
+place, and its response is discarded. The core keeps running. A bus reset
+alone changes neither the calibration table nor any calibration field, and a
+pending commit stays pending.
 
 While the core is in reset, the bus half holds ``awready``, ``wready`` and
 ``arready`` low. A request that the bus half accepted and has not yet
@@ -2496,10 +2589,24 @@ data are listed below.
      - none
      - a write error ends the group records of the slot, a read error drops
        the ring entry, and a status record reports it (section 8.6)
+   * - 12
+     - ``CAL_RANGE``
+     - a ``CAL_COEF`` write of magnitude above 1.0
+     - 0, antenna index
+     - none
+     - the write is answered SLVERR and the coefficient keeps its value
+       (section 3.2)
+   * - 13
+     - ``CAL_PENDING``
+     - a ``CAL_CTRL`` or ``CAL_COEF`` write while ``PENDING`` is set
+     - 0, antenna index or 0 for ``CAL_CTRL``
+     - none
+     - the write is answered SLVERR and changes nothing (section 3.2)
 
 Events reach the log from six sources: the job sequencer (codes 1, 2, 8 and
 9), the channel ingest (4 and 5), the apply array (6, 7 and 10), the
-register file (3), and the write-out and the fetch of the AXI4 master (11).
+register file (3, 12 and 13), and the write-out and the fetch of the AXI4
+master (11).
 Each source reports at most one event per cycle. The sequencer and the apply
 array queue the events that arise together and report them one per cycle,
 the sequencer in code order and the array downlink first, so none is lost.
@@ -2543,6 +2650,12 @@ normal operation resumes after each error is listed below.
        slot posts the slot again as section 8.6 describes. After a read
        error, the dropped descriptor can be written into a later ring entry.
        Other slots go on in both cases.
+   * - 12
+     - The coefficient is scaled to a magnitude of at most 1.0 and written
+       again. The table in force is not affected.
+   * - 13
+     - Software waits until ``CAL_STATUS.PENDING`` is clear and writes
+       again. The commit in progress is not affected.
 
 Rank drops, collapsed layers, pivot-floor hits and saturations (including
 those of the basis, the projection and the solve) are counted, not logged as
@@ -2605,6 +2718,15 @@ every module takes them as type parameters. The boundaries are listed below.
      - ``ivm_job_seq``
      - ``ivm_desc_push_t``, ``ivm_desc_push_rsp_t``
      - descriptor push, queue not full
+   * - ``ivm_regs``
+     - ``ivm_job_seq``
+     - ``ivm_cal_ctrl_t``
+     - calibration commit not yet taken and its enable, dropped in the cycle
+       after ``cal_take``
+   * - ``ivm_regs``
+     - ``ivm_weight_engine``
+     - shadow table, ``NUM_ANT`` words of ``CAL_COEF`` layout
+     - stable from the take until ``cal_loaded``
    * - ``ivm_job_seq``
      - ``ivm_chan_ingest``
      - ``ivm_task_req_t``, ``ivm_task_rsp_t``, ``ivm_abandon_t``
