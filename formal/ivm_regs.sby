@@ -1,6 +1,6 @@
 # ============================================================================
 # ivm_regs.sby
-# Error log, interrupt, counters and queue-full push
+# Error log, counters, queue-full push and calibration
 # ============================================================================
 
 [tasks]
@@ -41,6 +41,7 @@ cover_limits: chformal -assert2assume
 ../rtl/ivm_pkg.sv
 ../rtl/ivm_fifo.sv
 ../rtl/ivm_job_seq_intake.sv
+../rtl/ivm_regs_cal.sv
 ../rtl/ivm_regs.sv
 ivm_regs_formal.sv
 ivm_regs_env.sv

@@ -1,6 +1,6 @@
 // ============================================================================
 // ivm_regs_env.sv
-// Formal environment of the error log and counters
+// Formal environment of the log, counters and calibration
 // ============================================================================
 
 module ivm_regs_env
@@ -35,6 +35,9 @@ module ivm_regs_env
   localparam addr_t ADDR_DESC_DATA = 12'h200;
   localparam addr_t ADDR_DESC_PUSH = 12'h240;
   localparam addr_t ADDR_DESC_LEVEL = 12'h244;
+  localparam addr_t ADDR_CAL_CTRL = 12'h260;
+  localparam addr_t ADDR_CAL_STATUS = 12'h264;
+  localparam addr_t ADDR_CAL_COEF = 12'h300;
 
   // Counters in offset order, ERR_COUNT to CNT_SOLVE_SAT, SAT_ANT, SAT_LANE
   localparam int NUM_EVENT_CNT = 10;
@@ -62,6 +65,11 @@ module ivm_regs_env
 
   localparam word_t COUNT_MAX = '1;
 
+  localparam int NUM_COEF = CFG_LAYOUT.NUM_ANT;
+  localparam int COEF_INDEX_W = $clog2(NUM_COEF);
+
+  typedef logic [CAL_IQ_W-1:0] coef_t;
+
   // --------------------------------------------------------------------------
   // Register file and descriptor queue
   // --------------------------------------------------------------------------
@@ -77,6 +85,8 @@ module ivm_regs_env
   ivm_axim_ctrl_t                      axim_ctrl;
   ivm_pm_ctrl_t                        pm_ctrl;
   logic                                irq;
+  ivm_cal_ctrl_t                       cal_ctrl;
+  coef_t              [  NUM_COEF-1:0] cal_table;
   ivm_desc_push_t                      head;
   logic                                head_fault;
   logic               [DESC_SEQ_W-1:0] head_seq;
@@ -109,6 +119,8 @@ module ivm_regs_env
       .axim_status_i  (axim_status),
       .pm_ctrl_o      (pm_ctrl),
       .pm_status_i    (pm_status_i),
+      .cal_ctrl_o     (cal_ctrl),
+      .cal_table_o    (cal_table),
       .irq_o          (irq)
   );
 
@@ -163,10 +175,10 @@ module ivm_regs_env
     return !event_in.valid || ((event_in.code < NUM_ERR_CODE) && codes[event_in.code]);
   endfunction
 
-  localparam logic [NUM_ERR_CODE-1:0] SEQ_CODES = 12'b0011_0000_0110;
-  localparam logic [NUM_ERR_CODE-1:0] INGEST_CODES = 12'b0000_0011_0000;
-  localparam logic [NUM_ERR_CODE-1:0] APPLY_CODES = 12'b0100_1100_0000;
-  localparam logic [NUM_ERR_CODE-1:0] AXI_CODES = 12'b1000_0000_0000;
+  localparam logic [NUM_ERR_CODE-1:0] SEQ_CODES = 14'b00_0011_0000_0110;
+  localparam logic [NUM_ERR_CODE-1:0] INGEST_CODES = 14'b00_0000_0011_0000;
+  localparam logic [NUM_ERR_CODE-1:0] APPLY_CODES = 14'b00_0100_1100_0000;
+  localparam logic [NUM_ERR_CODE-1:0] AXI_CODES = 14'b00_1000_0000_0000;
 
   assume property (@(posedge clk) code_in(seq_status_i.err, SEQ_CODES));
   assume property (@(posedge clk) code_in(ingest_status_i.err, INGEST_CODES));
@@ -178,6 +190,23 @@ module ivm_regs_env
   // queue that is not full
   assume property (@(posedge clk) !head_take_i || head.valid);
   assume property (@(posedge clk) !ring_push_i.valid || (WEIGHTS_ONLY && queue_rsp.ready));
+
+  // The sequencer takes only a waiting commit, and the engine reports one
+  // copy for each take
+  logic copy_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_due_q <= 1'b0;
+    end else if (seq_status_i.cal_take) begin
+      copy_due_q <= 1'b1;
+    end else if (engine_status_i.cal_loaded) begin
+      copy_due_q <= 1'b0;
+    end
+  end
+
+  assume property (@(posedge clk) !seq_status_i.cal_take || cal_ctrl.commit);
+  assume property (@(posedge clk) !engine_status_i.cal_loaded || copy_due_q);
 
   // --------------------------------------------------------------------------
   // Access cycle
@@ -283,22 +312,118 @@ module ivm_regs_env
   end
 
   // --------------------------------------------------------------------------
+  // Calibration
+  // --------------------------------------------------------------------------
+
+  // A window write is merged at its access, judged in the next cycle and
+  // takes effect in the cycle after, when the register file answers it. A
+  // write while PENDING is refused at once.
+  coef_t [    NUM_COEF-1:0] coef_q;
+  logic                     cal_enable_q;
+  logic                     cal_pending_q;
+  logic                     cal_commit_q;
+  logic                     cal_commit_enable_q;
+
+  logic  [COEF_INDEX_W-1:0] coef_index;
+  logic                     coef_mapped;
+  logic                     coef_write;
+  logic                     ctrl_write;
+  logic                     pending_refused;
+  logic                     commit_write;
+  coef_t                    coef_merged;
+  logic  [            31:0] wait_power;
+
+  logic  [             1:0] coef_wait_q;
+  logic  [COEF_INDEX_W-1:0] wait_index_q;
+  coef_t                    wait_value_q;
+  logic                     wait_accepted_q;
+  logic                     coef_answer;
+
+  assign coef_index = access_addr[2+:COEF_INDEX_W];
+  assign coef_mapped = (access_addr >= ADDR_CAL_COEF)
+      && (access_addr < ADDR_CAL_COEF + addr_t'(4 * NUM_COEF));
+  assign coef_write = write_access && coef_mapped;
+  assign ctrl_write = writes(ADDR_CAL_CTRL);
+  assign pending_refused = (coef_write || ctrl_write) && cal_pending_q;
+  assign commit_write = ctrl_write && !cal_pending_q && access_q.wstrb[0] && access_q.wdata[1];
+
+  assign coef_merged = (coef_q[coef_index] & ~strobe_mask) | written_ones;
+  assign coef_answer = coef_wait_q[1];
+
+  // The two squares are taken from the register file, whose pipeline holds
+  // the same value as the model (cal_check_stages). Squares computed here
+  // again left the induction undecided after 15 minutes, so the squaring is
+  // checked by the register testbench and not in this proof.
+  assign wait_power = 32'(u_dut.u_cal.square_re) + 32'(u_dut.u_cal.square_im);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_q              <= {NUM_COEF{CAL_ONE}};
+      cal_enable_q        <= 1'b0;
+      cal_pending_q       <= 1'b0;
+      cal_commit_q        <= 1'b0;
+      cal_commit_enable_q <= 1'b0;
+      coef_wait_q         <= '0;
+      wait_index_q        <= '0;
+      wait_value_q        <= '0;
+      wait_accepted_q     <= 1'b0;
+    end else begin
+      coef_wait_q <= {coef_wait_q[0], coef_write && !cal_pending_q};
+      if (coef_write && !cal_pending_q) begin
+        wait_index_q <= coef_index;
+        wait_value_q <= coef_merged;
+      end
+      if (coef_wait_q[0]) begin
+        wait_accepted_q <= wait_power <= CAL_MAG_LIMIT;
+      end
+      if (coef_answer && wait_accepted_q) begin
+        coef_q[wait_index_q] <= wait_value_q;
+      end
+
+      if (ctrl_write && !cal_pending_q && access_q.wstrb[0]) begin
+        cal_enable_q <= access_q.wdata[0];
+      end
+      if (commit_write) begin
+        cal_commit_enable_q <= access_q.wdata[0];
+        cal_commit_q        <= 1'b1;
+        cal_pending_q       <= 1'b1;
+      end
+      if (seq_status_i.cal_take) begin
+        cal_commit_q <= 1'b0;
+      end
+      if (engine_q.cal_loaded) begin
+        cal_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Error events of the cycle
   // --------------------------------------------------------------------------
 
   ivm_err_evt_t [NUM_SOURCE-1:0] source_event;
 
   always_comb begin
-    source_event                 = '0;
-    source_event[SRC_SEQ]        = seq_q.err;
-    source_event[SRC_INGEST]     = ingest_q.err;
-    source_event[SRC_APPLY]      = apply_q.err;
-    source_event[SRC_REGS].valid = push_refused;
-    source_event[SRC_REGS].code  = ERR_QUEUE_FULL;
-    source_event[SRC_REGS].slot  = staged_q[7:0];
-    source_event[SRC_REGS].group = staged_q[22:16];
-    source_event[SRC_WRITE_OUT]  = axim_q.err;
-    source_event[SRC_FETCH]      = axim_q.fetch_err;
+    source_event             = '0;
+    source_event[SRC_SEQ]    = seq_q.err;
+    source_event[SRC_INGEST] = ingest_q.err;
+    source_event[SRC_APPLY]  = apply_q.err;
+    if (push_refused) begin
+      source_event[SRC_REGS].valid = 1'b1;
+      source_event[SRC_REGS].code  = ERR_QUEUE_FULL;
+      source_event[SRC_REGS].slot  = staged_q[7:0];
+      source_event[SRC_REGS].group = staged_q[22:16];
+    end else if (pending_refused) begin
+      source_event[SRC_REGS].valid = 1'b1;
+      source_event[SRC_REGS].code  = ERR_CAL_PENDING;
+      source_event[SRC_REGS].group = coef_write ? GROUP_W'(coef_index) : '0;
+    end else if (coef_answer && !wait_accepted_q) begin
+      source_event[SRC_REGS].valid = 1'b1;
+      source_event[SRC_REGS].code  = ERR_CAL_RANGE;
+      source_event[SRC_REGS].group = GROUP_W'(wait_index_q);
+    end
+    source_event[SRC_WRITE_OUT] = axim_q.err;
+    source_event[SRC_FETCH]     = axim_q.fetch_err;
   end
 
   // Bits to set, number of events, and the lowest code. Two events can share
@@ -472,8 +597,16 @@ module ivm_regs_env
       ADDR_ERR_FIRST:  expected_word = record_word(record_q);
       ADDR_DESC_DATA:  expected_word = staged_q;
       ADDR_DESC_LEVEL: expected_word = word_t'(held_q);
+      ADDR_CAL_CTRL:   expected_word = word_t'(cal_enable_q);
+      ADDR_CAL_STATUS: begin
+        expected_word[0]     = cal_pending_q;
+        expected_word[15:8]  = seq_q.cal_count;
+        expected_word[23:16] = (seq_q.dl_bank_valid && !WEIGHTS_ONLY) ? seq_q.dl_cal_count : '0;
+        expected_word[31:24] = (seq_q.ul_bank_valid && !WEIGHTS_ONLY) ? seq_q.ul_cal_count : '0;
+      end
       default: begin
-        expected_known = 1'b0;
+        expected_known = coef_mapped;
+        expected_word  = coef_mapped ? coef_q[coef_index] : '0;
         for (int index = 0; index < NUM_CNT; index++) begin
           if (access_addr == counter_offset(index)) begin
             expected_word  = count_q[index];
@@ -488,6 +621,8 @@ module ivm_regs_env
   logic  check_read_q;
   logic  check_status_q;
   logic  check_push_q;
+  logic  check_cal_q;
+  logic  cal_refused_q;
   logic  refused_q;
   logic  full_q;
   word_t expected_q;
@@ -498,6 +633,8 @@ module ivm_regs_env
       check_read_q     <= 1'b0;
       check_status_q   <= 1'b0;
       check_push_q     <= 1'b0;
+      check_cal_q      <= 1'b0;
+      cal_refused_q    <= 1'b0;
       refused_q        <= 1'b0;
       full_q           <= 1'b0;
       expected_q       <= '0;
@@ -506,6 +643,8 @@ module ivm_regs_env
       check_read_q     <= read_access && expected_known;
       check_status_q   <= read_access && status_read;
       check_push_q     <= push_access;
+      check_cal_q      <= ctrl_write || (coef_write && cal_pending_q) || coef_answer;
+      cal_refused_q    <= pending_refused || (coef_answer && !wait_accepted_q);
       refused_q        <= push_refused;
       full_q           <= queue_full || WEIGHTS_ONLY;
       expected_q       <= expected_word;
@@ -517,11 +656,14 @@ module ivm_regs_env
   // Properties
   // --------------------------------------------------------------------------
 
-  // Every request is answered once, and only one is in flight
+  // Every request is answered once, and only one is in flight. A window
+  // write is answered two cycles later than other accesses.
   bus_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (outstanding_q == (access_q.valid || reg_rsp.valid))
-                   && !(access_q.valid && reg_rsp.valid));
+                   (outstanding_q == (access_q.valid || (coef_wait_q != '0) || reg_rsp.valid))
+                   && ($countones(
+      {access_q.valid, coef_wait_q, reg_rsp.valid}
+  ) <= 1));
 
   // Register reads return the expected values, unused bits zero
   register_read :
@@ -542,6 +684,90 @@ module ivm_regs_env
   queue_level :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (u_queue.level_q == held_q) && (u_dut.push_valid_q == pending_q));
+
+  // --------------------------------------------------------------------------
+  // Calibration properties
+  // --------------------------------------------------------------------------
+
+  coef_t [NUM_COEF-1:0] table_past_q;
+  logic                 pending_past_q;
+  logic                 pending_held_q;
+  logic                 take_past_q;
+  logic                 commit_past_q;
+  logic                 commit_write_past_q;
+  logic                 loaded_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_past_q        <= {NUM_COEF{CAL_ONE}};
+      pending_past_q      <= 1'b0;
+      pending_held_q      <= 1'b0;
+      take_past_q         <= 1'b0;
+      commit_past_q       <= 1'b0;
+      commit_write_past_q <= 1'b0;
+      loaded_seen_q       <= 1'b0;
+    end else begin
+      table_past_q        <= cal_table;
+      pending_past_q      <= u_dut.u_cal.pending_q;
+      pending_held_q      <= u_dut.u_cal.pending_q && !engine_q.cal_loaded;
+      take_past_q         <= seq_status_i.cal_take;
+      commit_past_q       <= cal_ctrl.commit;
+      commit_write_past_q <= commit_write;
+      loaded_seen_q       <= loaded_seen_q || engine_q.cal_loaded;
+    end
+  end
+
+  // Shadow table and control state follow the written values
+  cal_table_value :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_table == coef_q);
+
+  cal_control_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (u_dut.u_cal.enable_q == cal_enable_q)
+                   && (u_dut.u_cal.pending_q == cal_pending_q)
+                   && (cal_ctrl.commit == cal_commit_q)
+                   && (cal_ctrl.enable == cal_commit_enable_q));
+
+  // The range check pipeline holds the write that the model holds
+  cal_check_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (u_dut.u_cal.merge_valid_q == coef_wait_q[0])
+                   && (u_dut.u_cal.check_valid_q == coef_wait_q[1])
+                   && (!coef_wait_q[0] || ((u_dut.u_cal.merge_value_q == wait_value_q)
+                                           && (u_dut.u_cal.merge_index_q == wait_index_q)))
+                   && (!coef_wait_q[1] || ((u_dut.u_cal.check_value_q == wait_value_q)
+                                           && (u_dut.u_cal.check_index_q == wait_index_q))));
+
+  // A copy is due only for a taken commit that is still pending
+  cal_copy_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!copy_due_q || (cal_pending_q && !cal_commit_q))
+                   && (!engine_q.cal_loaded || (cal_pending_q && !cal_commit_q && !copy_due_q)));
+
+  // CAL_CTRL and window writes are answered SLVERR exactly when refused
+  cal_write_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !check_cal_q
+                   || (reg_rsp.valid && (reg_rsp.err == cal_refused_q)));
+
+  // No write changes the table while a commit is pending
+  cal_table_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_past_q
+                   || (cal_table == table_past_q));
+
+  // PENDING falls only on a copy reported by the engine
+  cal_pending_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_held_q || u_dut.u_cal.pending_q);
+
+  // The sequencer sees a commit only from its write until its take
+  cal_commit_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_past_q || !cal_ctrl.commit);
+
+  cal_commit_start :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_past_q || !cal_ctrl.commit
+                   || commit_write_past_q);
+
+  cal_commit_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !cal_ctrl.commit || u_dut.u_cal.pending_q);
 
   // A W1C bit set by hardware in the cycle of its clear stays set
   err_status_clear :
@@ -628,6 +854,27 @@ module ivm_regs_env
 
   // Several sources in one cycle
   cover property (@(posedge clk) disable iff (!rst_n) (event_count >= 3'd3) && !record_q.valid);
+
+  // Calibration: refusals, the boundary, a commit through to its copy
+  cover property (@(posedge clk) disable iff (!rst_n) coef_answer && !wait_accepted_q);
+
+  cover property (@(posedge clk) disable iff (!rst_n) coef_wait_q[0]
+                  && (wait_power == CAL_MAG_LIMIT) && (wait_value_q != CAL_ONE));
+
+  cover property (@(posedge clk) disable iff (!rst_n) coef_wait_q[0]
+                  && (wait_power == CAL_MAG_LIMIT + 32'd1));
+
+  cover property (@(posedge clk) disable iff (!rst_n) coef_write && pending_refused);
+
+  cover property (@(posedge clk) disable iff (!rst_n) ctrl_write && pending_refused
+                  && !cal_commit_q);
+
+  cover property (@(posedge clk) disable iff (!rst_n) commit_write && !access_q.wdata[0]);
+
+  cover property (@(posedge clk) disable iff (!rst_n) engine_q.cal_loaded);
+
+  cover property (@(posedge clk) disable iff (!rst_n) coef_answer && wait_accepted_q
+                  && loaded_seen_q);
 
   if (WEIGHTS_ONLY) begin : g_weights_cover
     cover property (@(posedge clk) disable iff (!rst_n) source_valid[SRC_REGS]
