@@ -45,9 +45,9 @@ is reduced, so the 64-slot record window and the serial comparison modulo 256
 are in the proof as built.
 
 The register file and the power manager are checked against the rules of the
-Interface Specification, sections 3, 3.1, 7.10.3 and 9. Their properties are
-written in the environment files as a model of the registers, which the RTL
-must match in every cycle and at every read. Both units are read with
+Interface Specification, sections 3, 3.1, 3.2, 7.10.3 and 9. Their properties
+are written in the environment files as a model of the registers, which the
+RTL must match in every cycle and at every read. Both units are read with
 ``SYNTHESIS`` defined, because ``read_slang`` cannot read the implications of
 their assertion sections, so those assertions run in simulation only. Every
 counter keeps its 32 bits.
@@ -116,10 +116,15 @@ is zero, and in the inline build the master status is zero.
        the next request one cycle later than the rule allows.
    * - Each source reports only its own codes: the sequencer 1, 2, 8 and 9,
        the ingest 4 and 5, the apply array 6, 7 and 10, the write-out and
-       the fetch of the master 11.
+       the fetch of the master 11. The register file reports 3, 12 and 13
+       itself.
      - Interface Specification, section 9.
    * - The sequencer takes only a valid head of the queue.
      - A take follows the acceptance decision on the head (section 4.1).
+   * - The sequencer pulses ``cal_take`` only while ``cal_ctrl.commit`` is
+       set, and the engine pulses ``cal_loaded`` once after each take.
+     - The sequencer takes a waiting commit, and the engine copies the table
+       of each take once (section 3.2).
    * - Weights-only build: the ring pushes only into a queue that is not
        full.
      - A fetched ring entry waits for room in the queue (section 8.3).
@@ -268,17 +273,43 @@ unless the row says otherwise.
        OKAY and enters the queue. ``STATUS[5]`` reads the full queue. In the
        weights-only build every push is refused and ``STATUS[5]`` reads 1.
    * - Reads and responses (sections 3 and 10)
-     - Every request is answered once. A read of ``IRQ_ENABLE``,
-       ``IRQ_STATUS``, ``ERR_STATUS``, ``ERR_FIRST``, ``DESC_DATA[0]``,
-       ``DESC_LEVEL`` or a counter returns the expected value with unused
-       bits zero and OKAY, and a read of an RC counter leaves it unchanged.
-       ``irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` of the cycle before.
+     - Every request is answered once, a window write two cycles later
+       than other accesses. A read of ``IRQ_ENABLE``, ``IRQ_STATUS``,
+       ``ERR_STATUS``, ``ERR_FIRST``, ``DESC_DATA[0]``, ``DESC_LEVEL``, a
+       counter, ``CAL_CTRL``, ``CAL_STATUS`` or ``CAL_COEF[a]`` returns the
+       expected value with unused bits zero and OKAY, and a read of an RC
+       counter leaves it unchanged. ``irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)``
+       of the cycle before.
+   * - Calibration table and range (section 3.2)
+     - The shadow table equals the model in every cycle, and the range
+       check pipeline holds the write of the model. A window write whose
+       merged value has ``I^2 + Q^2`` above 2^28 is answered SLVERR, logs
+       ``CAL_RANGE`` with the antenna index and leaves the entry as it was.
+       Any other window write while ``PENDING`` is clear is stored and
+       answered OKAY.
+   * - Commit and pending (section 3.2)
+     - ``ENABLE``, ``PENDING``, the commit and its enable equal the model in
+       every cycle. No write changes the table while ``PENDING`` is set, and
+       ``PENDING`` falls only after a ``cal_loaded`` report. A
+       ``CAL_CTRL`` or window write while ``PENDING`` is set is answered
+       SLVERR and logs ``CAL_PENDING``. ``cal_ctrl.commit`` rises only after
+       a commit write, implies ``PENDING``, and is clear in the cycle after
+       ``cal_take``.
 
 The Interface Specification does not say which event ``ERR_FIRST`` records
 when the write-out and the fetch of the master both report code 11 in one
 cycle. The RTL records the write-out event, and the property accepts either.
 Neither does it give the cycle in which a refused push reaches the log. The
 model logs it in the access cycle of the push, as the RTL does.
+
+The model takes the squares ``I^2`` and ``Q^2`` of a window write from the
+register file, and checks their sum, the comparison with 2^28, the strobe
+merge, the index and everything that follows. With squares of its own, the
+induction of ``prove_inline`` was still undecided when the task stopped at its
+time-out of 900 s. The squaring is therefore checked by the register
+testbench (``dv/tests/regs/test_regs_cal.py``), at the boundary values of the
+Interface Specification, section 3.2, and at random words, and not in the
+proof.
 
 The power counter properties are listed below.
 
@@ -436,6 +467,31 @@ below.
    * - A count wins over a clear of the column counters
      - ``pm_column``
      - induction
+
+The faults of the calibration registers below were each planted in a copy
+of ``ivm_regs_cal`` and run in a bounded check of 12 cycles from reset with
+the properties of the inline build. Every one failed with a trace, in which
+the properties below failed first.
+
+.. list-table:: Planted calibration faults
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Failed properties
+   * - A window write while ``PENDING`` is set is checked and stored
+     - ``bus_response``, ``cal_check_stages``, ``cal_write_response``,
+       ``err_first_record``, ``counter_value``
+   * - ``PENDING`` falls at the take instead of the copy
+     - ``cal_pending_hold``, ``cal_control_value``
+   * - The commit stays set after the take
+     - ``cal_commit_take``, ``cal_control_value``
+   * - A magnitude of exactly 1.0 is refused
+     - ``cal_write_response``, ``err_status_clear``, ``counter_value``
+   * - The strobes are ignored when a window write is merged
+     - ``cal_check_stages``
+   * - A ``CAL_CTRL`` write while ``PENDING`` is set is carried out
+     - ``cal_commit_take``, ``cal_control_value``
 
 5. Gate-Level Checks
 ====================

@@ -180,7 +180,7 @@ below.
 | `make elab` | Yosys reads both builds at both presets and checks for latches, loops, undriven and multiply driven nets, and at the layout preset that every reset net reaches reset pins only |
 | `make mutants` | every row of `dv/mutants/table.csv`, each on a copy of `rtl/`. Fails on a row that is not killed, proved equivalent or waived, and on more than two waived rows |
 | `make mutants-ci` | the quick set of `dv/mutants/table.csv` (column `ci`) for development (outside CI) |
-| `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order, the bank rules of the weight store and apply loader, the error log and counters of the register file in both builds and the power counters, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
+| `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order, the bank rules of the weight store and apply loader, the error log, counters and calibration state of the register file in both builds and the power counters, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
 | `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines, an unhit cover point or a stale exclusion |
 | `make coverage-report` | the coverage summary of the last coverage run again, without running the tests |
 | `make test-long` | further random seeds (outside CI) |
