@@ -266,11 +266,13 @@ module ivm_core
       .sym_end_t      (sym_end_t),
       .seq_status_t   (seq_status_t),
       .bank_release_t (bank_release_t),
+      .cal_ctrl_t     (ivm_cal_ctrl_t),
       .WEIGHTS_ONLY   (WEIGHTS_ONLY)
   ) u_job_seq (
       .clk            (clk),
       .rst_n          (core_rst_n),
       .ctrl_i         (ctrl),
+      .cal_ctrl_i     (cal_ctrl),
       .desc_push_i    (seq_desc_push),
       .desc_push_rsp_o(desc_push_rsp),
       .desc_take_o    (desc_take_o),
@@ -349,6 +351,7 @@ module ivm_core
       .ws_wr_o      (ws_wr_o),
       .side_wr_o    (side_wr_o),
       .status_o     (engine_status),
+      .cal_table_i  (cal_table),
       .unit_active_o(engine_active),
       .unit_clk_en_i(engine_clk_en)
   );
