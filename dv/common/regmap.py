@@ -58,7 +58,7 @@ _TABLE = [
     Register("IRQ_ENABLE",          0x030, RW,  0, _fields(ENABLE=(0, 4))),
     Register("IRQ_STATUS",          0x034, W1C, 0, _fields(
         ERROR=(0, 1), SLOT_READY=(1, 1), DL_SWAP=(2, 1), UL_SWAP=(3, 1))),
-    Register("ERR_STATUS",          0x040, W1C, 0, _fields(BITS=(0, 12))),
+    Register("ERR_STATUS",          0x040, W1C, 0, _fields(BITS=(0, 14))),
     Register("ERR_FIRST",           0x044, RO,  0, _fields(
         CODE=(0, 4), SLOT=(8, 8), GROUP=(16, 7), VALID=(31, 1))),
     Register("ERR_COUNT",           0x048, RC,  0, _fields(VALUE=(0, 32))),
