@@ -3,6 +3,7 @@
 # Accuracy sweep channels and float64 figures
 # ============================================================================
 
+import hashlib
 import itertools
 import pathlib
 import sys
@@ -16,6 +17,7 @@ for path in (DV, HERE, DV / "tests" / "chol"):
         sys.path.insert(0, str(path))
 
 import engine_bench as bench  # noqa: E402
+from common.cal_tables import circle_table, random_table  # noqa: E402
 from common.packed import DIR_DL  # noqa: E402
 from model import numerics as num  # noqa: E402
 from model import reference as ref  # noqa: E402
@@ -160,22 +162,23 @@ def group_case(plan, index):
 # Float64 figures
 # ----------------------------------------------------------------------------
 
-def reference_weights(plan, active, dl_power_limit):
-    """Float64 downlink and uplink weights of the projected rows of the kept layers."""
+def reference_weights(plan, active, dl_power_limit, coefficients=None):
+    """Float64 downlink and uplink weights of the projected rows of the kept
+    layers, the downlink weights calibrated with ``coefficients``."""
     own = plan.channel[active]
     if len(plan.neighbor):
         own = ref.project(own, ref.nulling_basis(plan.neighbor))
-    downlink = ref.normalize_layers(ref.rzf_weights(own, plan.alpha))
-    limit = dl_power_limit / 2.0 ** 14
-    if ref.antenna_power(downlink).max() > limit:
-        downlink = ref.scale_to_power_limit(downlink, limit)
+    downlink = ref.calibrated_downlink(own, plan.alpha, dl_power_limit / 2.0 ** 14,
+                                       coefficients=coefficients)
     return downlink, ref.mmse_weights(own, plan.sigma2)
 
 
-def figures(plan, sets, dl_exp, ul_exp, collapsed, dl_power_limit, rng):
-    """Downlink output EVM, worst uplink SINR difference and null depths of one group."""
+def figures(plan, sets, dl_exp, ul_exp, collapsed, dl_power_limit, rng, coefficients=None):
+    """Downlink output EVM, worst uplink SINR difference and null depths of one
+    group. With calibration coefficients the downlink nulls are taken on the
+    true downlink rows h_n[a] / c_a."""
     active = np.array([not (collapsed >> k & 1) for k in range(NUM_LAYER)])
-    downlink, uplink = reference_weights(plan, active, dl_power_limit)
+    downlink, uplink = reference_weights(plan, active, dl_power_limit, coefficients)
 
     layers = ref.qpsk(rng, (NUM_LAYER, SUBCARRIERS), DL_AMPLITUDE)
     x_re = np.round(layers.real).astype(np.int64)[active]
@@ -197,9 +200,14 @@ def figures(plan, sets, dl_exp, ul_exp, collapsed, dl_power_limit, rng):
               "collapsed": int(collapsed)}
     if len(plan.neighbor):
         dl_block = ((dl_re + 1j * dl_im) * 2.0 ** (dl_exp - 11)).T
+        dl_plain = ref.rzf_weights(own, plan.alpha)
+        dl_neighbor = plan.neighbor
+        if coefficients is not None:
+            dl_plain = ref.calibrate(dl_plain, coefficients)
+            dl_neighbor = ref.downlink_channel(plan.neighbor, coefficients)
         result["dl_depth_db"] = float(ref.null_depth_db(
-            ref.downlink_leakage(dl_block, plan.neighbor),
-            ref.downlink_leakage(ref.rzf_weights(own, plan.alpha), plan.neighbor)))
+            ref.downlink_leakage(dl_block, dl_neighbor),
+            ref.downlink_leakage(dl_plain, dl_neighbor)))
         result["ul_depth_db"] = float(ref.null_depth_db(
             ref.uplink_leakage(block, plan.neighbor),
             ref.uplink_leakage(ref.mmse_weights(own, plan.sigma2), plan.neighbor)))
@@ -210,21 +218,46 @@ def figures(plan, sets, dl_exp, ul_exp, collapsed, dl_power_limit, rng):
 # Model run
 # ----------------------------------------------------------------------------
 
+# Calibration tables of the model sweep, drawn per point from its own seed
+CAL_TABLES = {
+    "random": lambda rng: random_table(rng, NUM_ANT),
+    "unit":   lambda rng: circle_table(rng, NUM_ANT, 1.0),
+    "half":   lambda rng: circle_table(rng, NUM_ANT, 0.5),
+}
+
+
+def point_calibration(point):
+    """Enabled binding of the table named by the point, or None."""
+    name = point.get("cal")
+    if name is None:
+        return None
+    table = CAL_TABLES[name](np.random.default_rng(point_key(point) + [2]))
+    return num.Calibration(True, 1, 0, table)
+
+
 def model_point(indexed_point, control=None):
     """Figures of one sweep point from the transaction model alone, with the
-    saturated operations of the solve and of the basis and projection."""
+    saturated operations of the solve and of the basis and projection. A
+    point with a calibration table also gives a digest of its uplink words,
+    which must equal that of the same point without the table."""
     index, point = indexed_point
     control = control or {"pivot_floor": 0x100, "dl_power_limit": 0x4000,
                           "rank_threshold": 0x100, "collapse_ratio": 0x100}
     plan = plan_point(point, index)
     case = group_case(plan, index)
-    weights = case.expected(control["pivot_floor"], control["dl_power_limit"],
-                            rank_threshold=control["rank_threshold"],
-                            collapse_ratio=control["collapse_ratio"])
+    cal = point_calibration(point)
+    weights = num.engine_group(case.own_mask, case.layer_map, case.dl_reg, case.ul_noise,
+                               case.rows, case.group_exp, control["pivot_floor"],
+                               control["dl_power_limit"], neighbor_rows=case.neighbors or None,
+                               rank_threshold=control["rank_threshold"],
+                               collapse_ratio=control["collapse_ratio"], cal=cal)
     result = weights.result
     sets = {DIR_DL: (result.dl_re, result.dl_im), 1 - DIR_DL: (result.ul_re, result.ul_im)}
     symbols = np.random.default_rng(point_key(point) + [1])
+    coefficients = num.cal_coefficients(cal.table) if cal else None
     measured = figures(plan, sets, result.dl_exp, result.ul_exp, weights.collapsed,
-                       control["dl_power_limit"], symbols)
+                       control["dl_power_limit"], symbols, coefficients)
+    digest = hashlib.sha1(repr((weights.ul_words, weights.ul_exp, weights.gain,
+                                weights.error)).encode()).hexdigest()
     return dict(point, index=index, solve_sat=weights.solve_sat,
-                basis_sat=weights.basis_sat, **measured)
+                basis_sat=weights.basis_sat, ul_digest=digest, **measured)
