@@ -16,10 +16,9 @@ import cocotb  # noqa: E402
 
 from cal_bench import UNIT_WORDS, CalBench, expect, expect_binding, random_table  # noqa: E402
 from common import regmap  # noqa: E402
+from common.env import SLVERR  # noqa: E402
 from model.control import DL, UL, ERR_CAL_PENDING, ERR_CAL_RANGE, ERR_LATE_JOB  # noqa: E402
 from model.numerics import cal_word  # noqa: E402
-
-SLVERR = 2
 
 
 async def clear_errors(bench):
@@ -78,6 +77,13 @@ async def refusals(dut):
            f"model range log {bench.regs.log}")
     await bench.check_error_registers()
     await clear_errors(bench)
+
+    # Window entries beyond NUM_ANT are not listed
+    for antenna in (num_ant, 63):
+        value, resp = await bench.env.read_resp(regmap.cal_coef(antenna))
+        expect(resp == SLVERR and value == 0, f"CAL_COEF({antenna}) read {value:#x} resp {resp}")
+        resp = await bench.env.write_resp(regmap.cal_coef(antenna), 0x4000)
+        expect(resp == SLVERR, f"CAL_COEF({antenna}) write resp {resp}")
 
     # Reserved bits of CAL_CTRL and the read-only CAL_STATUS
     await software.write_ctrl(0xFFFF_FFF1)
