@@ -223,7 +223,8 @@ module ivm_core
       .axim_ctrl_t    (axim_ctrl_t),
       .axim_status_t  (axim_status_t),
       .pm_ctrl_t      (ivm_pm_ctrl_t),
-      .pm_status_t    (ivm_pm_status_t)
+      .pm_status_t    (ivm_pm_status_t),
+      .cal_ctrl_t     (ivm_cal_ctrl_t)
   ) u_regs (
       .clk            (clk),
       .rst_n          (core_rst_n),
@@ -240,6 +241,8 @@ module ivm_core
       .axim_status_i  (axim_status_i),
       .pm_ctrl_o      (pm_ctrl),
       .pm_status_i    (pm_status),
+      .cal_ctrl_o     (cal_ctrl),
+      .cal_table_o    (cal_table),
       .irq_o          (irq)
   );
 
@@ -263,11 +266,13 @@ module ivm_core
       .sym_end_t      (sym_end_t),
       .seq_status_t   (seq_status_t),
       .bank_release_t (bank_release_t),
+      .cal_ctrl_t     (ivm_cal_ctrl_t),
       .WEIGHTS_ONLY   (WEIGHTS_ONLY)
   ) u_job_seq (
       .clk            (clk),
       .rst_n          (core_rst_n),
       .ctrl_i         (ctrl),
+      .cal_ctrl_i     (cal_ctrl),
       .desc_push_i    (seq_desc_push),
       .desc_push_rsp_o(desc_push_rsp),
       .desc_take_o    (desc_take_o),
@@ -346,6 +351,7 @@ module ivm_core
       .ws_wr_o      (ws_wr_o),
       .side_wr_o    (side_wr_o),
       .status_o     (engine_status),
+      .cal_table_i  (cal_table),
       .unit_active_o(engine_active),
       .unit_clk_en_i(engine_clk_en)
   );
