@@ -58,7 +58,7 @@ _TABLE = [
     Register("IRQ_ENABLE",          0x030, RW,  0, _fields(ENABLE=(0, 4))),
     Register("IRQ_STATUS",          0x034, W1C, 0, _fields(
         ERROR=(0, 1), SLOT_READY=(1, 1), DL_SWAP=(2, 1), UL_SWAP=(3, 1))),
-    Register("ERR_STATUS",          0x040, W1C, 0, _fields(BITS=(0, 12))),
+    Register("ERR_STATUS",          0x040, W1C, 0, _fields(BITS=(0, 14))),
     Register("ERR_FIRST",           0x044, RO,  0, _fields(
         CODE=(0, 4), SLOT=(8, 8), GROUP=(16, 7), VALID=(31, 1))),
     Register("ERR_COUNT",           0x048, RC,  0, _fields(VALUE=(0, 32))),
@@ -113,8 +113,8 @@ WEIGHTS_ONLY_TABLE = [
     Register("AXI_CTRL",       0x0A8, RW, 0, _fields(STOP=(0, 1))),
 ]
 
-# Calibration window, one entry for each antenna below NUM_ANT, so it is kept
-# out of the preset-independent table
+# The calibration window has one entry for each antenna of the preset, so it
+# stays out of _TABLE
 CAL_COEF_BASE  = 0x300
 CAL_COEF_RESET = 0x0000_4000
 

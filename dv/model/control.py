@@ -373,7 +373,7 @@ class ControlModel:
         self.newest = None
         self.regs.reset()
 
-        # Commit binding in force, and the assignment that took the last commit
+        # Commit binding in force
         self.cal = Calibration()
         self.assignments = 0
         self.take_serial = None

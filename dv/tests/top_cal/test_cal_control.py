@@ -66,7 +66,7 @@ async def refusals(dut):
     for antenna, word in above:
         expect(not await software.write_coef(antenna, word), f"{word:#010x} accepted")
 
-    # Byte strobes: the merged value is checked
+    # Byte strobes, merged value
     await software.write_coef(7, cal_word(0x4000, 0))
     expect(not await software.write_coef(7, 0x0001_0000, strobe_bytes=(2, 1)),
            "Q = 1 beside I = 1.0 accepted")
@@ -91,7 +91,7 @@ async def refusals(dut):
     await software.check(where="reserved bits written")
     await software.write_ctrl(0)
 
-    # A commit that nothing takes stays pending
+    # Commit left pending
     table = random_table(bench.np_rng, num_ant)
     await software.write_table(table)
     await software.commit(enable=True)
@@ -109,7 +109,7 @@ async def refusals(dut):
            == [(0, 3), (0, num_ant - 1), (0, 0), (0, 0)], f"model log {bench.regs.log}")
     await bench.check_error_registers()
 
-    # The first slot takes the commit with the table as committed
+    # First slot takes the commit
     await bench.configure()
     binding = await bench.ready(3, 1, 1)
     expect_binding(binding, True, 1, 1, table, "slot 3")
@@ -143,7 +143,7 @@ async def commit_mid_slot(dut):
     bench.check_weights(9)
     await symbols(bench, 9, (DL, UL))
 
-    # Slot 10 is half written when the second commit arrives
+    # Second commit in mid-slot
     bench.plan_slot(10, 1, 2)
     binding = await bench.push_range(10, 0, 0, eos=False)
     bench.send_range(10, 0, 0)
@@ -160,11 +160,11 @@ async def commit_mid_slot(dut):
     bench.check_weights(10)
     await software.check(where="slot 10 complete, commit still pending")
 
-    # The streams finish slot 9 and begin slot 10
+    # Streams move to slot 10
     await symbols(bench, 9, (DL, UL))
     await symbols(bench, 10, (DL, UL))
 
-    # Slot 11 takes the commit while the uplink is still in slot 10
+    # Take with the uplink in slot 10
     binding = await bench.ready(11, 1, 1)
     expect_binding(binding, True, 2, 0, second, "slot 11")
     bench.check_weights(11)
@@ -203,7 +203,7 @@ async def commit_late_slot(dut):
     await bench.ready(20, 1, 1)
     await symbols(bench, 20, (DL, UL))
 
-    # Slot 21 takes the second commit and gets no estimates
+    # Late slot takes the commit
     await software.write_table(second)
     await software.commit(enable=True)
     bench.plan_slot(21, 1, 1)
@@ -218,7 +218,7 @@ async def commit_late_slot(dut):
                f"CAL_STATUS {status} in the late slot")
     expect(len(logged(bench, ERR_LATE_JOB)) == 1, f"model log {bench.regs.log}")
 
-    # The next slot keeps the binding of the commit
+    # Slot 22 keeps the binding
     binding = await bench.ready(22, 1, 1)
     expect_binding(binding, True, 2, 0, second, "slot 22")
     bench.check_weights(22)
@@ -228,8 +228,8 @@ async def commit_late_slot(dut):
     expect((status["DL_COUNT"], status["UL_COUNT"], status["PENDING"]) == (2, 2, 0),
            f"CAL_STATUS {status} in slot 22")
 
-    # Slot 23 is late too, and its bank is handed at once to slot 24, which
-    # waits in the queue with a third commit pending
+    # Slot 23 is late too. Its bank goes at once to slot 24, which waits in
+    # the queue with a third commit pending.
     bench.plan_slot(23, 1, 1)
     binding = await bench.push_range(23, 0, bench.group_active - 1, eos=True)
     expect_binding(binding, True, 2, 0, second, "slot 23")
@@ -278,14 +278,14 @@ async def commit_order_restart(dut):
     await bench.ready(near, 1, 1)
     await symbols(bench, near, (DL, UL))
 
-    # The pause, with the commit written during it
+    # Pause with a commit pending
     table = random_table(bench.np_rng, num_ant, units=False)
     await software.write_table(table)
     await software.commit(enable=True)
     downlink, uplink = await symbols(bench, far, (DL, UL))
     expect(downlink.late and downlink.zero and uplink.zero, f"{downlink}, {uplink}")
 
-    # The order restarts with the slot after the far one
+    # Order restart
     binding = await bench.ready(after, 1, 1)
     expect_binding(binding, True, 2, 0, table, f"slot {after}")
     bench.check_weights(after)
@@ -315,12 +315,12 @@ async def core_reset_commit(dut):
     await bench.ready(30, 1, 1)
     await symbols(bench, 30, (DL, UL))
 
-    # Pending commit with the sequencer idle
+    # Commit pending, sequencer idle
     await software.write_table(random_table(bench.np_rng, num_ant))
     await software.commit(enable=True)
     await software.check(where="before the first core reset")
 
-    # First core reset, read presented at the release
+    # First core reset, read at release
     await env.reset_core(cycles=6, offset_ps=int(bench.rng.randint(1, 2700)))
     bench.core_reset_model()
     value = await env.read("CAL_STATUS")
@@ -332,7 +332,7 @@ async def core_reset_commit(dut):
     bench.check_weights(31)
     await symbols(bench, 31, (DL, UL))
 
-    # Second core reset, window write presented at the release
+    # Second core reset, write at release
     await env.reset_core(cycles=6, offset_ps=int(bench.rng.randint(1, 2700)))
     bench.core_reset_model()
     table = random_table(bench.np_rng, num_ant)

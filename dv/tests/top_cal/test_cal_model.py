@@ -142,7 +142,7 @@ def test_late_slot_and_reassigned_bank():
     model.push(slot_descriptor(21))
     assert model.slot_binding(21).count == 2 and calibration.pending
 
-    # Late: both streams show the count of the fallback bank
+    # Late slot on the fallback bank
     for direction in (DL, UL):
         decision = model.sym_start(direction, 21)
         assert decision.late == (direction == DL) and decision.serving_slot == 20
@@ -150,7 +150,7 @@ def test_late_slot_and_reassigned_bank():
         model.sym_end(direction)
     assert calibration.pending
 
-    # The bank handed on keeps the binding, and its first group ends the copy
+    # Bank handed on keeps the binding
     model.push(slot_descriptor(22))
     assert model.slot_binding(22) == model.slot_binding(21)
     assert not model.task_dispatched().cal_take

@@ -106,7 +106,7 @@ async def slot_reuse(dut):
     binding = await run_slot(bench, REUSED_SLOT)
     expect_binding(binding, True, 1, 1, tables[0], "first slot")
 
-    # Disabled commit, with a refused write while it waits for the ring
+    # Disabled commit, refused write
     await software.write_table(tables[1])
     await software.commit(enable=False)
     expect(not await software.write_coef(2, cal_word(0x100, 0x100)), "write accepted")
@@ -114,11 +114,11 @@ async def slot_reuse(dut):
     binding = await run_slot(bench, REUSED_SLOT)
     expect_binding(binding, False, 2, 0, tables[1], "second slot")
 
-    # No commit, so the binding stays
+    # No commit
     binding = await run_slot(bench, REUSED_SLOT)
     expect_binding(binding, False, 2, 0, tables[1], "third slot")
 
-    # Bus reset with the next table written, one entry refused as above 1.0
+    # Bus reset with a table written
     await software.write_table(tables[2])
     expect(not await software.write_coef(num_ant - 1, cal_word(0x4000, 0x0001)),
            "coefficient above 1.0 accepted")
@@ -153,7 +153,7 @@ async def core_reset_commit(dut):
     await bench.software.commit(enable=True)
     await bench.software.check(where="before the first core reset")
 
-    # First core reset, read at the release
+    # First core reset, read at release
     await bench.core_reset()
     value = await env.read("CAL_STATUS")
     expect(value == 0, f"CAL_STATUS {value:#x} at the release")
@@ -164,7 +164,7 @@ async def core_reset_commit(dut):
     binding = await run_slot(bench, 51)
     expect_binding(binding, False, 0, 0, (), "slot 51")
 
-    # Second core reset, write at the release
+    # Second core reset, write at release
     await bench.core_reset()
     table = random_table(bench.rng, num_ant)
     restart(bench)
