@@ -113,8 +113,8 @@ WEIGHTS_ONLY_TABLE = [
     Register("AXI_CTRL",       0x0A8, RW, 0, _fields(STOP=(0, 1))),
 ]
 
-# Calibration window, one entry for each antenna below NUM_ANT, so it is kept
-# out of the preset-independent table
+# The calibration window has one entry for each antenna of the preset, so it
+# stays out of _TABLE
 CAL_COEF_BASE  = 0x300
 CAL_COEF_RESET = 0x0000_4000
 
