@@ -435,7 +435,10 @@ def nulled_job(bench, slot, groups, misalign_lines=0):
 @cocotb.test()
 async def throughput_nulls(dut):
     """68 groups of 16 layers with 8 neighbor rows each: the rate, every side beat
-    shows the 8 neighbor rows kept, and every word matches the nulling model."""
+    shows the 8 neighbor rows kept, and every word matches the nulling model.
+    A second slot commits a random calibration table with the enable set and
+    repeats the channels of the first 34 groups, which must take the same
+    cycles as without it."""
     bench = WeightsBench(dut, seed=16, preset=preset(), latency=(50, 200), stall=0.25,
                          source_gap=0.0)
     await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
