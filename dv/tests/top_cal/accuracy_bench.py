@@ -201,10 +201,10 @@ def group_figures(plan, dl_re, dl_im, dl_exp, ul_weights, collapsed, dl_power_li
 
 
 def user_depths(plan, dl_weights, collapsed, true_coefficients=None):
-    """Downlink null depth of each protected user on its true downlink row,
-    against unprojected weights formed the same way. A user that the
-    unprojected weights happen to miss gets a shallow figure, so these are
-    reported and the summed leakage is asserted."""
+    """Downlink leakage of each protected user on its true downlink row,
+    against the mean leakage of the unprojected weights formed the same way.
+    A ratio to each user's own unprojected leakage would swing with the users
+    that those weights happen to miss."""
     coefficients = plan.coefficients if true_coefficients is None else true_coefficients
     active = [not (collapsed >> k & 1) for k in range(len(plan.users))]
     plain = ref.rzf_weights(plan.channel[active], plan.alpha)
@@ -214,7 +214,7 @@ def user_depths(plan, dl_weights, collapsed, true_coefficients=None):
         if plan.coefficients is not None:
             plain = ref.calibrate(plain, coefficients)
     leakage = ref.downlink_leakage(dl_weights, neighbor, active)
-    plain_leakage = ref.downlink_leakage(plain, neighbor)
+    plain_leakage = np.mean(ref.downlink_leakage(plain, neighbor))
     return [float(value) for value in 10.0 * np.log10(leakage / plain_leakage)]
 
 

@@ -204,20 +204,26 @@ def test_solve_saturation(results):
 def test_null_depth(results, table):
     """Leakage to the protected users on their true downlink rows
     h_n[a] / c_a, and of the uplink weights on the uplink rows, against the
-    unprojected weights formed the same way."""
+    unprojected weights formed the same way, summed and user by user."""
     slot = next(slot for slot in calibrated(results) if slot["table"] == table)
     nulled = [entry for entry in slot["figures"] if entry["nulls"]]
     assert nulled, "no group with nulls"
     worst = max(max(entry["dl_depth_db"], entry["ul_depth_db"]) for entry in nulled)
     assert worst <= nb.NULL_DEPTH_DB, f"{table} table: null depth only {-worst:.1f} dB"
+    user = max(max(entry["dl_user_depth_db"]) for entry in nulled)
+    assert user <= nb.NULL_DEPTH_DB, f"{table} table: one protected user only {-user:.1f} dB down"
 
 
 def test_null_depth_enable_clear(results):
     """With the enable clear the weights null the uplink estimates, so the
-    true downlink rows of the random table see no 30 dB null."""
+    true downlink rows of the random table see no 30 dB null, summed or for
+    any one user."""
     slot = next(slot for slot in results["slots"] if not slot["enable"])
     nulled = [entry for entry in slot["figures"] if entry["nulls"]]
     assert nulled, "no group with nulls"
     deepest = min(entry["dl_depth_db"] for entry in nulled)
     assert deepest > nb.NULL_DEPTH_DB, \
         f"null depth {-deepest:.1f} dB on the true downlink rows with the enable clear"
+    user = min(min(entry["dl_user_depth_db"]) for entry in nulled)
+    assert user > nb.NULL_DEPTH_DB, \
+        f"one protected user {-user:.1f} dB down on its true downlink row with the enable clear"

@@ -181,6 +181,8 @@ def test_null_depth(results, table):
     assert nulled, "no group with nulls"
     worst = max(max(entry["dl_depth_db"], entry["ul_depth_db"]) for entry in nulled)
     assert worst <= nb.NULL_DEPTH_DB, f"{table} table: null depth only {-worst:.1f} dB"
+    user = max(max(entry["dl_user_depth_db"]) for entry in nulled)
+    assert user <= nb.NULL_DEPTH_DB, f"{table} table: one protected user only {-user:.1f} dB down"
 
 
 def test_null_depth_enable_clear(results):
@@ -190,3 +192,6 @@ def test_null_depth_enable_clear(results):
     deepest = min(entry["dl_depth_db"] for entry in nulled)
     assert deepest > nb.NULL_DEPTH_DB, \
         f"null depth {-deepest:.1f} dB on the true downlink rows with the enable clear"
+    user = min(min(entry["dl_user_depth_db"]) for entry in nulled)
+    assert user > nb.NULL_DEPTH_DB, \
+        f"one protected user {-user:.1f} dB down on its true downlink row with the enable clear"
