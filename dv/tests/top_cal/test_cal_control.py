@@ -201,6 +201,7 @@ async def commit_late_slot(dut):
     await software.write_table(first)
     await software.commit(enable=True)
     await bench.ready(20, 1, 1)
+    bench.check_weights(20)
     await symbols(bench, 20, (DL, UL))
 
     # Late slot takes the commit
@@ -276,6 +277,7 @@ async def commit_order_restart(dut):
     await software.write_table(random_table(bench.np_rng, num_ant))
     await software.commit(enable=True)
     await bench.ready(near, 1, 1)
+    bench.check_weights(near)
     await symbols(bench, near, (DL, UL))
 
     # Pause with a commit pending
@@ -313,6 +315,7 @@ async def core_reset_commit(dut):
     await software.write_table(random_table(bench.np_rng, num_ant))
     await software.commit(enable=True)
     await bench.ready(30, 1, 1)
+    bench.check_weights(30)
     await symbols(bench, 30, (DL, UL))
 
     # Commit pending, sequencer idle
@@ -363,6 +366,7 @@ async def bus_reset_table(dut):
     await software.write_table(random_table(bench.np_rng, num_ant))
     await software.commit(enable=True)
     await bench.ready(40, 1, 1)
+    bench.check_weights(40)
     await symbols(bench, 40, (DL, UL))
 
     table = random_table(bench.np_rng, num_ant)
