@@ -102,9 +102,13 @@ class CalSoftware:
             if not await self.write_coef(antenna, word):
                 raise ScoreboardError(f"CAL_COEF({antenna}) {word:#010x} refused by the model")
 
-    async def write_ctrl(self, value):
-        accepted = self.cal.write_ctrl(value)
-        resp = await self.env.write_resp("CAL_CTRL", value)
+    async def write_ctrl(self, value, strobe_bytes=None):
+        strobes = 0xF
+        if strobe_bytes is not None:
+            first, count = strobe_bytes
+            strobes = ((1 << count) - 1) << first
+        accepted = self.cal.write_ctrl(value, strobes)
+        resp = await self.env.write_resp("CAL_CTRL", value, strobe_bytes)
         want = OKAY if accepted else SLVERR
         if resp != want:
             raise ScoreboardError(f"CAL_CTRL write {value:#x} answered {resp}, expected {want}")

@@ -354,20 +354,33 @@ async def core_reset_commit(dut):
 
 @cocotb.test()
 async def bus_reset_table(dut):
-    """A bus reset alone leaves the table, the enable and the count, and the
-    next commit uses the table written before it. A read presented at the
-    release sees the written table."""
+    """ENABLE written without COMMIT, and COMMIT written without the strobe of
+    its byte, change no binding. A bus reset alone leaves the table, the
+    enable and the count, and the next commit uses the table written before
+    it. A read presented at the release sees the written table."""
     bench = CalBench(dut, seed=75)
     await bench.start()
     env = bench.env
     software = bench.software
     num_ant = bench.env.num_ant
 
-    await software.write_table(random_table(bench.np_rng, num_ant))
+    first = random_table(bench.np_rng, num_ant)
+    await software.write_table(first)
     await software.commit(enable=True)
     await bench.ready(40, 1, 1)
     bench.check_weights(40)
     await symbols(bench, 40, (DL, UL))
+
+    # Enable cleared without a commit
+    await software.write_ctrl(0)
+    binding = await bench.ready(41, 1, 1)
+    expect_binding(binding, True, 1, 1, first, "slot 41")
+    bench.check_weights(41)
+    await symbols(bench, 41, (DL, UL))
+
+    # Commit bit outside the strobes
+    await software.write_ctrl(0x3, strobe_bytes=(1, 3))
+    await software.check(where="commit written without its byte strobe")
 
     table = random_table(bench.np_rng, num_ant)
     await software.write_table(table)
@@ -378,11 +391,11 @@ async def bus_reset_table(dut):
     await software.check(table=True, where="after the bus reset")
 
     await software.commit(enable=True)
-    binding = await bench.ready(41, 1, 1)
-    expect_binding(binding, True, 2, 0, table, "slot 41")
-    bench.check_weights(41)
-    await symbols(bench, 41, (DL, UL))
-    await software.check(where="after slot 41")
+    binding = await bench.ready(42, 1, 1)
+    expect_binding(binding, True, 2, 0, table, "slot 42")
+    bench.check_weights(42)
+    await symbols(bench, 42, (DL, UL))
+    await software.check(where="after slot 42")
     await bench.check_error_registers()
 
 
