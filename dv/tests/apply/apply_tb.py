@@ -13,7 +13,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from common.packed import CTRL, ERR_EVT, SYM_END, SYM_REQ, SYM_RSP, Array, Layout
+from common.packed import CTRL, ERR_EVT, SIDE_RD_RSP, SYM_END, SYM_REQ, SYM_RSP, Array, Layout
 from model.apply import (DL, UL, NUM_LANE, SYMBOL_START, Answer,
                          ApplyModel, BankImage, InBeat, random_entry, saturation_counts)
 
@@ -61,21 +61,6 @@ SIDE_RD_REQ = Layout("ivm_side_rd_req_t", [
     ("group", 7),
 ])
 
-SIDE = Layout("ivm_side_t", [
-    ("muted",     1),
-    ("own_mask",  16),
-    ("layer_map", Array(4, 16)),
-    ("dl_exp",    8),
-    ("ul_exp",    Array(8, 16)),
-    ("collapsed", 16),
-    ("rank",      4),
-])
-
-SIDE_RD_RSP = Layout("ivm_side_rd_rsp_t", [
-    ("valid",     1),
-    ("scheduled", 1),
-    ("side",      SIDE),
-])
 
 GAIN_SUM = Layout("ivm_gain_sum_t", [
     ("gain_sum",  Array(32, 16)),
