@@ -705,18 +705,14 @@ count is that of release 1.0.
 
 Software writes the coefficients into the shadow table ``CAL_COEF`` and then
 writes ``CAL_CTRL`` with ``COMMIT`` set. The value of ``ENABLE`` written in
-that same access is the enable of the commit. The write sets ``PENDING``, and
-the job sequencer takes the commit with the first job that it dispatches
-into a newly assigned bank (section 5.7). Every job of that bank is computed
-with the committed table and enable, and ``COUNT`` advances by one, modulo
-256, at the take. ``PENDING`` stays set after the take until the weight
-engine has copied the shadow table, and software must wait for it to clear
-before it writes the table for the next commit. A bank that takes no commit
-uses the table and enable in force when it was assigned.
-``DL_COUNT`` and ``UL_COUNT`` name the commit that each stream is served
-with, and read 0 while the stream has no bank in force (``STATUS[10]`` or
-``STATUS[12]`` clear) and always in the weights-only build. Writing
-``ENABLE`` without ``COMMIT`` takes effect only at the next commit.
+that same access is the enable of the commit, and writing ``ENABLE`` without
+``COMMIT`` takes effect only at the next commit. The write sets ``PENDING``.
+The job sequencer takes the commit at its next bank assignment, and every
+job of that bank is computed with the committed table and enable
+(section 5.7, which also gives the counts of ``CAL_STATUS``). ``PENDING``
+stays set after the take until the weight engine has copied the shadow
+table, and software must wait for it to clear before it writes the table for
+the next commit.
 
 A coefficient ``I + jQ`` is accepted when ``I^2 + Q^2 <= 2^28``, that is
 when its magnitude is at most 1.0. The test is applied to the word that
