@@ -116,7 +116,7 @@ class CalBench:
         return await self.env.read_ok(self.env.offset("CAL_STATUS"))
 
     async def take(self, count):
-        """The sequencer takes the commit: one-cycle cal_take and the new count."""
+        """The sequencer reports a take with a one-cycle cal_take and the new count."""
         env = self.env
         await FallingEdge(self.dut.clk)
         assert self.ctrl_port()["commit"] == 1
@@ -125,7 +125,7 @@ class CalBench:
         await FallingEdge(self.dut.clk)
         env.status["seq"].update(cal_take=0)
         env.drive("seq")
-        assert self.ctrl_port()["commit"] == 0, "commit still set in the cycle after the take"
+        assert self.ctrl_port()["commit"] == 0, "commit still set in the cycle after cal_take"
 
     async def loaded(self):
         await self.env.pulse(engine=dict(cal_loaded=1))
@@ -329,7 +329,7 @@ async def cal_pending(dut):
         assert await bench.status() == status_value(1, count - 1)
         await bench.check_table()
 
-        # The take drops the commit at once, PENDING stays until the copy
+        # The take drops the commit, PENDING stays until the copy
         await bench.take(count)
         assert bench.ctrl_port() == {"enable": enable, "commit": 0}
         assert await bench.status() == status_value(1, count)
