@@ -345,8 +345,10 @@ class ControlModel:
     ``events`` collects what the design reports, in order, as tuples:
     ("error", ErrorEvent), ("assign", bank, slot), ("complete", bank, slot),
     ("release", bank, slot), ("abandon", slot, bank), ("swap", direction, bank),
-    ("reject", descriptor), ("drop", descriptor), and ("take", descriptor, outcome)
-    for every descriptor popped, in queue order. ``take_events`` empties it.
+    ("reject", descriptor), ("drop", descriptor), ("cal_take", bank, slot, binding),
+    and ("take", descriptor, outcome) for every descriptor popped, in queue order.
+    ``take_events`` empties it. ``calibration`` holds the CalRegisters whose
+    commits the sequencer takes, or None.
     """
 
     def __init__(self, num_group=68, num_layer=16, regs=None, weights_only=False,
@@ -810,9 +812,8 @@ class ControlModel:
     # ---- calibration -------------------------------------------------------
 
     def _take_commit(self, bank, slot):
-        """A pending commit is taken with the first job into a newly assigned bank.
-        The first job leaves in the cycle after the assignment, so the take is
-        made here."""
+        """A pending commit is taken in the cycle in which a bank is assigned, and
+        the first job into that bank carries the take."""
         if self.calibration is None or not self.calibration.commit:
             return False
         enable, table = self.calibration.take()
