@@ -2844,7 +2844,19 @@ every module takes them as type parameters. The boundaries are listed below.
    * - weight engine
      - ``ivm_weight_store``
      - ``ivm_ws_wr_t``, ``ivm_side_wr_t``
-     - weight words, then the group's side entry
+     - weight words, then the group's side entry with its calibration enable
+       and commit count
+   * - weight engine
+     - ``ivm_regs``
+     - ``ivm_engine_status_t``
+     - engine status and counter events, and ``cal_loaded``, one cycle when the
+       copy of a taken table is written into its calibration row
+   * - ``ivm_job_seq``
+     - ``ivm_regs``
+     - ``ivm_seq_status_t``
+     - queue and bank status, slot events, ``cal_take`` in the cycle of a take,
+       the count of the last commit taken and the count of the bank in force
+       on each stream
    * - ``ivm_weight_store``
      - ``ivm_job_seq``
      - ``ivm_group_done_t``
