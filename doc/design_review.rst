@@ -783,3 +783,115 @@ transaction model and read no RTL. The findings are listed below.
        asserted, and the RTL takes the beat at e5. The release edge of
        ``m_axi`` cannot be reached from the ports, because the master
        issues nothing until the ring has been set up again.
+
+9. Reciprocity Calibration Review
+=================================
+
+The plan of the reciprocity calibration (Interface Specification, sections
+3.2, 4.2 and 5.7, and Numerics Specification, section 15) was reviewed before
+its RTL was written, by a reviewer who had the requirements, the plan and the
+landed specifications. The findings C1 to C5 are listed below with their
+fixes. Findings C6 and C7 were found later, by the accuracy tail of the
+transaction model and by the proof of the job sequencer.
+
+.. list-table:: Reciprocity calibration findings
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - The float64 reference was ``diag(c) W``, while the design normalizes
+       each layer after the correction. With ``c = 1.5`` on every antenna
+       the reference is ``1.5 W x`` against the design's ``W x``, an EVM of
+       -9.5 dB, so the accuracy test could never pass.
+     - high
+     - The reference multiplies antenna ``a`` by ``c_a``, then normalizes
+       each layer and applies the common antenna-power factor, as the design
+       does.
+     - ``test_cal_accuracy.py`` (inline) and ``test_cal_records.py``
+       (weights-only), case ``test_downlink_evm`` with random, unit and
+       half-magnitude tables, and the calibrated slot of
+       ``test_top_null_rate.py`` at 64 antennas and 16 layers.
+       ``make accuracy-tail`` runs the class with random tables.
+   * - C2
+     - Q2.14 bounds each part, not the magnitude, so a coefficient can reach
+       2.83. A coefficient above 1.0 grows every later lane of the solve, and
+       ``0x7FFF + j0x7FFF`` on one antenna clips a forward lane (-29.8 dB
+       EVM).
+     - high
+     - A coefficient above magnitude 1.0 is refused with SLVERR and logged
+       as ``ERR_CAL_RANGE``. Software divides the table by its largest entry.
+       Every bound of the solve holds unchanged.
+     - ``test_cal_control.py`` case ``refusals`` (both limits, 1.0 accepted),
+       ``test_regs_cal.py`` case ``cal_range``, and the accuracy cases with
+       tables of magnitude 1.0 and 0.5 with ``test_solve_saturation``
+       (``CNT_SOLVE_SAT`` reads 0).
+   * - C3
+     - The lane-wise product reads the own row and the calibration row and
+       writes the working row, but a vector request names two rows and
+       writes ``row_b``, so layer 0 would overwrite the calibration row. A
+       copy and an in-place product add 16 requests per group and lose the
+       11-cycle margin of the one-symbol lead plus lag at 16 layers.
+     - high
+     - The request gains ``row_w``, which the busy check covers, and the
+       prescale stays one request per layer.
+     - ``test_solve_schedule.py`` with every group calibrated (same requests
+       and cycles), the calibrated groups of ``test_top_null_rate.py`` and
+       ``test_weights_rate.py`` case ``throughput_nulls`` (2,117 cycles per
+       group with and without calibration), and ``test_weight_engine.py``
+       case ``vec_cmul_hazard``.
+   * - C4
+     - The commit was taken at the first group of a slot later than the one
+       before it. In the weights-only build software may post every slot as
+       slot 0, so the commit is never taken and every later shadow write is
+       refused until reset. The first slot after a core reset and an order
+       restart after a pause also miss it.
+     - high
+     - The commit is taken with the first job dispatched into a newly
+       assigned bank.
+     - ``test_cal_weights.py`` cases ``slot_reuse`` and
+       ``core_reset_commit``, ``test_cal_control.py`` cases
+       ``commit_order_restart`` and ``core_reset_commit``, the job sequencer
+       cases ``cal_slot_reused``, ``cal_order_restart`` and
+       ``cal_reset_with_commit``, and the properties ``cal_take_first`` and
+       ``cal_one_binding`` of ``make formal``.
+   * - C5
+     - The status named the slot at which the commit was taken. If that slot
+       is late it is served from the previous bank with the old table, so the
+       new table goes on air a slot later than reported. After reset the
+       status read 0, the same as a commit at slot 0.
+     - medium
+     - Each bank records an 8-bit commit count. ``CAL_STATUS`` shows the
+       count of the last commit taken and the count of the bank in force on
+       each stream, and the weights-only record carries its bank's count.
+       Reset clears the count.
+     - ``test_cal_control.py`` case ``commit_late_slot``: the stream counts
+       show the old count through the late slot and the new count from the
+       next slot on.
+   * - C6
+     - A table of magnitude 0.5 on every antenna loses one bit of every
+       corrected lane. Over the 3,036 class groups of the transaction model
+       the worst downlink EVM was -37.9 dB, with 31 groups over the target,
+       all at condition number 29 with one weak direction.
+     - medium
+     - The table is held in the calibration rows at ``2^k`` times its value,
+       with ``k`` the largest value up to 3 that keeps every coefficient at
+       or below 1.0 (Numerics Specification, section 15). The per-layer
+       normalization removes the common factor.
+     - ``make accuracy-tail`` with the half-magnitude table, and
+       ``test_weight_engine.py`` case ``weight_engine_cal``.
+   * - C7
+     - A task withdrawn by an abandon in the cycle in which the ingest took it
+       kept its take in the sequencer and in the ingest, so the take reached
+       the engine twice and the second copy could write a newer table into a
+       calibration row still in use.
+     - high
+     - The take is kept only by the ingest once it has taken the task, and a
+       take of a dropped task rides on the next task handed to the engine
+       (Interface Specification, section 5.7).
+     - The property ``cal_take_kept`` of the job sequencer proof and the
+       ingest case ``dead_task_passes_marks``.
