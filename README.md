@@ -74,6 +74,16 @@ each group's weight sets, with their exponents, gains and flags, to memory.
   antenna-power normalization, 12-bit weights with one downlink exponent per
   group and one uplink exponent per layer, and the MMSE gains for the SINR
   estimate.
+- Reciprocity calibration in both builds: a shadow table of one Q2.14
+  coefficient per antenna written through a register window, with refusal of
+  coefficients above magnitude 1.0 and of writes while a commit is pending.
+  A commit binds to the first job dispatched into a newly assigned bank, so
+  every group of a bank uses one table. The downlink prescale multiplies the
+  own rows by the calibration row in the vector engine at no cost in cycles,
+  so each downlink weight of antenna `a` is multiplied by `c_a` ahead of the
+  power normalization. `CAL_STATUS` gives the commit count of the bank in
+  force on each stream, and the weights-only group record carries its bank's
+  count and enable.
 - An apply array of 64 x 6 complex MACs shared group by group between the
   downlink and uplink streams, with saturation counters, a symbol watchdog
   and the SINR estimate of every stream lane on the last beat of every uplink
