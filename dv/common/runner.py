@@ -4,9 +4,13 @@
 # ============================================================================
 
 import fcntl
+import hashlib
 import os
 import pathlib
 import re
+import resource
+import shutil
+import time
 import uuid
 
 from cocotb_tools import runner as cocotb_runner
@@ -17,6 +21,9 @@ RTL = pathlib.Path(os.environ.get("IVM_RTL_DIR", ROOT / "rtl"))
 BUILD = pathlib.Path(os.environ.get("IVM_BUILD_DIR", ROOT / "build"))
 COVERAGE = os.environ.get("IVM_COVERAGE", "0") == "1"
 COVER_DIR = ROOT / "dv" / "coverage"
+
+# Mutant copies of rtl/ sit one per row at the same depth below the work folder
+MUTANT_COPY = RTL.resolve() != (ROOT / "rtl").resolve()
 
 PRESETS = {
     "full": (64, 16, 8, 68, 6, 48),
@@ -57,6 +64,22 @@ def build_jobs():
     return min(cores, max(4, cores // workers))
 
 
+def use_ccache():
+    """Let the Verilator makefile compile through ccache when it is installed.
+
+    Every mutant row and every model build compiles the same Verilator
+    library files, and a mutant changes only a few of the split files, so
+    most objects come from the cache. The cache sits in the build folder of
+    the repository, shared by every worker and mutant row.
+    """
+    if "OBJCACHE" in os.environ or not shutil.which("ccache"):
+        return
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+
+
 def cfg_literal(preset):
     value = 0
     for field in PRESETS[preset]:
@@ -88,10 +111,22 @@ def read_filelist(name):
     return files
 
 
+def log_times(build_name, test_module, testcase, build_seconds, build_cpu, test_seconds, test_cpu):
+    line = (f"{build_name} {test_module} {run_folder(testcase)} "
+            f"{build_seconds:.1f} {build_cpu:.1f} {test_seconds:.1f} {test_cpu:.1f}\n")
+    with open(BUILD / "sim" / "times.log", "a") as handle:
+        handle.write(line)
+
+
+def child_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def run(toplevel, test_module, sources, preset="full", params=None,
         build_name=None, testcase=None, seed=12345, extra_args=(),
         plusargs=(), waves=False, arm="rst_n", netlist=False):
-    """Build toplevel once per build name and run one cocotb test module.
+    """Build toplevel once per distinct model and run one cocotb test module.
 
     Assertions stay off until the first clock edge that sees ``arm``, a reset
     input of the toplevel, released after an edge that saw it asserted, so
@@ -100,7 +135,6 @@ def run(toplevel, test_module, sources, preset="full", params=None,
     (``netlist=True``) has no ``CFG`` parameter.
     """
     build_name = build_name or f"{toplevel}_{preset}"
-    build_dir = BUILD / "sim" / build_name
     parameters = dict(params or {})
     if not netlist:
         parameters.setdefault("CFG", cfg_literal(preset))
@@ -111,14 +145,9 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         else:
             path = pathlib.Path(src)
             srcs.append(str(path if path.is_absolute() else RTL / src))
-    bind = build_dir / "ivm_assert_bind.sv"
-    if arm:
-        srcs += [str(ROOT / "dv" / "common" / "ivm_assert_ctl.sv"), str(bind)]
-    cover_bind = build_dir / "ivm_cover_bind.sv"
-    if COVERAGE:
-        srcs += cover_sources(srcs)
-        if arm:
-            srcs += [str(COVER_DIR / "ivm_cover_zero.sv"), str(cover_bind)]
+
+    # One output file per split piece, so that ccache finds every piece that
+    # a mutant leaves alone. Verilator groups the pieces by -j otherwise.
     build_args = [
         "--assert",
         "-Wno-fatal",
@@ -128,7 +157,7 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         "--x-initial", "unique",
         "-O2",
         "--output-split", "20000",
-        "-j", str(build_jobs()),
+        "--output-groups", "0",
         *extra_args,
     ]
     if waves:
@@ -137,12 +166,38 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
         if arm:
             build_args.append(str(COVER_DIR / "ivm_cover_zero.cpp"))
+
+    # Build names with the same sources and options share one model
+    key = repr((toplevel, srcs, sorted(parameters.items()), build_args, waves, arm, COVERAGE))
+    build_dir = BUILD / "sim" / f"{toplevel}.{hashlib.sha1(key.encode()).hexdigest()[:10]}"
+    bind = build_dir / "ivm_assert_bind.sv"
+    cover_bind = build_dir / "ivm_cover_bind.sv"
+    if arm:
+        srcs += [str(ROOT / "dv" / "common" / "ivm_assert_ctl.sv"), str(bind)]
+    if COVERAGE:
+        srcs += cover_sources(srcs)
+        if arm:
+            srcs += [str(COVER_DIR / "ivm_cover_zero.sv"), str(cover_bind)]
+
+    # Verilator writes the source paths into the model. A mutant copy is named
+    # relative to its build, so that every row writes the same text and the
+    # pieces that the mutant leaves alone hit in ccache. The names go through
+    # a file list because cocotb makes every source path absolute.
+    source_list = None
+    if MUTANT_COPY and not COVERAGE:
+        source_list = "".join(os.path.relpath(src, build_dir) + "\n" for src in srcs)
+        build_args += ["-f", "sources.f"]
+        srcs = []
+    build_args += ["-j", str(build_jobs())]
+    use_ccache()
     # cocotb compiles the C++ of a build with at most this many make jobs
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = build_jobs()
     runner = get_runner("verilator")
 
     # Test files that share a build may run in parallel workers
     build_dir.mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
+    cpu = child_cpu()
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if arm:
@@ -151,6 +206,9 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         if COVERAGE and arm:
             cover_bind.write_text(f"bind {toplevel} ivm_cover_zero u_cover_zero "
                                   f"(.clk(clk), .arm({arm}));\n")
+        listed = build_dir / "sources.f"
+        if source_list is not None and (not listed.exists() or listed.read_text() != source_list):
+            listed.write_text(source_list)
         runner.build(
             sources=srcs,
             hdl_toplevel=toplevel,
@@ -161,6 +219,8 @@ def run(toplevel, test_module, sources, preset="full", params=None,
             waves=waves,
         )
         fcntl.flock(lock, fcntl.LOCK_UN)
+    build_seconds = time.monotonic() - started
+    build_cpu = child_cpu() - cpu
     # Every run writes its own coverage file and runs in its own folder,
     # because the cases of one test module can run at once in the same build
     if COVERAGE:
@@ -168,14 +228,21 @@ def run(toplevel, test_module, sources, preset="full", params=None,
         data.mkdir(parents=True, exist_ok=True)
         name = f"{build_name}.{test_module}.{uuid.uuid4().hex[:12]}.dat"
         plusargs = [*plusargs, f"+verilator+coverage+file+{data / name}"]
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        test_dir=build_dir / "run" / test_module / run_folder(testcase),
-        testcase=testcase,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
-        waves=waves,
-    )
+    started = time.monotonic()
+    cpu = child_cpu()
+    try:
+        results = runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            build_dir=build_dir,
+            test_dir=build_dir / "run" / test_module / run_folder(testcase),
+            testcase=testcase,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+            waves=waves,
+        )
+    finally:
+        log_times(build_name, test_module, testcase, build_seconds, build_cpu,
+                  time.monotonic() - started, child_cpu() - cpu)
     return results
