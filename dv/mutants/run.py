@@ -65,11 +65,19 @@ def recorded():
 
 def order(rows, times):
     # Longest rows first, so that a long row never starts last. Without
-    # recorded times the proofs over a whole top start first.
+    # recorded times the proofs over a whole top start first, and then one
+    # row of each test before the second of any, so that rows that build the
+    # same model seldom run at once and the later ones find it in ccache.
     if times:
         return sorted(rows, key=lambda row: -float(times.get(row["id"], {}).get("seconds", "inf")))
-    return sorted(rows, key=lambda row: not (row["note"].startswith("equivalent")
-                                             and ".f " in row["note"] + " "))
+    seen = collections.Counter()
+    rank = {}
+    for row in rows:
+        rank[row["id"]] = seen[row["test"]]
+        seen[row["test"]] += 1
+    return sorted(rows, key=lambda row: (not (row["note"].startswith("equivalent")
+                                              and ".f " in row["note"] + " "),
+                                         rank[row["id"]]))
 
 
 def run_row(row):
@@ -83,8 +91,11 @@ def run_row(row):
     shutil.copytree(ROOT / "rtl", rtl_copy)
     if not apply(row, rtl_copy):
         return "line gone"
+    # cocotb stops a test module at its first failing test, as pytest -x does
+    # for the cases, because one failure already kills the row
     env = dict(os.environ, IVM_RTL_DIR=str(rtl_copy), IVM_BUILD_DIR=str(work / "build"),
-               IVM_BUILD_JOBS=os.environ.get("IVM_BUILD_JOBS", str(BUILD_JOBS)))
+               IVM_BUILD_JOBS=os.environ.get("IVM_BUILD_JOBS", str(BUILD_JOBS)),
+               COCOTB_MAX_FAILURES="1")
     log = work / "test.log"
     # The test runs in its own process group, so that a time-out also ends
     # the simulator that it started. The row's build is removed when the
