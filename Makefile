@@ -20,6 +20,9 @@ YOSYS       ?= yosys
 VERIBLE     ?= verible-verilog-format
 RTL_SOURCES  = $(wildcard rtl/*.sv)
 
+# Object cache of every Verilator build, tests and mutant rows alike
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 .PHONY: all ci lint format test test-long test-full-slot coverage coverage-report elab mutants mutants-ci formal accuracy accuracy-tail tables clean
 
 all: ci
@@ -28,7 +31,12 @@ all: ci
 # not run make test a second time. It comes before mutants, whose kills mean
 # nothing unless the tests pass on the unchanged RTL. The whole table runs
 # last, so its counts close the log.
-ci: lint elab coverage formal mutants
+ci:
+	@for target in lint elab coverage formal mutants; do \
+	  started=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$target || exit 1; \
+	  echo "ci: make $$target took $$(( $$(date +%s) - started )) s"; \
+	done
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each preset of each shipped build
