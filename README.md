@@ -126,12 +126,15 @@ on the path.
 | GCC | the Verilator builds, and the C register header in the bring-up tests |
 | GNU Make | every target |
 | Python 3.11 or later with `venv` | tests and the target scripts |
+| ccache (optional) | reuse of unchanged objects across Verilator builds, installed by `.ci/run` through apt when missing |
 | Icarus Verilog (`iverilog`, `vvp`) | `make gls` (outside CI) |
 | `openroad` and an OpenROAD flow with the ASAP7 platform, named by `FLOW_HOME` | synthesis and layout, and the cell models of `make gls` (outside CI) |
 
-On a clean clone, `.ci/run` checks for the tools of CI, installs the Python
-packages of `dv/requirements.txt` into a private environment in
-`build/ci-venv` and runs `make ci PYTHON=python` with it. `make formal`
+On a clean clone, `.ci/run` checks for the tools of CI, installs ccache when
+it is missing and apt can install it, installs the Python packages of
+`dv/requirements.txt` into a private environment in `build/ci-venv` and runs
+`make ci PYTHON=python` with it. `make ci` prints the time of each of its
+parts. `make formal`
 checks for its own solvers. Where those packages are already installed,
 `make ci PYTHON=<interpreter>` can be run directly, and the other targets
 take the same `PYTHON`. The environment can also be made without running CI,
@@ -163,8 +166,13 @@ the pytest workers one at a time (pytest-xdist `loadgroup`), so the cases of
 one file can run on several workers at once. The cases of `test_accuracy.py`
 and of `test_saturation_cases.py` read one shared simulation run and are kept
 together on one worker. Each case runs in a folder of its own under its build,
-and a build shared by several cases is made once, under a lock. Each Verilator
-build compiles with its share of the cores, or with `IVM_BUILD_JOBS`. `TESTS`
+and a build shared by several cases is made once, under a lock. Build names
+with the same sources, parameters and options share one model, whose folder
+under `sim/` is named after the top and a hash of them. Each Verilator
+build compiles with its share of the cores, or with `IVM_BUILD_JOBS`, and
+through ccache when it is on the path (cache in `ccache` of the build folder,
+or `CCACHE_DIR`). The build and run times of every call, wall clock and CPU,
+are appended to `sim/times.log` of the build folder. `TESTS`
 narrows `make test` and `make coverage` to some files or test ids, and
 `MUTANT_ROWS` narrows the mutant targets to some rows. A narrowed
 `make coverage` writes its report but fails its per-file and cover point
