@@ -23,7 +23,7 @@ RTL_SOURCES  = $(wildcard rtl/*.sv)
 # Object cache of every Verilator build, tests and mutant rows alike
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all ci lint format test test-long test-full-slot coverage coverage-report elab mutants mutants-ci formal accuracy accuracy-tail tables clean
+.PHONY: all ci lint format test test-long test-full-slot coverage coverage-report durations elab mutants mutants-ci formal accuracy accuracy-tail tables clean
 
 all: ci
 
@@ -100,7 +100,7 @@ COVERAGE_TOOL ?= verilator_coverage
 # that the figures of the run are kept
 coverage:
 	@command -v $(COVERAGE_TOOL) > /dev/null || { echo "coverage: $(COVERAGE_TOOL) not found"; exit 1; }
-	rm -rf $(COV_BUILD)/coverage-data $(COV_REPORT)
+	rm -rf $(COV_BUILD)/coverage-data $(COV_REPORT) $(COV_BUILD)/sim/times.log
 	@mkdir -p $(COV_REPORT)
 	@uptime > $(COV_REPORT)/load.txt
 	IVM_COVERAGE=1 IVM_BUILD_DIR=$(abspath $(COV_BUILD)) $(PYTHON) -m pytest -q -ra \
@@ -117,6 +117,10 @@ coverage:
 	  failed=1; \
 	fi; \
 	exit $$failed
+
+# Run order of the test files, from the CPU times of the last coverage run
+durations:
+	$(PYTHON) dv/common/durations.py $(COV_BUILD)/sim/times.log dv/tests/durations.csv
 
 # Merge and report the data of the last coverage run
 coverage-report:

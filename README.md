@@ -172,7 +172,10 @@ under `sim/` is named after the top and a hash of them. Each Verilator
 build compiles with its share of the cores, or with `IVM_BUILD_JOBS`, and
 through ccache when it is on the path (cache in `ccache` of the build folder,
 or `CCACHE_DIR`). The build and run times of every call, wall clock and CPU,
-are appended to `sim/times.log` of the build folder. `TESTS`
+are appended to `sim/times.log` of the build folder. The workers start the
+test files in the order of `dv/tests/durations.csv`, longest first, with any
+file that it does not list ahead of them. `make durations` writes that file
+again from the CPU times of the last `make coverage`. `TESTS`
 narrows `make test` and `make coverage` to some files or test ids, and
 `MUTANT_ROWS` narrows the mutant targets to some rows. A narrowed
 `make coverage` writes its report but fails its per-file and cover point
@@ -191,6 +194,7 @@ below.
 | `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order, the bank rules of the weight store and apply loader, the error log and counters of the register file in both builds and the power counters, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
 | `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines, an unhit cover point or a stale exclusion |
 | `make coverage-report` | the coverage summary of the last coverage run again, without running the tests |
+| `make durations` | the run order of the test files in `dv/tests/durations.csv`, from the CPU times of the last coverage run |
 | `make test-long` | further random seeds (outside CI) |
 | `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI) |
 | `make accuracy` | the whole accuracy sweep on the RTL against float64, with the reported points outside the stated channel class (outside CI) |
