@@ -111,8 +111,17 @@ class StreamPort:
     def __init__(self, env, prefix):
         self.env = env
         self.name = prefix
+        self.driven = {}
         for signal in ("valid", "ready", "data", "user", "last"):
             setattr(self, signal, getattr(env.dut, f"{prefix}_t{signal}"))
+
+    # The agents drive every cycle, and most cycles repeat the last values.
+    # A repeated value is not written again, because each write is a
+    # simulator call from Python. Nothing else drives these inputs.
+    def put(self, signal, value):
+        if self.driven.get(signal) != value:
+            getattr(self, signal).value = value
+            self.driven[signal] = value
 
 
 class PortArray(StreamPort):
@@ -163,12 +172,12 @@ class StreamSource(StreamPort):
         if self.current is None and self.queue and self.due():
             self.current = self.queue.popleft()
         if self.current is None:
-            self.valid.value = 0
+            self.put("valid", 0)
             return
-        self.valid.value = 1
-        self.data.value = self.current.data
-        self.user.value = self.current.user
-        self.last.value = int(self.current.last)
+        self.put("valid", 1)
+        self.put("data", self.current.data)
+        self.put("user", self.current.user)
+        self.put("last", int(self.current.last))
 
     def sample(self):
         if self.current is not None and int(self.ready.value):
@@ -192,10 +201,10 @@ class StreamSink(StreamPort):
         env.components.append(self)
 
     def drive(self):
-        self.ready.value = int(self.env.rng.random() < self.ready_rate)
+        self.put("ready", int(self.env.rng.random() < self.ready_rate))
 
     def sample(self):
-        if int(self.valid.value) and int(self.ready.value):
+        if int(self.valid.value) and self.driven["ready"]:
             beat = Beat(int(self.data.value), int(self.user.value), int(self.last.value))
             self.beats.append(beat)
             if beat.user >> 8 & 1 or not self.symbols:
@@ -272,10 +281,10 @@ class PortArraySource(PortArray):
             data |= beat.data << (self.width * port)
             user |= beat.user << (self.user_width * port)
             last |= int(beat.last) << port
-        self.valid.value = valid
-        self.data.value = data
-        self.user.value = user
-        self.last.value = last
+        self.put("valid", valid)
+        self.put("data", data)
+        self.put("user", user)
+        self.put("last", last)
 
     def sample(self):
         ready = int(self.ready.value)
@@ -300,11 +309,11 @@ class PortArraySink(PortArray):
         for port in range(self.ports):
             if self.env.rng.random() < self.ready_rate:
                 ready |= 1 << port
-        self.ready.value = ready
+        self.put("ready", ready)
 
     def sample(self):
         valid = int(self.valid.value)
-        ready = int(self.ready.value)
+        ready = self.driven["ready"]
         if not valid & ready:
             return
         data = int(self.data.value)
