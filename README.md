@@ -136,12 +136,15 @@ on the path.
 | GCC | the Verilator builds, and the C register header in the bring-up tests |
 | GNU Make | every target |
 | Python 3.11 or later with `venv` | tests and the target scripts |
+| ccache (optional) | reuse of unchanged objects across Verilator builds, installed by `.ci/run` through apt when missing |
 | Icarus Verilog (`iverilog`, `vvp`) | `make gls` (outside CI) |
 | `openroad` and an OpenROAD flow with the ASAP7 platform, named by `FLOW_HOME` | synthesis and layout, and the cell models of `make gls` (outside CI) |
 
-On a clean clone, `.ci/run` checks for the tools of CI, installs the Python
-packages of `dv/requirements.txt` into a private environment in
-`build/ci-venv` and runs `make ci PYTHON=python` with it. `make formal`
+On a clean clone, `.ci/run` checks for the tools of CI, installs ccache when
+it is missing and apt can install it, installs the Python packages of
+`dv/requirements.txt` into a private environment in `build/ci-venv` and runs
+`make ci PYTHON=python` with it. `make ci` prints the time of each of its
+parts. `make formal`
 checks for its own solvers. Where those packages are already installed,
 `make ci PYTHON=<interpreter>` can be run directly, and the other targets
 take the same `PYTHON`. The environment can also be made without running CI,
@@ -173,8 +176,16 @@ the pytest workers one at a time (pytest-xdist `loadgroup`), so the cases of
 one file can run on several workers at once. The cases of `test_accuracy.py`
 and of `test_saturation_cases.py` read one shared simulation run and are kept
 together on one worker. Each case runs in a folder of its own under its build,
-and a build shared by several cases is made once, under a lock. Each Verilator
-build compiles with its share of the cores, or with `IVM_BUILD_JOBS`. `TESTS`
+and a build shared by several cases is made once, under a lock. Build names
+with the same sources, parameters and options share one model, whose folder
+under `sim/` is named after the top and a hash of them. Each Verilator
+build compiles with its share of the cores, or with `IVM_BUILD_JOBS`, and
+through ccache when it is on the path (cache in `ccache` of the build folder,
+or `CCACHE_DIR`). The build and run times of every call, wall clock and CPU,
+are appended to `sim/times.log` of the build folder. The workers start the
+test files in the order of `dv/tests/durations.csv`, longest first, with any
+file that it does not list ahead of them. `make durations` writes that file
+again from the CPU times of the last `make coverage`. `TESTS`
 narrows `make test` and `make coverage` to some files or test ids, and
 `MUTANT_ROWS` narrows the mutant targets to some rows. A narrowed
 `make coverage` writes its report but fails its per-file and cover point
@@ -193,6 +204,7 @@ below.
 | `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order, the bank rules of the weight store and apply loader, the error log, counters and calibration state of the register file in both builds and the power counters, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
 | `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines, an unhit cover point or a stale exclusion |
 | `make coverage-report` | the coverage summary of the last coverage run again, without running the tests |
+| `make durations` | the run order of the test files in `dv/tests/durations.csv`, from the CPU times of the last coverage run |
 | `make test-long` | further random seeds (outside CI) |
 | `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI) |
 | `make accuracy` | the whole accuracy sweep on the RTL against float64, with the reported points outside the stated channel class (outside CI) |
@@ -288,6 +300,7 @@ The figures below were measured by the tests and targets named. Those in
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.9% of all toggle points | | `make coverage` |
 | CI run time on this 8-core machine | 48.7 minutes for the whole of `.ci/run` on a clean clone of this release with an empty HOME, of which the tests of `make coverage` 23.9 minutes (267 passed, 2 expected failures), `make formal` 100 s and the whole mutation table 19.5 minutes with eight jobs. A layout and a gate-level test ran beside it, at a load average of 3.5 when it started, 11 to 21 during the tests and up to 28.5 during the mutation table | about 30 minutes | `.ci/run` |
+| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 83.1 minutes for the whole of `.ci/run` on a clean clone of release 1.0 with the shared models, ccache and mutant row settings of this CI, with an empty HOME. Lint took 32 s, elab 59 s, the tests of `make coverage` 48.4 minutes (267 passed, 2 expected failures) and its report 3 minutes, `make formal` 127 s and the whole mutation table 27.8 minutes with two jobs (137 killed, 16 proved equivalent, 1 waived). The stream write and test order changes came after this run. Other work on the six remaining cores kept the load average of the machine at 31 to 33 | under 100 minutes | `.ci/run` |
 | Mutant rows | 154 rows: 137 killed by their tests, 16 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 19.5 minutes with eight jobs, and `make mutants` alone passed in 29.4 minutes with four jobs and two compile jobs per build at a load average of 9.6 to 18.3 on the previous revision. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
