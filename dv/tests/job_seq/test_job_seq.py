@@ -806,6 +806,27 @@ async def cal_take_withdrawn(dut):
 
 
 @cocotb.test()
+async def cal_withdrawn_without_take(dut):
+    """The first task of slot n carries no take and waits in dispatch when n is
+    declared late. Nothing is passed on, so slot n + 1 takes nothing either."""
+    bench = await make_bench(dut, task_ready=0.0)
+    n = 60
+    await bench.push(desc(n, 0, 7, eos=True, dl=1, ul=1))
+    await bench.cycles(40)
+    decision = (await play(bench, [(DL, n)], settle_each=False))[0]
+    assert decision.late and decision.zero
+
+    bench.task_ready_rate = 0.9
+    await bench.settle()
+    assert cal_tasks(bench, n) == []
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert cal_tasks(bench, n + 1) == [(0, 0, 0, 0)] * 4
+    assert cal_status(bench) == (0, 0, 0)
+    await bench.finish()
+
+
+@cocotb.test()
 async def cal_reset_with_commit(dut):
     """A core reset with a commit pending clears the count, row and enable, and
     the first slot after it takes nothing."""
@@ -938,7 +959,8 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "late_slot_holds_fallback", "far_jump_before_late_slot", "idle_uplink_ages_out",
          "descriptor_gap_ages_out", "reset_mid_traffic", "late_slot_withdraws_task",
          "cal_commit_before_bank", "cal_commit_mid_bank", "cal_slot_reused", "cal_order_restart",
-         "cal_abandoned_bank_reassigned", "cal_take_withdrawn", "cal_reset_with_commit"]
+         "cal_abandoned_bank_reassigned", "cal_take_withdrawn", "cal_withdrawn_without_take",
+         "cal_reset_with_commit"]
 
 KNOWN_ISSUES = {}
 
