@@ -30,7 +30,9 @@ module ivm_mutant_solve_env
     output ivm_side_wr_t                                        side_wr_o,
     output logic            [            5:0]                   pivot_hits_o,
     output logic                                                chol_active_o,
-    input  logic                                                chol_clk_en_i
+    input  logic                                                chol_clk_en_i,
+    input  logic                                                cal_ready_i,
+    output logic                                                cal_read_done_o
 );
 
   ivm_vop_rsp_t vop_rsp;
@@ -38,22 +40,33 @@ module ivm_mutant_solve_env
   ivm_solve #(
       .CFG(CFG)
   ) u_solve (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctrl_i        (ctrl_i),
-      .gram_i        (gram_i),
-      .factor_ready_o(factor_ready_o),
-      .job_i         (job_i),
-      .job_ready_o   (job_ready_o),
-      .done_o        (done_o),
-      .vop_req_o     (vop_req_o),
-      .vop_rsp_i     (vop_rsp),
-      .ws_wr_o       (ws_wr_o),
-      .side_wr_o     (side_wr_o),
-      .pivot_hits_o  (pivot_hits_o),
-      .chol_active_o (chol_active_o),
-      .chol_clk_en_i (chol_clk_en_i)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_i         (ctrl_i),
+      .gram_i         (gram_i),
+      .factor_ready_o (factor_ready_o),
+      .job_i          (job_i),
+      .job_ready_o    (job_ready_o),
+      .done_o         (done_o),
+      .vop_req_o      (vop_req_o),
+      .vop_rsp_i      (vop_rsp),
+      .ws_wr_o        (ws_wr_o),
+      .side_wr_o      (side_wr_o),
+      .pivot_hits_o   (pivot_hits_o),
+      .chol_active_o  (chol_active_o),
+      .chol_clk_en_i  (chol_clk_en_i),
+      .cal_ready_i    (cal_ready_i),
+      .cal_read_done_o(cal_read_done_o)
   );
+
+  // A product writes row_w, every other op row_b
+  logic [VEC_ROW_W-1:0] issue_row;
+  logic [VEC_ROW_W-1:0] req_row;
+
+  assign issue_row = step_write_row(
+      u_solve.r_step_q.op, u_solve.r_step_q.row_b, u_solve.r_step_q.row_w
+  );
+  assign req_row = step_write_row(vop_req_o.op, vop_req_o.row_b, vop_req_o.row_w);
 
   // Response pipe
   logic [LATENCY-1:0]                       valid_q;
@@ -71,7 +84,7 @@ module ivm_mutant_solve_env
       valid_q <= {valid_q[LATENCY-2:0], vop_req_o.valid && vop_ready};
       op_q    <= {op_q[LATENCY-2:0], vop_req_o.op};
       tag_q   <= {tag_q[LATENCY-2:0], vop_req_o.tag};
-      row_q   <= {row_q[LATENCY-2:0], vop_req_o.row_b};
+      row_q   <= {row_q[LATENCY-2:0], req_row};
     end
   end
 
@@ -119,10 +132,10 @@ module ivm_mutant_solve_env
 
   always_comb begin
     write_valid[0] = u_solve.r_valid_q && step_writes(u_solve.r_step_q.op);
-    write_row[0]   = u_solve.r_step_q.row_b;
+    write_row[0]   = issue_row;
     fwd_valid[0]   = u_solve.r_valid_q && is_fwd(u_solve.r_step_q.tag);
     write_valid[1] = vop_req_o.valid && step_writes(vop_req_o.op);
-    write_row[1]   = vop_req_o.row_b;
+    write_row[1]   = req_row;
     fwd_valid[1]   = vop_req_o.valid && is_fwd(vop_req_o.tag);
     for (int stage = 0; stage < LATENCY; stage++) begin
       write_valid[stage+2] = valid_q[stage] && step_writes(ivm_vop_e'(op_q[stage]));
