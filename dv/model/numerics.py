@@ -37,6 +37,7 @@ CAL_FRAC      = 14
 CAL_ONE       = 1 << CAL_FRAC
 CAL_MAG_LIMIT = 1 << 28
 CAL_COUNT_W   = 8
+CAL_SHIFT_MAX = 3
 
 
 # ----------------------------------------------------------------------------
@@ -344,12 +345,25 @@ def cal_coefficients(table):
     return np.array([complex(*cal_parts(word)) for word in table]) / CAL_ONE
 
 
+def cal_table_shift(table):
+    """Table scale k, the largest k up to 3 with I^2 + Q^2 <= 2^(28 - 2k) on
+    every entry. A table with an entry above 0.5 in magnitude has k = 0."""
+    peak = max(coef_re * coef_re + coef_im * coef_im
+               for coef_re, coef_im in (cal_parts(word) for word in table))
+    shift = 0
+    while shift < CAL_SHIFT_MAX and peak <= CAL_MAG_LIMIT >> (2 * (shift + 1)):
+        shift += 1
+    return shift
+
+
 def cal_row_lanes(table, num_ant):
-    """Calibration row as ivm_load writes it: 4 I_a and 4 Q_a, Q2.16."""
+    """Calibration row as ivm_load writes it: 2^(2 + k) I_a and 2^(2 + k) Q_a,
+    so 1.0 at k = 0 reads 2^16."""
     if len(table) != num_ant:
         raise ValueError(f"calibration table of {len(table)} entries for {num_ant} antennas")
     parts = np.array([cal_parts(word) for word in table], dtype=np.int64)
-    return 4 * parts[:, 0], 4 * parts[:, 1]
+    scale = 4 << cal_table_shift(table)
+    return scale * parts[:, 0], scale * parts[:, 1]
 
 
 def cal_prescale_shift(pre):

@@ -78,6 +78,29 @@ def test_cal_row_format():
     assert num.cal_in_range(num.cal_word(0x4000, 0)) and num.cal_in_range(num.cal_word(0, -0x4000))
     assert not num.cal_in_range(num.cal_word(0x4000, 1))
     assert coefficient_word(np.exp(0.25j * np.pi)) == num.cal_word(0x2D41, 0x2D41)
+
+
+def test_cal_row_scale():
+    """A table within magnitude 0.5, 0.25 or 0.125 is held 2, 4 or 8 times
+    higher, so that its largest part reaches 2^16, and an entry just above
+    a bound keeps the table one step lower."""
+    cases = [
+        ((num.cal_word(0x2000, 0), num.cal_word(0, -0x2000), num.cal_word(0x16A0, 0x16A0)), 1),
+        ((num.cal_word(0x2000, 1), num.cal_word(0, 0x0800)), 0),
+        ((num.cal_word(-0x1000, 0), num.cal_word(0x0B50, 0x0B50)), 2),
+        ((num.cal_word(1, 0x1000), num.cal_word(0, 0)), 1),
+        ((num.cal_word(0, 0x0800), num.cal_word(-0x0800, 0), 0), 3),
+        ((num.cal_word(-0x0800, -1), 0), 2),
+        ((0, 0), 3),
+        ((num.CAL_ONE, num.cal_word(0, 0x0800)), 0),
+    ]
+    for table, shift in cases:
+        assert num.cal_table_shift(table) == shift, [hex(word) for word in table]
+        re, im = num.cal_row_lanes(table, len(table))
+        parts = [num.cal_parts(word) for word in table]
+        assert re.tolist() == [part[0] << (2 + shift) for part in parts]
+        assert im.tolist() == [part[1] << (2 + shift) for part in parts]
+        assert max(np.abs(re).max(), np.abs(im).max()) <= 1 << 16
     for phase in np.random.default_rng(96).uniform(0, 2 * np.pi, 1000):
         word = coefficient_word(np.exp(1j * phase))
         assert num.cal_in_range(word)
