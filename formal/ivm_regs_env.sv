@@ -74,22 +74,23 @@ module ivm_regs_env
   // Register file and descriptor queue
   // --------------------------------------------------------------------------
 
-  ivm_reg_rsp_t                        reg_rsp;
-  ivm_ctrl_t                           ctrl;
-  ivm_desc_push_t                      regs_push;
-  ivm_desc_push_t                      queue_push;
-  ivm_desc_push_rsp_t                  queue_rsp;
-  ivm_desc_push_rsp_t                  regs_push_rsp;
-  ivm_apply_status_t                   apply_status;
-  ivm_axim_status_t                    axim_status;
-  ivm_axim_ctrl_t                      axim_ctrl;
-  ivm_pm_ctrl_t                        pm_ctrl;
-  logic                                irq;
-  ivm_cal_ctrl_t                       cal_ctrl;
-  coef_t              [  NUM_COEF-1:0] cal_table;
-  ivm_desc_push_t                      head;
-  logic                                head_fault;
-  logic               [DESC_SEQ_W-1:0] head_seq;
+  ivm_reg_rsp_t                         reg_rsp;
+  ivm_ctrl_t                            ctrl;
+  ivm_desc_push_t                       regs_push;
+  ivm_desc_push_t                       queue_push;
+  ivm_desc_push_rsp_t                   queue_rsp;
+  ivm_desc_push_rsp_t                   regs_push_rsp;
+  ivm_apply_status_t                    apply_status;
+  ivm_axim_status_t                     axim_status;
+  ivm_axim_ctrl_t                       axim_ctrl;
+  ivm_pm_ctrl_t                         pm_ctrl;
+  logic                                 irq;
+  ivm_cal_ctrl_t                        cal_ctrl;
+  coef_t              [   NUM_COEF-1:0] cal_table;
+  logic               [CAL_SHIFT_W-1:0] cal_shift;
+  ivm_desc_push_t                       head;
+  logic                                 head_fault;
+  logic               [ DESC_SEQ_W-1:0] head_seq;
 
   // Build glue as in ivm_core and the two tops
   always_comb begin
@@ -121,6 +122,7 @@ module ivm_regs_env
       .pm_status_i    (pm_status_i),
       .cal_ctrl_o     (cal_ctrl),
       .cal_table_o    (cal_table),
+      .cal_shift_o    (cal_shift),
       .irq_o          (irq)
   );
 
@@ -339,6 +341,18 @@ module ivm_regs_env
   logic                     wait_accepted_q;
   logic                     coef_answer;
 
+  // Table scale: headroom bits of every entry and the shift they give
+  localparam int SCALE_STEPS = (1 << CAL_SHIFT_W) - 1;
+
+  typedef logic [SCALE_STEPS-1:0] headroom_t;
+
+  headroom_t                   wait_headroom;
+  headroom_t                   wait_headroom_q;
+  headroom_t [   NUM_COEF-1:0] headroom_q;
+  headroom_t                   table_headroom;
+  logic      [CAL_SHIFT_W-1:0] table_shift;
+  logic      [CAL_SHIFT_W-1:0] shift_q;
+
   assign coef_index = access_addr[2+:COEF_INDEX_W];
   assign coef_mapped = (access_addr >= ADDR_CAL_COEF)
       && (access_addr < ADDR_CAL_COEF + addr_t'(4 * NUM_COEF));
@@ -355,6 +369,42 @@ module ivm_regs_env
   // again left the induction undecided after 15 minutes, so the squaring is
   // checked by the register testbench and not in this proof.
   assign wait_power = 32'(u_dut.u_cal.square_re) + 32'(u_dut.u_cal.square_im);
+
+  assign wait_headroom = {
+    wait_power <= 32'h0040_0000, wait_power <= 32'h0100_0000, wait_power <= 32'h0400_0000
+  };
+
+  always_comb begin
+    table_headroom = '1;
+    for (int entry = 0; entry < NUM_COEF; entry++) begin
+      table_headroom &= headroom_q[entry];
+    end
+  end
+
+  always_comb begin
+    case (table_headroom)
+      3'b001:  table_shift = 2'd1;
+      3'b011:  table_shift = 2'd2;
+      3'b111:  table_shift = 2'd3;
+      default: table_shift = 2'd0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_headroom_q <= '0;
+      headroom_q      <= '0;
+      shift_q         <= '0;
+    end else begin
+      if (coef_wait_q[0]) begin
+        wait_headroom_q <= wait_headroom;
+      end
+      if (coef_answer && wait_accepted_q) begin
+        headroom_q[wait_index_q] <= wait_headroom_q;
+      end
+      shift_q <= table_shift;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -738,6 +788,12 @@ module ivm_regs_env
                    && (!coef_wait_q[1] || ((u_dut.u_cal.check_value_q == wait_value_q)
                                            && (u_dut.u_cal.check_index_q == wait_index_q))));
 
+  // The scale follows the table one cycle late, with the headroom of every
+  // entry as the model holds it
+  cal_scale_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (u_dut.u_cal.headroom_q == headroom_q) && (cal_shift == shift_q));
+
   // A copy is due only for a taken commit that is still pending
   cal_copy_due :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -865,6 +921,9 @@ module ivm_regs_env
                   && (wait_power == CAL_MAG_LIMIT + 32'd1));
 
   cover property (@(posedge clk) disable iff (!rst_n) coef_write && pending_refused);
+
+  cover property (@(posedge clk) disable iff (!rst_n) coef_answer && wait_accepted_q
+                  && (wait_headroom_q == 3'b011));
 
   cover property (@(posedge clk) disable iff (!rst_n) ctrl_write && pending_refused
                   && !cal_commit_q);

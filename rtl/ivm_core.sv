@@ -149,6 +149,7 @@ module ivm_core
   // the engine
   ivm_cal_ctrl_t                                       cal_ctrl;
   logic               [ CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table;
+  logic               [ CAL_SHIFT_W-1:0]               cal_shift;
 
   assign ctrl_o          = ctrl;
   assign seq_status_o    = seq_status;
@@ -243,6 +244,7 @@ module ivm_core
       .pm_status_i    (pm_status),
       .cal_ctrl_o     (cal_ctrl),
       .cal_table_o    (cal_table),
+      .cal_shift_o    (cal_shift),
       .irq_o          (irq)
   );
 
@@ -352,6 +354,7 @@ module ivm_core
       .side_wr_o    (side_wr_o),
       .status_o     (engine_status),
       .cal_table_i  (cal_table),
+      .cal_shift_i  (cal_shift),
       .unit_active_o(engine_active),
       .unit_clk_en_i(engine_clk_en)
   );

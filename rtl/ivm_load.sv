@@ -30,6 +30,7 @@ module ivm_load
     /* verilator lint_on UNUSEDSIGNAL */
     // Calibration row copy
     input  logic         [CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table_i,
+    input  logic         [CAL_SHIFT_W-1:0]               cal_shift_i,
     input  logic                                         cal_hold_i,
     output vop_req_t                                     cal_req_o,
     input  logic                                         cal_accept_i,
@@ -366,7 +367,19 @@ module ivm_load
     end
   end
 
-  // Q2.14 parts go two bits up into the 18-bit lane, so 1.0 reads 2^16
+  // Each Q2.14 part goes up by the table scale and then two bits more into
+  // the 18-bit lane, so 1.0 at scale 0 reads 2^16. The registers pick the
+  // scale so that every part times 2^cal_shift_i fits 16 bits.
+  logic [VEC_LANE_Q-1:0][CAL_W-1:0] cal_re;
+  logic [VEC_LANE_Q-1:0][CAL_W-1:0] cal_im;
+
+  always_comb begin
+    for (int lane = 0; lane < VEC_LANE_Q; lane++) begin
+      cal_re[lane] = cal_slice[lane][0+:CAL_W] << cal_shift_i;
+      cal_im[lane] = cal_slice[lane][CAL_W+:CAL_W] << cal_shift_i;
+    end
+  end
+
   always_comb begin
     cal_req_o         = '0;
     cal_req_o.valid   = cal_issuing_o && !cal_hold_i;
@@ -375,9 +388,7 @@ module ivm_load
     cal_req_o.quarter = cal_quarter;
     cal_req_o.tag     = CAL_COPY_TAG;
     for (int lane = 0; lane < VEC_LANE_Q; lane++) begin
-      cal_req_o.data[lane] = {
-        cal_slice[lane][CAL_W+:CAL_W], CAL_ROW_UP'(0), cal_slice[lane][0+:CAL_W], CAL_ROW_UP'(0)
-      };
+      cal_req_o.data[lane] = {cal_im[lane], CAL_ROW_UP'(0), cal_re[lane], CAL_ROW_UP'(0)};
     end
   end
 
@@ -428,7 +439,22 @@ module ivm_load
   // The table holds still from the take until it is loaded
   assert property (@(posedge clk) disable iff (!rst_n) cal_busy_q && !cal_take |=> $stable(
       cal_table_i
+  ) && $stable(
+      cal_shift_i
   ) || !cal_busy_q);
+
+  // The scaled parts keep their sign and every bit
+  logic [VEC_LANE_Q-1:0] cal_scale_exact;
+
+  always_comb begin
+    for (int lane = 0; lane < VEC_LANE_Q; lane++) begin
+      cal_scale_exact[lane] = (($signed(cal_re[lane]) >>> cal_shift_i) ==
+                               $signed(cal_slice[lane][0+:CAL_W])) &&
+          (($signed(cal_im[lane]) >>> cal_shift_i) == $signed(cal_slice[lane][CAL_W+:CAL_W]));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) cal_req_o.valid |-> &cal_scale_exact);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -287,6 +287,7 @@ package ivm_pkg;
   localparam int CAL_COUNT_W = 8;
   localparam logic [CAL_IQ_W-1:0] CAL_ONE = {16'h0000, 16'h4000};
   localparam logic [2*CAL_W-1:0] CAL_MAG_LIMIT = 32'h1000_0000;
+  localparam int CAL_SHIFT_W = 2;
 
   // Shadow enable and a commit not yet taken, from the registers
   typedef struct packed {

@@ -40,6 +40,7 @@ module ivm_regs
     input  pm_status_t                                     pm_status_i,
     output cal_ctrl_t                                      cal_ctrl_o,
     output logic           [CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table_o,
+    output logic           [CAL_SHIFT_W-1:0]               cal_shift_o,
     output logic                                           irq_o
 );
 
@@ -478,7 +479,8 @@ module ivm_regs
       .refused_o  (cal_refused),
       .err_o      (cal_err),
       .cal_ctrl_o (cal_ctrl_o),
-      .cal_table_o(cal_table_o)
+      .cal_table_o(cal_table_o),
+      .cal_shift_o(cal_shift_o)
   );
 
   // --------------------------------------------------------------------------

@@ -25,7 +25,8 @@ module ivm_regs_cal
     output logic                                         refused_o,
     output ivm_err_evt_t                                 err_o,
     output cal_ctrl_t                                    cal_ctrl_o,
-    output logic         [CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table_o
+    output logic         [CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table_o,
+    output logic         [CAL_SHIFT_W-1:0]               cal_shift_o
 );
 
   // --------------------------------------------------------------------------
@@ -46,6 +47,11 @@ module ivm_regs_cal
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [CAL_IQ_W-1:0] coef_t;
   typedef logic [2*CAL_W-1:0] power_t;
+
+  // One bit per step of the table scale: power at most 2^26, 2^24, 2^22
+  localparam int SCALE_STEPS = (1 << CAL_SHIFT_W) - 1;
+
+  typedef logic [SCALE_STEPS-1:0] headroom_t;
 
   if (CFG.NUM_ANT > WINDOW_WORDS) begin : g_window_check
     $error("CAL_COEF window holds at most 64 antennas");
@@ -202,6 +208,57 @@ module ivm_regs_cal
   assign cal_table_o = table_q;
 
   // --------------------------------------------------------------------------
+  // Table scale
+  // --------------------------------------------------------------------------
+
+  headroom_t [CFG.NUM_ANT-1:0] headroom_q;
+  headroom_t                   check_headroom;
+  headroom_t                   table_headroom;
+  logic      [CAL_SHIFT_W-1:0] table_shift;
+  logic      [CAL_SHIFT_W-1:0] shift_q;
+
+  always_comb begin
+    for (int step = 1; step <= SCALE_STEPS; step++) begin
+      check_headroom[step-1] = check_power_q <= (CAL_MAG_LIMIT >> (2 * step));
+    end
+  end
+
+  // A reset entry of 1.0 has no headroom
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      headroom_q <= '0;
+    end else if (check_valid_q && !out_of_range) begin
+      headroom_q[check_index_q] <= check_headroom;
+    end
+  end
+
+  always_comb begin
+    table_headroom = '1;
+    for (int antenna = 0; antenna < CFG.NUM_ANT; antenna++) begin
+      table_headroom &= headroom_q[antenna];
+    end
+  end
+
+  always_comb begin
+    table_shift = '0;
+    for (int step = 0; step < SCALE_STEPS; step++) begin
+      table_shift += CAL_SHIFT_W'(table_headroom[step]);
+    end
+  end
+
+  // The thermometer is counted into the shift a cycle after the entry is
+  // written. The next request, and so any commit, comes a cycle later still.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_q <= '0;
+    end else begin
+      shift_q <= table_shift;
+    end
+  end
+
+  assign cal_shift_o = shift_q;
+
+  // --------------------------------------------------------------------------
   // Response and error event
   // --------------------------------------------------------------------------
 
@@ -276,6 +333,14 @@ module ivm_regs_cal
   assert property (@(posedge clk) disable iff (!rst_n) pending_q && !loaded_i |=> pending_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) pending_q |=> $stable(table_q));
+
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q |=> $stable(shift_q));
+
+  // The headroom bits of every entry form a thermometer
+  for (genvar antenna = 0; antenna < CFG.NUM_ANT; antenna++) begin : g_headroom_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (headroom_q[antenna] & (headroom_q[antenna] + 1'b1)) == '0);
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) answer_o |-> !request_i.valid);
 

@@ -29,8 +29,10 @@ module ivm_weight_engine
     output ws_wr_t                                          ws_wr_o,
     output side_wr_t                                        side_wr_o,
     output engine_status_t                                  status_o,
-    // Shadow table, held by the registers from the take until cal_loaded
+    // Shadow table and its scale, held by the registers from the take until
+    // cal_loaded
     input  logic           [ CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table_i,
+    input  logic           [ CAL_SHIFT_W-1:0]               cal_shift_i,
     output logic           [NUM_ENG_UNIT-1:0]               unit_active_o,
     // The Cholesky runs inside the solve, on the solve clock
     /* verilator lint_off UNUSEDSIGNAL */
@@ -433,6 +435,7 @@ module ivm_weight_engine
       .vop_req_o    (load_vop_req),
       .vop_rsp_i    (load_vop_rsp),
       .cal_table_i  (cal_table_i),
+      .cal_shift_i  (cal_shift_i),
       .cal_hold_i   (cal_hold),
       .cal_req_o    (cal_vop_req),
       .cal_accept_i (cal_accept),

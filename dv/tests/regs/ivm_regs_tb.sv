@@ -47,6 +47,7 @@ module ivm_regs_tb
     output ivm_reg_rsp_t                                       reg_rsp,
     output ivm_cal_ctrl_t                                      cal_ctrl,
     output logic               [CFG.NUM_ANT-1:0][CAL_IQ_W-1:0] cal_table,
+    output logic               [CAL_SHIFT_W-1:0]               cal_shift,
     output logic                                               irq
 );
 
@@ -109,6 +110,7 @@ module ivm_regs_tb
       .pm_status_i    ('0),
       .cal_ctrl_o     (cal_ctrl),
       .cal_table_o    (cal_table),
+      .cal_shift_o    (cal_shift),
       .irq_o          (irq)
   );
 
