@@ -95,6 +95,7 @@ class EngineBench(UnitBench):
         for antenna, entry in enumerate(self.cal_table):
             word |= (int(entry) & 0xFFFF_FFFF) << (32 * antenna)
         self.dut.cal_table_i.value = word
+        self.dut.cal_shift_i.value = num.cal_table_shift(self.cal_table)
 
     def _drive(self):
         dut = self.dut
@@ -460,6 +461,24 @@ def cal_table(rng, num_ant, phase_only=False):
     return tuple(words)
 
 
+def scaled_table(rng, num_ant, shift):
+    """CAL_COEF words of magnitude 2^-shift or less, with one entry exactly on
+    that bound, so that the table scale is shift."""
+    edge = [num.cal_word(num.CAL_ONE >> shift, 0), num.cal_word(0, -(num.CAL_ONE >> shift))]
+    words = []
+    for antenna in range(num_ant):
+        if antenna < len(edge):
+            words.append(edge[antenna])
+            continue
+        magnitude = rng.uniform(0.25, 1.0) * 2.0 ** -shift
+        angle = rng.uniform(-np.pi, np.pi)
+        coef_re = int(magnitude * np.cos(angle) * num.CAL_ONE)
+        coef_im = int(magnitude * np.sin(angle) * num.CAL_ONE)
+        words.append(num.cal_word(coef_re, coef_im))
+    assert num.cal_table_shift(words) == shift
+    return tuple(words)
+
+
 def bind(cases, cal, take_first=True):
     for index, case in enumerate(cases):
         case.cal = cal
@@ -549,6 +568,49 @@ async def weight_engine_cal_unit(dut):
         want += expected_writes(case, case.expected(ctrl["pivot_floor"],
                                                     ctrl["dl_power_limit"]))[0]
     assert got == want, "a unit table changed a weight word"
+
+
+@cocotb.test()
+async def weight_engine_cal_scale(dut):
+    """Tables of scale 1 (exactly 0.5 on every antenna), 3 and then 0, each
+    copied into a row whose last copy had another scale. Every weight word
+    against the model."""
+    num_ant, max_layer = sizes()
+    rng = np.random.default_rng(71)
+    draw = random.Random(71)
+    half = tuple(num.cal_word(round(0.5 * num.CAL_ONE * np.cos(angle)),
+                              round(0.5 * num.CAL_ONE * np.sin(angle)))
+                 for angle in (np.pi / 2 * draw.randrange(4) for _ in range(num_ant)))
+    commits = [num.Calibration(enable=True, count=10, row=1, table=half),
+               num.Calibration(enable=True, count=11, row=0, table=scaled_table(draw, num_ant, 3)),
+               num.Calibration(enable=True, count=12, row=1, table=scaled_table(draw, num_ant, 0)),
+               num.Calibration(enable=True, count=13, row=0, table=scaled_table(draw, num_ant, 2))]
+    assert [num.cal_table_shift(commit.table) for commit in commits] == [1, 3, 0, 2]
+    full = (1 << max_layer) - 1
+    cases = []
+    for index, commit in enumerate(commits):
+        cases += bind([make_case(rng, 2 * index, full, num_ant),
+                       make_case(rng, 2 * index + 1, random_mask(rng, 3, max_layer), num_ant)],
+                      commit)
+    for case in cases:
+        case.label = f"{case.label} scale {num.cal_table_shift(case.cal.table)}"
+
+    ctrl = dict(RESET_CTRL)
+    engine = EngineBench(dut, random.Random(71), num_ant)
+    await engine.start(ctrl)
+    try:
+        await engine.run(cases)
+    finally:
+        engine.stop()
+    engine.check(cases, ctrl)
+    assert engine.cal_loaded == len(commits)
+
+    # The scale must change the calibration rows, or the check above says
+    # nothing about it
+    rows = [num.cal_row_lanes(commit.table, num_ant) for commit in commits]
+    plain = [4 * np.array([num.cal_parts(word)[0] for word in commit.table]) for commit in commits]
+    assert [bool(np.array_equal(row[0], base)) for row, base in zip(rows, plain)] == \
+        [False, False, True, False]
 
 
 # ----------------------------------------------------------------------------
@@ -916,7 +978,7 @@ async def gram_backpressure(dut):
 
 ENGINE_TESTS = ["weight_engine_mixed", "weight_engine_extremes", "weight_engine_gaps",
                 "weight_engine_reset", "weight_engine_rate", "weight_engine_basis_sat",
-                "weight_engine_cal", "weight_engine_cal_unit"]
+                "weight_engine_cal", "weight_engine_cal_unit", "weight_engine_cal_scale"]
 UNIT_RUNS = {
     "ivm_vec_engine": (["ivm_pkg.sv", "ivm_ram_pkg.sv", "ivm_ram_1r1w.sv", "ivm_vec_row_file.sv",
                         "ivm_vec_adder_tree.sv", "ivm_vec_max_tree.sv", "ivm_vec_lane.sv",

@@ -16,8 +16,10 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(ROOT / "dv" / "common"))
+sys.path.insert(0, str(ROOT / "dv"))
 
 import runner  # noqa: E402
+from model import numerics as num  # noqa: E402
 from regs_env import (  # noqa: E402
     CAL_COEF_BASE, CAL_MAG_LIMIT, CAL_ONE, ERR, IRQ_ERROR, OKAY, PRESETS, SLVERR, RegsEnv,
     rng_for)
@@ -101,6 +103,9 @@ class CalBench:
         value = int(self.dut.cal_table.value)
         return [value >> (32 * antenna) & 0xFFFF_FFFF for antenna in range(self.num_ant)]
 
+    def shift_port(self):
+        return int(self.dut.cal_shift.value)
+
     def ctrl_port(self):
         value = int(self.dut.cal_ctrl.value)
         return {"enable": value >> 1 & 1, "commit": value & 1}
@@ -111,6 +116,8 @@ class CalBench:
             assert value == self.table[antenna], \
                 f"CAL_COEF({antenna}) = {value:#010x}, expected {self.table[antenna]:#010x}"
         assert self.table_port() == self.table
+        assert self.shift_port() == num.cal_table_shift(self.table), \
+            f"cal_shift {self.shift_port()} for table {[hex(word) for word in self.table]}"
 
     async def status(self):
         return await self.env.read_ok(self.env.offset("CAL_STATUS"))
@@ -269,6 +276,95 @@ async def cal_range(dut):
         value = coef(rng.randrange(-0x4800, 0x4800), rng.randrange(-0x4800, 0x4800))
         strobe = rng.choice([0xF, 0x3, 0xC, 0x1, 0x8])
         await bench.write_model(antenna, value, strobe)
+    await bench.check_table()
+
+
+# ----------------------------------------------------------------------------
+# Table scale
+# ----------------------------------------------------------------------------
+
+def scaled_coef(rng, shift):
+    """Random coefficient of magnitude 2^-shift or less."""
+    limit = CAL_MAG_LIMIT >> (2 * shift)
+    while True:
+        word = coef(rng.randrange(-0x4000, 0x4001) >> shift,
+                    rng.randrange(-0x4000, 0x4001) >> shift)
+        re, im = signed16(word & 0xFFFF), signed16(word >> 16)
+        if re * re + im * im <= limit:
+            return word
+
+
+# Entries whose power sits on either side of each step of the scale
+SCALE_EDGES = [
+    ("half", coef(0x2000, 0), 1),
+    ("minus half j", coef(0, -0x2000), 1),
+    ("half diagonal", coef(0x16A0, -0x16A0), 1),
+    ("just above half", coef(0x2000, 1), 0),
+    ("quarter", coef(-0x1000, 0), 2),
+    ("just above quarter", coef(1, 0x1000), 1),
+    ("eighth", coef(0, 0x0800), 3),
+    ("just above eighth", coef(-0x0800, -1), 2),
+    ("zero", 0, 3),
+]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def cal_scale(dut):
+    """cal_shift follows the smallest headroom over the table, for every step
+    edge, through refused writes, a commit and a core reset."""
+    env = RegsEnv(dut)
+    await env.start()
+    bench = CalBench(env)
+    rng = rng_for("cal_scale")
+    ctrl = env.offset("CAL_CTRL")
+    assert bench.shift_port() == 0
+
+    # Whole tables at each scale
+    for shift in (1, 2, 0, 3):
+        for antenna in range(bench.num_ant):
+            assert await bench.write_model(antenna, scaled_coef(rng, shift))
+        await bench.check_table()
+        assert bench.shift_port() >= shift
+
+    # With the rest of the table at scale 3, one entry at a step edge sets it
+    for name, value, edge_shift in SCALE_EDGES:
+        assert num.cal_table_shift([value]) == edge_shift, name
+        antenna = rng.randrange(bench.num_ant)
+        before = bench.table[antenna]
+        assert await bench.write_model(antenna, value), name
+        await bench.check_table()
+        assert bench.shift_port() == edge_shift, name
+        assert await bench.write_model(antenna, before), name
+    await bench.check_table()
+
+    # A refused write leaves the scale
+    for antenna in range(bench.num_ant):
+        assert await bench.write_model(antenna, coef(0x2000, 0))
+    assert bench.shift_port() == 1
+    assert not await bench.write_model(0, coef(0x4000, 1))
+    await bench.check_table()
+    assert bench.shift_port() == 1
+    await bench.clear_log()
+
+    # Held while pending, and the refused write cannot move it
+    await env.write_ok(ctrl, ENABLE | COMMIT)
+    assert await bench.write_coef(1, CAL_ONE) == SLVERR
+    await bench.take(1)
+    for _ in range(8):
+        await FallingEdge(dut.clk)
+        assert bench.shift_port() == 1
+    await bench.loaded()
+    await bench.check_table()
+    await bench.clear_log()
+
+    # A core reset returns the table of 1.0 and scale 0
+    assert await bench.write_model(1, coef(0, 0x0400))
+    await FallingEdge(dut.clk)
+    dut.core_rst_n.value = 0
+    await ClockCycles(dut.clk, 3, rising=False)
+    assert bench.shift_port() == 0
+    dut.core_rst_n.value = 1
+    bench.table = [CAL_ONE] * bench.num_ant
     await bench.check_table()
 
 
