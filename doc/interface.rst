@@ -2830,7 +2830,9 @@ every module takes them as type parameters. The boundaries are listed below.
        its enable, dropped in the cycle after ``cal_take``
    * - ``ivm_regs``
      - weight engine
-     - shadow table, ``NUM_ANT`` words in the ``CAL_COEF`` layout
+     - shadow table, ``NUM_ANT`` words in the ``CAL_COEF`` layout, and its
+       scale ``cal_shift`` (2 bits, Ivinghoe-MIMO Numerics Specification,
+       section 15.1)
      - stable from the take until ``cal_loaded``
    * - ``ivm_job_seq``
      - ``ivm_chan_ingest``

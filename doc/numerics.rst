@@ -1110,7 +1110,10 @@ group is solved exactly as in sections 7 to 10.
 
 The coefficients are held in rows ``ROW_CAL`` and ``ROW_CAL + 1``. Lane
 ``a`` of a calibration row holds ``c_a`` of ``CAL_COEF(a)`` (Ivinghoe-MIMO
-Interface Specification, section 3) in the element format below.
+Interface Specification, section 3) multiplied by ``2^k``, where the table
+scale ``k`` is the largest value from 0 to 3 for which every coefficient of
+the table has ``I_a^2 + Q_a^2 <= 2^(28 - 2k)``. The element format is given
+below.
 
 .. list-table:: Calibration row element
    :header-rows: 1
@@ -1118,13 +1121,34 @@ Interface Specification, section 3) in the element format below.
    * - Part
      - Value
    * - real
-     - ``4 I_a``, the 16-bit ``I_a`` sign-extended and shifted left by two
+     - ``2^(2 + k) I_a``, the 16-bit ``I_a`` sign-extended and shifted left
+       by ``2 + k``
    * - imaginary
-     - ``4 Q_a``, the 16-bit ``Q_a`` sign-extended and shifted left by two
+     - ``2^(2 + k) Q_a``, the 16-bit ``Q_a`` sign-extended and shifted left
+       by ``2 + k``
 
-The element is signed Q2.16, so 1.0 (``0x4000``) becomes ``2^16``. Every
-16-bit value fits the 18-bit lane exactly. The two extra fraction bits keep
-the shift of section 15.2 at or above zero for every ``pre``.
+At ``k = 0`` the element is signed Q2.16, so 1.0 (``0x4000``) becomes
+``2^16``. The rule gives ``|I_a|`` and ``|Q_a|`` at most ``2^(14 - k)``, so
+no part exceeds ``2^16`` in magnitude and every element fits the 18-bit lane
+exactly. The two fraction bits below ``I_a`` keep the shift of section 15.2
+at or above zero for every ``pre``.
+
+The scale is a power of two common to every antenna, and the layer
+normalization of section 8 removes it, so only the rounding of the solve
+depends on ``k``. It keeps the calibrated rows at the width of the
+uncalibrated rows when every coefficient is small. A table of magnitude 0.5
+on every antenna has ``k = 1``, and without the scale it would lose one bit
+of every downlink row to the rounding of the solve. A table with any entry
+of magnitude above 0.5 has ``k = 0`` and is held as ``4 I_a`` and
+``4 Q_a``, so a table of 1.0 still gives the uncalibrated prescale bit for
+bit (section 15.2).
+
+The registers find ``k`` as each coefficient is written. Every entry keeps
+three headroom bits, set when its ``I^2 + Q^2`` is at most ``2^26``,
+``2^24`` and ``2^22``, and ``k`` is the number of bits that are set in every
+entry. A reset entry of 1.0 has none. ``k`` is passed to the weight engine
+as ``cal_shift`` beside the table. It follows a write one cycle after the
+table and is held with the table while ``PENDING`` is set.
 
 For a group whose task carries ``cal.take``, ``ivm_load`` copies the shadow
 table into row ``ROW_CAL + cal.row`` with ``N / 16`` ``VOP_WRITE`` requests,
@@ -1158,7 +1182,7 @@ and ``s`` lies between 0 and 24. For every lane
 
 ``R_k[a] = sat(rnd(h_k[a] conj(cq_a), 16 - pre), 18)``
 
-where ``cq_a = (4 I_a, 4 Q_a)`` is the element of section 15.1. The steps of
+where ``cq_a = 2^(2 + k) (I_a, Q_a)`` is the element of section 15.1. The steps of
 section 7.2 and section 8 then run unchanged. The uplink set keeps the
 ``VOP_SCALE`` prescale of section 7.1.
 
@@ -1168,9 +1192,9 @@ conjugate of the row. The own row is therefore multiplied by
 Every step of section 7.2 combines rows with coefficients that are the same
 for every lane, so in exact arithmetic lane ``a`` of every downlink row
 keeps the factor ``conj(c_a)`` up to the end of the backward pass. The rows
-then hold ``(C W)^H`` with ``C = diag(c_a)``, and section 8 normalizes each
-layer of ``C W`` to unit power and applies the common factor to the
-calibrated antenna powers.
+then hold ``2^k (C W)^H`` with ``C = diag(c_a)``, and section 8 normalizes
+each layer of ``C W`` to unit power, which removes ``2^k``, and applies the
+common factor to the calibrated antenna powers.
 
 The product is exact before the rounding, which rounds half up as in every
 other operation. A table of 1.0 on every antenna gives the result of
@@ -1183,13 +1207,14 @@ prescale with ``pre >= 0`` is exact.
 ----------------
 
 The registers refuse a coefficient with ``I^2 + Q^2 > 2^28``, so
-``|c_a| <= 1`` and each part of an element lies between ``-2^16`` and
-``2^16``. In exact arithmetic lane ``a`` of every downlink row, from the
-prescale to the end of the backward pass, is ``conj(c_a)`` times the lane of
-the uncalibrated solve. Every bound of section 7.3 is a bound on the
-magnitude of one lane, so each one holds with the factor ``|c_a| <= 1``. The
-prescale bound becomes ``|h_k[a] c_a| 2^pre <= |h_k[a]| 2^pre``, below
-``2^16.5``. The rounding of the prescale adds at most half a unit per part,
+``|c_a| <= 1``, and the table scale of section 15.1 keeps
+``2^k |c_a| <= 1``. Each part of an element therefore lies between
+``-2^16`` and ``2^16``. In exact arithmetic lane ``a`` of every downlink
+row, from the prescale to the end of the backward pass, is
+``2^k conj(c_a)`` times the lane of the uncalibrated solve. Every bound of
+section 7.3 is a bound on the magnitude of one lane, so each one holds with
+the factor ``2^k |c_a| <= 1``. The prescale bound becomes
+``2^k |h_k[a] c_a| 2^pre <= |h_k[a]| 2^pre``, below ``2^16.5``. The rounding of the prescale adds at most half a unit per part,
 which lies inside the margin that section 7.3 keeps for rounding. The layer
 normalization of section 8 returns every row to unit power, so the bounds
 of section 8 do not depend on the coefficients.
