@@ -1138,10 +1138,28 @@ normalization of section 8 removes it, so only the rounding of the solve
 depends on ``k``. It keeps the calibrated rows at the width of the
 uncalibrated rows when every coefficient is small. A table of magnitude 0.5
 on every antenna has ``k = 1``, and without the scale it would lose one bit
-of every downlink row to the rounding of the solve. A table with any entry
-of magnitude above 0.5 has ``k = 0`` and is held as ``4 I_a`` and
-``4 Q_a``, so a table of 1.0 still gives the uncalibrated prescale bit for
-bit (section 15.2).
+of every downlink row to the rounding of the solve. The results of
+``make accuracy-tail`` for the 3,036 groups of the class are listed below.
+
+.. list-table:: Worst downlink EVM of the class with calibration
+   :header-rows: 1
+
+   * - Table
+     - Worst downlink EVM
+     - Groups above -40 dB
+   * - none
+     - -41.6 dB
+     - 0
+   * - random, magnitude 0.5 to 1.0 (``k = 0``)
+     - -40.7 dB
+     - 0
+   * - magnitude 0.5 (``k = 1``)
+     - -40.9 dB
+     - 0
+
+A table with any entry of magnitude above 0.5 has ``k = 0`` and is held as
+``4 I_a`` and ``4 Q_a``, so a table of 1.0 still gives the uncalibrated
+prescale bit for bit (section 15.2).
 
 The registers find ``k`` as each coefficient is written. Every entry keeps
 three headroom bits, set when its ``I^2 + Q^2`` is at most ``2^26``,

@@ -28,12 +28,7 @@ MIN_GROUPS = 3000
 CAL_RUNS = (None, "random", "half")
 
 # Figures of a table that miss their target, with the worst group measured
-KNOWN_ISSUES = {
-    ("half", "downlink EVM"):
-        "a table of magnitude 0.5 halves the calibrated working rows, so the solve "
-        "rounding weighs twice as much: -37.9 dB worst, 31 of 3,036 groups above -40 dB, "
-        "all at condition number 29 with one weak direction",
-}
+KNOWN_ISSUES = {}
 
 
 # ----------------------------------------------------------------------------
