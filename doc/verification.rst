@@ -313,6 +313,10 @@ unless the row says otherwise.
        ``CAL_RANGE`` with the antenna index and leaves the entry as it was.
        Any other window write while ``PENDING`` is clear is stored and
        answered OKAY.
+   * - Table scale (Numerics Specification, section 15.1)
+     - The three headroom bits of every entry equal those of the model,
+       taken from the squares of the range check, and ``cal_shift`` equals
+       the number of bits set in every entry, one cycle after the table.
    * - Commit and pending (section 3.2)
      - ``ENABLE``, ``PENDING``, the commit and its enable equal the model in
        every cycle. No write changes the table while ``PENDING`` is set, and
@@ -335,7 +339,9 @@ induction of ``prove_inline`` was still undecided when the task stopped at its
 time-out of 900 s. The squaring is therefore checked by the register
 testbench (``dv/tests/regs/test_regs_cal.py``), at the boundary values of the
 Interface Specification, section 3.2, and at random words, and not in the
-proof.
+proof. The headroom bits of the table scale are compared with the same
+squares, so their thresholds are checked by the testbench as well, at both
+sides of each bound.
 
 The power counter properties are listed below.
 

@@ -350,6 +350,7 @@ module ivm_regs_env
   headroom_t                   wait_headroom_q;
   headroom_t [   NUM_COEF-1:0] headroom_q;
   headroom_t                   table_headroom;
+  logic                        headroom_ordered;
   logic      [CAL_SHIFT_W-1:0] table_shift;
   logic      [CAL_SHIFT_W-1:0] shift_q;
 
@@ -375,9 +376,11 @@ module ivm_regs_env
   };
 
   always_comb begin
-    table_headroom = '1;
+    table_headroom   = '1;
+    headroom_ordered = 1'b1;
     for (int entry = 0; entry < NUM_COEF; entry++) begin
       table_headroom &= headroom_q[entry];
+      headroom_ordered &= (headroom_q[entry] & (headroom_q[entry] + 1'b1)) == '0;
     end
   end
 
@@ -789,10 +792,14 @@ module ivm_regs_env
                                            && (u_dut.u_cal.check_index_q == wait_index_q))));
 
   // The scale follows the table one cycle late, with the headroom of every
-  // entry as the model holds it
+  // entry as the model holds it. The headroom bits are checked to be ordered
+  // here because the thermometer check of ivm_regs_cal stays out of the
+  // formal runs, and the induction needs it.
   cal_scale_value :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (u_dut.u_cal.headroom_q == headroom_q) && (cal_shift == shift_q));
+                   (u_dut.u_cal.headroom_q == headroom_q) && (cal_shift == shift_q)
+                   && headroom_ordered
+                   && (!coef_wait_q[1] || (u_dut.u_cal.check_headroom == wait_headroom_q)));
 
   // A copy is due only for a taken commit that is still pending
   cal_copy_due :
