@@ -277,6 +277,12 @@ The figures below were measured by the tests and targets named. Those in
 | Uplink SINR, downlink EVM and null depth of the transaction model over 3,036 groups of the stated class at 20 dB SNR | 0.249 dB worst with 8 nulls and 0.156 dB without, -41.6 dB worst, -40.3 dB worst, no saturated solve, basis or projection operation, so no forward pass is repeated | within 0.3 dB, at most -40 dB, at most -30 dB | `make accuracy-tail` |
 | Uplink SINR outside the stated class (condition numbers 20 and 29 with a 20 dB layer power spread) | 0.20 to 0.45 dB, downlink EVM down to -38.8 dB | reported, not asserted | `make accuracy` |
 | Null depth in the accuracy sweep, 8 nulls | -40.6 dB worst | at most -30 dB | `make accuracy` |
+| Weight throughput with calibration, 64 antennas, 16 layers, 8 nulls | 2,117 cycles per group for the 34 calibrated groups, equal to the same groups without it, in both builds | at most 2,400, and unchanged by calibration | `dv/tests/top_null/test_top_null_rate.py`, `dv/tests/top_weights/test_weights_rate.py` (`throughput_nulls`) |
+| Calibrated class groups on both tops at the layout preset, random tables (magnitude 0.5 to 1.0) and tables of magnitude exactly 1.0 and 0.5 | every weight word and record word equal to the model, downlink EVM -51.2 dB worst, uplink SINR within 0.014 dB (weights-only 0.040 dB), uplink words unchanged, `CNT_SOLVE_SAT` reads 0. These figures were measured before the table scale of the Numerics Specification, section 15, was added | at most -40 dB, within 0.3 dB | `dv/tests/top_cal/test_cal_accuracy.py`, `dv/tests/top_cal/test_cal_records.py` |
+| Null depth on the true downlink rows `h_n[a] / c_a`, same tests | -39.9 dB worst summed (weights-only -40.9 dB), -36.9 dB worst for a single user. With the enable clear on the same channel the depth is no better than -3.6 dB summed, which the tests assert is above -30 dB | at most -30 dB | same |
+| Calibrated slot of the full-preset rate test (34 groups, random table) | every word equal to the model, null depth -48.2 dB, downlink weight error -49.3 dB, uplink SINR within 0.117 dB | at most -30 dB, at most -40 dB, within 0.3 dB | `dv/tests/top_null/test_top_null_rate.py` |
+| Transaction model over 3,036 class groups with calibration | random tables: EVM -40.7 dB worst, SINR within 0.249 dB, null depth -38.8 dB, no saturated operation, uplink unchanged. Tables of magnitude 0.5: EVM -40.9 dB worst with the table scale, where it was -37.9 dB (31 groups over -40 dB) without it | at most -40 dB, within 0.3 dB, at most -30 dB | `make accuracy-tail` |
+| Calibration control in both builds (mid-slot commit with both streams, refusals, late slot, reused slot number, first slot after a core reset, order restart, core reset and bus reset with a table written) | every weight word, output beat and record word equal to the model with the table of its bank, the stream counts of `CAL_STATUS` as the Interface Specification, section 5.7, gives them | | `dv/tests/top_cal/test_cal_control.py`, `dv/tests/top_cal/test_cal_weights.py` |
 | Solve saturation channels (prescale, forward, backward) | accuracy targets met, no saturated solve operation, `CNT_SOLVE_SAT` reads 0 | at most -40 dB weight error | `dv/tests/engine/test_saturation_cases.py`, `dv/tests/top_null/test_top_solve.py` |
 | Groups across the stated class on `ivm_top` (condition numbers 3 to 29, one weak direction, 0 and 8 nulls, layer power spreads) and the three saturation channels | every word equal to the model, `CNT_SOLVE_SAT` and `CNT_BASIS_SAT` read 0 | no saturated operation | `dv/tests/top_null/test_top_solve.py` (`class_groups`) |
 | `CNT_BASIS_SAT` with dependent neighbor rows and `RANK_THRESHOLD` at 0 | reads 1, equal to the model, and clears on a write, in both builds | counts every saturated basis and projection operation | `dv/tests/top_null/test_top_solve.py`, `dv/tests/top_weights/test_weights_records.py` (`basis_counter`) |
