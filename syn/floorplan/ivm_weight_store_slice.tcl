@@ -4,8 +4,7 @@
 # ============================================================================
 
 # Every pin of fakeram7_256x256 sits on its west edge, so each macro is
-# placed R0 with an open channel on its west side, and the first few microns
-# of that channel are kept free of cells for pin access.
+# placed R0 with an open channel on its west side.
 
 set block      [ord::get_db_block]
 set dbu        [$block getDbUnitsPerMicron]
@@ -82,10 +81,16 @@ foreach slot $slots {
   $inst setOrient R0
   $inst setLocation $x $y
   $inst setPlacementStatus FIRM
-  odb::dbBlockage_create $block [expr {$x - $pin_keepout}] $y $x [expr {$y + $macro_h}]
   puts [format "ivm_weight_store_slice: %-72s %9.3f %9.3f R0" [$inst getName] \
           [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]]
 }
+
+# Rows are cut 5 um from every macro side, not at the 2 um halo, so no cell
+# blocks the pin access. A placement blockage there would also cover the
+# endcaps that the tapcell step puts at the row ends, which fails the row
+# check of detailed placement.
+cut_rows -halo_width_x [expr {double($pin_keepout) / $dbu}] \
+  -halo_width_y $::env(MACRO_ROWS_HALO_Y)
 
 # ----------------------------------------------------------------------------
 # Clock pin
