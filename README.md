@@ -290,16 +290,17 @@ accuracy targets on their own groups.
 
 Synthesis at the slow corner (2,713 ps), with the port delays of
 `syn/constraints.sdc`, was run unit by unit with `make synth-<unit>
-PRESET=FULL`. Every unit meets timing, so the figure below is the worst
-setup slack of the unit. `ivm_solve`, `ivm_regs` and `ivm_axi_master` were
-timed again after their changes in this release. `ivm_apply_column`, whose
+PRESET=FULL`. The figure below is the worst setup slack of the unit. Every
+unit meets timing except `ivm_vop_issue_slice`, which is listed in Known
+Issues. The rows of `ivm_regs`, `ivm_job_seq`, `ivm_chan_ingest`,
+`ivm_load`, `ivm_solve`, `ivm_axi_master`, `ivm_vec_slice` and
+`ivm_vop_issue_slice` were measured on the RTL with reciprocity calibration.
+Each of those runs took 2.3 to 30.1 minutes with a peak of 0.36 to 1.2 GB,
+beside other runs at a load average of 14 to 38. `ivm_apply_column`, whose
 antenna rows now sit in row groups of four with the same register levels,
 was not timed again, so its row and the row of the whole array at the layout
 preset are those of the earlier RTL. `ivm_weight_engine` has no row of its
-own. The row of `ivm_vop_issue_slice` was measured before the solve row
-prescale was added and before the engine clock gate enables took a
-registered reset. Its copy of those enables now takes the registered reset
-as the unit does, and it was not timed again after that change. The two arrays are timed as their repeated slices.
+own. The two arrays are timed as their repeated slices.
 `ivm_apply_column` is one column of the apply array
 with its 64 antennas and its uplink tree, and `ivm_apply_dl_out` holds the
 downlink output trees over the 6 columns. `ivm_vec_slice` (in `syn/slices`)
@@ -310,28 +311,31 @@ lane and both read copies of one row file quarter. `ivm_vop_issue_slice`
 issue logic of the vector engine with every row file macro, and the activity
 and clock gate enable logic, with the lanes cut at a register. Its worst path
 runs from the owner register through the row address and the hazard check to
-the row file read enables. `ivm_solve` was timed again after the row prescale
-of the solve was added (163.8 ps at the layout preset). `ivm_axi_master` was timed again after its status line
-adder was rearranged (513.0 ps, against 570.0 ps before).
+the row file read enables. The layout-preset figure of `ivm_solve` in the
+piece table (163.8 ps) was measured before calibration. The worst path of
+`ivm_load` is now the calibration copy beat, combinational from
+`cal_table_i` to `cal_req_o`, which `ivm_vop_issue_slice` times between
+registers. The worst path of `ivm_regs` runs from `desc_push_rsp_i` through
+the error event count into the adder of `CNT_ERR`.
 
 | Unit | Preset | Macros | Cells | Area (um^2) | Worst setup slack |
 |---|---|---|---|---|---|
 | `ivm_axil_cdc` | full | | 792 | 146.2 | 1,539.1 ps |
-| `ivm_regs` | full | | 12,330 | 1,830.1 | 1,104.4 ps |
-| `ivm_job_seq` | full | | 23,218 | 3,233.2 | 812.4 ps |
-| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 39,869 | 27,494.9 | 1,002.3 ps |
+| `ivm_regs` | full | | 26,707 | 3,816.6 | 562.3 ps |
+| `ivm_job_seq` | full | | 23,941 | 3,291.0 | 812.8 ps |
+| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 40,768 | 27,616.2 | 972.7 ps |
 | `ivm_power_mgr` | full | | 3,203 | 422.8 | 531.9 ps |
 | `ivm_weight_store` | full | 138 `fakeram7_256x256` | 112,678 | 397,222.5 | 868.2 ps |
-| `ivm_load` | full | | 16,064 | 2,306.9 | 1,505.7 ps |
+| `ivm_load` | full | | 19,717 | 2,630.3 | 750.8 ps |
 | `ivm_orth` | full | | 19,485 | 2,484.0 | 569.6 ps |
 | `ivm_proj` | full | 1 `fakeregfile_128x64` | 13,825 | 2,142.6 | 404.9 ps |
 | `ivm_gram` | full | | 4,679 | 542.2 | 795.1 ps |
 | `ivm_chol` | full | 8 `fakeregfile_128x64` | 73,737 | 11,702.0 | 596.4 ps |
-| `ivm_solve` | full | 14 `fakeregfile_128x64` | 117,722 | 18,743.8 | 176.8 ps |
+| `ivm_solve` | full | 14 `fakeregfile_128x64` | 117,325 | 18,712.7 | 170.9 ps |
 | `ivm_rsqrt` | full | | 7,726 | 914.5 | 1,145.0 ps |
-| `ivm_vec_slice` (vector engine slice) | full | 18 `fakeregfile_128x64` | 60,978 | 14,569.4 | 176.1 ps |
-| `ivm_vop_issue_slice` (vector operation handshake) | full | 87 `fakeregfile_128x64` | 169,422 | 47,411.2 | 112.1 ps |
-| `ivm_axi_master` | full | 12 `fakeregfile_128x64` | 38,042 | 8,747.6 | 513.0 ps |
+| `ivm_vec_slice` (vector engine slice) | full | 18 `fakeregfile_128x64` | 61,125 | 14,580.2 | 173.6 ps |
+| `ivm_vop_issue_slice` (vector operation handshake) | full | 87 `fakeregfile_128x64` | 178,927 | 48,828.7 | -349.7 ps (538 failing endpoints) |
+| `ivm_axi_master` | full | 12 `fakeregfile_128x64` | 38,386 | 8,777.3 | 589.2 ps |
 | `ivm_apply_front` | full | 9 `fakeregfile_128x64` | 6,713 | 3,487.5 | 574.0 ps |
 | `ivm_apply_loader` | full | | 5,831 | 758.2 | 634.0 ps |
 | `ivm_apply_issue` | full | | 14,321 | 2,047.6 | 478.0 ps |
@@ -367,7 +371,13 @@ pieces with many ports (`ivm_gram`, `ivm_apply_loader`, `ivm_apply_issue`,
 the die edge. `ivm_proj` is repaired with a 20 ps hold margin, because its
 hold paths into the write data pins of the coefficient macro fail at BC only
 with the routed parasitics. The utilization column below is the final one
-after repair. `ivm_regs` was laid out before `CNT_BASIS_SAT` was added.
+after repair. The rows of `ivm_regs` and `ivm_load` were measured on the
+RTL with reciprocity calibration. Their flow steps took 58.9 and 45.5
+minutes with a peak of 7.8 and 6.1 GB, as `make pnr-report` gives them. Each
+run was stopped once when the shared machine fell below 3 GB available
+(`ivm_regs` in global placement, `ivm_load` in detail routing) and was then
+resumed from the stopped step. The other pieces, `ivm_solve_dl_slice` and
+`ivm_vec_lane_slice` among them, were not laid out again on that RTL.
 `ivm_chol_set_slice` (in `syn/slices`) stands for `ivm_chol`, which has
 65,109 cells at the layout preset. It is the unit itself with its control,
 its Gram read and the downlink set of its datapath, and the uplink set,
@@ -391,7 +401,7 @@ uplink tree.
 | Piece | Macros | Cells | Area (um^2) | Utilization | Setup / hold slack, WC | Setup / hold slack, BC | Power WC / BC |
 |---|---|---|---|---|---|---|---|
 | `ivm_axil_cdc` | | 1,029 | 169 | 47% | 1,474.6 / 61.2 ps | 1,589.0 / 25.1 ps | 0.217 / 0.346 mW |
-| `ivm_regs` | | 15,451 | 2,071 | 46% | 1,137.2 / 75.1 ps | 1,443.5 / 34.2 ps | 1.73 / 2.75 mW |
+| `ivm_regs` | | 23,596 | 3,056 | 45% | 127.3 / 77.2 ps | 982.9 / 31.1 ps | 2.36 / 3.76 mW |
 | `ivm_job_seq` | | 23,367 | 3,349 | 42% | 630.1 / 74.3 ps | 822.8 / 33.0 ps | 8.65 / 13.9 mW |
 | `ivm_power_mgr` | | 2,994 | 349 | 45% | 436.8 / 43.4 ps | 451.0 / 31.6 ps | 0.178 / 0.280 mW |
 | `ivm_rsqrt` | | 7,352 | 910 | 40% | 954.1 / 61.8 ps | 1,350.5 / 26.6 ps | 10.5 / 17.7 mW |
@@ -400,7 +410,7 @@ uplink tree.
 | `ivm_apply_loader` | | 1,520 | 216 | 23% | 671.2 / 67.9 ps | 773.5 / 34.0 ps | 0.466 / 0.747 mW |
 | `ivm_apply_scale` | | 2,728 | 323 | 41% | 992.4 / 101.8 ps | 1,359.6 / 49.5 ps | 0.268 / 0.425 mW |
 | `ivm_apply_sinr` | | 5,183 | 555 | 48% | 719.4 / 58.8 ps | 798.2 / 26.1 ps | 0.772 / 1.24 mW |
-| `ivm_load` | | 16,035 | 2,415 | 42% | 980.9 / 60.7 ps | 1,319.3 / 25.9 ps | 6.61 / 10.6 mW |
+| `ivm_load` | | 16,285 | 2,433 | 41% | 767.8 / 55.2 ps | 818.2 / 21.5 ps | 6.85 / 11.0 mW |
 | `ivm_orth` | | 19,035 | 2,528 | 41% | 157.8 / 55.2 ps | 976.3 / 24.9 ps | 13.7 / 22.9 mW |
 | `ivm_apply_issue` | | 5,766 | 752 | 31% | 460.3 / 102.2 ps | 685.7 / 45.6 ps | 1.35 / 2.14 mW |
 | `ivm_chol_set_slice` (slice of `ivm_chol`) | | 32,882 | 4,400 | 41% | 335.8 / 46.3 ps | 701.4 / 19.0 ps | 22.2 / 37.2 mW |
@@ -422,7 +432,8 @@ The items below are open. Each is listed with its reason.
 | Item | Reason |
 |---|---|
 | Layout | `make pnr` has laid out 20 pieces at the layout preset, those of the layout table. Three are not laid out after two or more attempts each, and `make pnr-report` gives the reason and best figure of each. `ivm_chan_ingest` failed twice: detailed placement of the repair buffers at utilization 30 (DPL-0036), and at utilization 25 with density 0.50 global routing left 109 overflowed edges at the read data pins of its buffer macros (GRT-0116), so it needs a wider channel between those macros, as the macro columns of `ivm_weight_store` give (not tried on it). `ivm_weight_store` (48,543 cells with 18 `fakeram7_256x256`) had four runs. The first stopped in global placement for lack of time and the second was killed there for lack of memory. The third placed its macros in six columns with a channel on each pin side (`syn/floorplan/ivm_weight_store.tcl`) at utilization 30, where the clock tree from a corner pin reached 998 ps at WC and hold repair of the write data ran out of buffers (RSZ-0060, -204.0 ps). The fourth, with the clock pin at the middle of the south edge and utilization 50, passed global routing without overflow with 315.9 ps setup slack at WC, but the first detail routing pass reached 21.6 GB of the 23 GB machine at 60% with 8,339 violations and was stopped. `ivm_axi_master` (38,198 cells with 12 `fakeregfile_128x64`) was stopped in detail routing twice. Its first run at utilization 40 reached 14 GB in the first pass, and its second at utilization 30 and density 0.50 passed global routing with 251.1 ps setup slack at WC, but its first pass left 10,390 violations, most of them on M2, and reached 17.1 GB. The lower utilization did not reduce the violations of the first pass (6,735 in the first run). Both macro pieces need a machine with more memory than this one, or a floorplan that lowers the detail routing load. One piece of 14,000 to 35,000 cells took 44 minutes to 2 hours, with a peak of 5.5 to 15.0 GB (`ivm_vec_lane_slice`) in detail routing, as `make pnr-report` gives them |
-| Full-size synthesis | `make synth` of the whole tops at the full preset was not run to the end (the hierarchical run passed 12 GB in an earlier attempt), so the full preset is timed unit by unit and by slices. `make synth-ivm_weight_engine PRESET=FULL` was stopped in ABC after 81 minutes at 5.8 GB. Its vector operation handshake is timed whole by `make synth-ivm_vop_issue_slice PRESET=FULL` (112.1 ps), whose owner select, issue logic and activity logic are copies of the RTL and must follow every change to it. Paths between other units are timed only against the 800 ps port budget of each unit |
+| Full-size synthesis | `make synth` of the whole tops at the full preset was not run to the end (the hierarchical run passed 12 GB in an earlier attempt), so the full preset is timed unit by unit and by slices. `make synth-ivm_weight_engine PRESET=FULL` was stopped in ABC after 81 minutes at 5.8 GB. Its vector operation handshake is timed whole by `make synth-ivm_vop_issue_slice PRESET=FULL` (which now fails, see the row below), whose owner select, issue logic and activity logic are copies of the RTL and must follow every change to it. Paths between other units are timed only against the 800 ps port budget of each unit |
+| Vector operation handshake timing | `make synth-ivm_vop_issue_slice PRESET=FULL` fails by 349.7 ps at 538 endpoints on the RTL with reciprocity calibration (112.1 ps of slack before it). The worst path runs from `owner_q` through the owner select and the calibration copy select into the row b read address of the row file, and on through the hazard check and `accept` to the read enables of the macros. Most of its 3,013 ps is spent on two nets that the unplaced timing cannot buffer. The read address bit is driven by a `NOR2x1` into 41 pins and 182.7 fF (1,176 ps), and the read enable by an `AND2x2` into 36 macro pins and 180.0 fF (614 ps). Because the copy row has that bit at zero, the copy select (`cal_select` of `ivm_weight_engine`) reduces the bit to a two-input gate, which the timing step can only resize. The copy beat is a `VOP_WRITE` that reads no row, so its row could travel in a request field that the read address does not use, which would take the copy select off this path. That change was not made or timed. The path is also not checked in a placed design |
 | Four-state gate-level test | `make gls-test GLS_SIM=icarus` runs `zero_noise` on the weights-only netlist in Icarus from X and fails at 1,923.5 ns with `m_axi_awvalid` unknown. The mapped next-state logic of reset flops does not mask the unreset data of the queues behind them, so 239 reset flops take X in the first cycle after release, although the RTL holds them whatever the data (Ivinghoe-MIMO Formal Verification, section 5). The gate-level test therefore runs on two-state Verilator |
 | `CNT_SOLVE_SAT` after a repeated forward pass | the count includes the clipped operations of an uplink forward pass that was then repeated at the set prescale, so a nonzero count does not by itself mean that a weight depends on a clipped lane (Numerics Specification, section 7.4). A separate count of repeats needs a new register |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). The forward partial sums of an uplink row with a gain have no 18-bit bound, and a pass that clips is repeated without gains. A near-singular group without regularization saturates 5 operations, those of its repeated uplink pass included (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
