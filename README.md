@@ -376,7 +376,7 @@ RTL with reciprocity calibration. Their flow steps took 58.9 and 45.5
 minutes with a peak of 7.8 and 6.1 GB, as `make pnr-report` gives them. Each
 run was stopped once when the shared machine fell below 3 GB available
 (`ivm_regs` in global placement, `ivm_load` in detail routing) and was then
-resumed from the stopped step. The other pieces, `ivm_solve_dl_slice` and
+resumed from the stopped step. The WC setup slack of `ivm_regs` fell from 1,137.2 ps to 127.3 ps, on the same path as in synthesis, from `desc_push_rsp_i` into the adder of `CNT_ERR`. The other pieces, `ivm_solve_dl_slice` and
 `ivm_vec_lane_slice` among them, were not laid out again on that RTL.
 `ivm_chol_set_slice` (in `syn/slices`) stands for `ivm_chol`, which has
 65,109 cells at the layout preset. It is the unit itself with its control,
