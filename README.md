@@ -371,13 +371,14 @@ pieces with many ports (`ivm_gram`, `ivm_apply_loader`, `ivm_apply_issue`,
 the die edge. `ivm_proj` is repaired with a 20 ps hold margin, because its
 hold paths into the write data pins of the coefficient macro fail at BC only
 with the routed parasitics. The utilization column below is the final one
-after repair. The rows of `ivm_regs` and `ivm_load` were measured on the
-RTL with reciprocity calibration. Their flow steps took 58.9 and 45.5
-minutes with a peak of 7.8 and 6.1 GB, as `make pnr-report` gives them. Each
+after repair. The rows of `ivm_regs`, `ivm_load` and `ivm_solve_dl_slice` were measured on the
+RTL with reciprocity calibration. Their flow steps took 58.9, 45.5 and 43.1
+minutes with a peak of 7.8, 6.1 and 10.5 GB, as `make pnr-report` gives them. Each
 run was stopped once when the shared machine fell below 3 GB available
 (`ivm_regs` in global placement, `ivm_load` in detail routing) and was then
-resumed from the stopped step. The WC setup slack of `ivm_regs` fell from 1,137.2 ps to 127.3 ps, on the same path as in synthesis, from `desc_push_rsp_i` into the adder of `CNT_ERR`. The other pieces, `ivm_solve_dl_slice` and
-`ivm_vec_lane_slice` among them, were not laid out again on that RTL.
+resumed from the stopped step. The WC setup slack of `ivm_regs` fell from 1,137.2 ps to 127.3 ps, on the same path as in synthesis, from `desc_push_rsp_i` into the adder of `CNT_ERR`. The other pieces were not laid out again on that RTL. The layout of
+`ivm_vec_lane_slice` on it was stopped for lack of time at the start of
+detail routing.
 `ivm_chol_set_slice` (in `syn/slices`) stands for `ivm_chol`, which has
 65,109 cells at the layout preset. It is the unit itself with its control,
 its Gram read and the downlink set of its datapath, and the uplink set,
@@ -414,7 +415,7 @@ uplink tree.
 | `ivm_orth` | | 19,035 | 2,528 | 41% | 157.8 / 55.2 ps | 976.3 / 24.9 ps | 13.7 / 22.9 mW |
 | `ivm_apply_issue` | | 5,766 | 752 | 31% | 460.3 / 102.2 ps | 685.7 / 45.6 ps | 1.35 / 2.14 mW |
 | `ivm_chol_set_slice` (slice of `ivm_chol`) | | 32,882 | 4,400 | 41% | 335.8 / 46.3 ps | 701.4 / 19.0 ps | 22.2 / 37.2 mW |
-| `ivm_solve_dl_slice` (slice of `ivm_solve`) | | 34,876 | 4,492 | 41% | 227.1 / 11.6 ps | 1,038.7 / 8.3 ps | 26.6 / 44.3 mW |
+| `ivm_solve_dl_slice` (slice of `ivm_solve`) | | 35,085 | 4,518 | 41% | 191.5 / 20.2 ps | 1,021.0 / 16.3 ps | 26.5 / 44.3 mW |
 | `ivm_proj` | 1 `fakeregfile_128x64` | 13,882 | 2,196 | 32% | 34.7 / 49.3 ps | 894.5 / 7.5 ps | 5.47 / 7.57 mW |
 | `ivm_vec_lane_slice` (slice of `ivm_vec_engine`) | 18 `fakeregfile_128x64` | 30,621 | 8,694 | 27% | 222.3 / 64.1 ps | 1,034.4 / 29.5 ps | 39.7 / 40.6 mW |
 | `ivm_apply_row_slice` (slice of `ivm_apply_column`) | | 25,678 | 3,365 | 41% | 627.7 / 86.8 ps | 1,701.4 / 41.0 ps | 5.91 / 9.74 mW |
