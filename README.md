@@ -306,7 +306,7 @@ The figures below were measured by the tests and targets named. Those in
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.9% of all toggle points | | `make coverage` |
 | CI run time on this 8-core machine | 48.7 minutes for the whole of `.ci/run` on a clean clone of this release with an empty HOME, of which the tests of `make coverage` 23.9 minutes (267 passed, 2 expected failures), `make formal` 100 s and the whole mutation table 19.5 minutes with eight jobs. A layout and a gate-level test ran beside it, at a load average of 3.5 when it started, 11 to 21 during the tests and up to 28.5 during the mutation table | about 30 minutes | `.ci/run` |
-| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 75.5 minutes for the whole of `.ci/run` on a clean clone of release 1.0 with the shared models, ccache, test order, stream write and mutant row settings of this CI, with an empty HOME: lint 25 s, elab 54 s, `make coverage` 45 minutes (tests 42.4 minutes, 267 passed, 2 expected failures), `make formal` 122 s and the whole mutation table 26.9 minutes with two jobs (137 killed, 16 proved equivalent, 1 waived). An earlier run without the test order and stream write changes took 83.1 minutes. The tests and mutant rows of the calibration came after both runs and were not timed on two cores. Other work on the six remaining cores kept the load average of the machine at about 30 | under 100 minutes | `.ci/run` |
+| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 77 minutes for the whole of `.ci/run` on a clean clone of this revision, with the tests and mutant rows of the reciprocity calibration, and an empty HOME: lint 17 s, elab 34 s, `make coverage` 42.4 minutes (tests 39.7 minutes, 349 passed, 2 expected failures), `make formal` 176 s and the whole mutation table 30.7 minutes with two jobs (170 rows: 151 killed, 18 proved equivalent, 1 waived). Other work on the six remaining cores (a layout and two syntheses) kept the load average of the machine at about 5 to 8 | under 100 minutes | `.ci/run` |
 | Mutant rows | 154 rows: 137 killed by their tests, 16 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 19.5 minutes with eight jobs, and `make mutants` alone passed in 29.4 minutes with four jobs and two compile jobs per build at a load average of 9.6 to 18.3 on the previous revision. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
