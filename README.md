@@ -461,7 +461,7 @@ The items below are open. Each is listed with its reason.
 
 | Item | Reason |
 |---|---|
-| Layout | `make pnr` has laid out 20 pieces at the layout preset, those of the layout table. Three are not laid out after two or more attempts each, and `make pnr-report` gives the reason and best figure of each. `ivm_chan_ingest` failed twice: detailed placement of the repair buffers at utilization 30 (DPL-0036), and at utilization 25 with density 0.50 global routing left 109 overflowed edges at the read data pins of its buffer macros (GRT-0116), so it needs a wider channel between those macros, as the macro columns of `ivm_weight_store` give (not tried on it). `ivm_weight_store` (48,543 cells with 18 `fakeram7_256x256`) had four runs. The first stopped in global placement for lack of time and the second was killed there for lack of memory. The third placed its macros in six columns with a channel on each pin side (`syn/floorplan/ivm_weight_store.tcl`) at utilization 30, where the clock tree from a corner pin reached 998 ps at WC and hold repair of the write data ran out of buffers (RSZ-0060, -204.0 ps). The fourth, with the clock pin at the middle of the south edge and utilization 50, passed global routing without overflow with 315.9 ps setup slack at WC, but the first detail routing pass reached 21.6 GB of the 23 GB machine at 60% with 8,339 violations and was stopped. `ivm_axi_master` (38,198 cells with 12 `fakeregfile_128x64`) was stopped in detail routing twice. Its first run at utilization 40 reached 14 GB in the first pass, and its second at utilization 30 and density 0.50 passed global routing with 251.1 ps setup slack at WC, but its first pass left 10,390 violations, most of them on M2, and reached 17.1 GB. The lower utilization did not reduce the violations of the first pass (6,735 in the first run). Both now have a floorplan in `syn/floorplan`. `ivm_weight_store_slice` (bank 0 of the weight store with its side RAM, 26,668 cells and 9 `fakeram7_256x256`) places its macros in two rows by column tile, cuts the rows 5 um from every macro and has clk at the middle of the west edge. It passed global routing without overflow with 682.3 ps setup slack at WC, but its first detail routing pass grows by about 1 GB a minute and was stopped three times when the available memory of the shared machine fell below 3 GB, at 11.6 GB and 20% at the most. `ivm_chan_ingest_slice` (the ingest with components 0 to 15 of its buffer read path, 28,887 cells and 4 `fakeram7_64x256`) faces its macro columns across one middle channel and was stopped in placement repair for lack of time. The floorplan of `ivm_axi_master` pairs its column tiles back to back and stops the rows 4 um inside the core edge. It was checked through the floorplan step only and not laid out. One piece of 14,000 to 35,000 cells took 44 minutes to 2 hours, with a peak of 5.5 to 15.0 GB (`ivm_vec_lane_slice`) in detail routing, as `make pnr-report` gives them |
+| Layout | `make pnr` has laid out 20 pieces at the layout preset, those of the layout table. Three are not laid out after two or more attempts each, and `make pnr-report` gives the reason and best figure of each. `ivm_chan_ingest` failed twice: detailed placement of the repair buffers at utilization 30 (DPL-0036), and at utilization 25 with density 0.50 global routing left 109 overflowed edges at the read data pins of its buffer macros (GRT-0116), so it needs a wider channel between those macros, as the macro columns of `ivm_weight_store` give (not tried on it). `ivm_weight_store` (48,543 cells with 18 `fakeram7_256x256`) had four runs. The first stopped in global placement for lack of time and the second was killed there for lack of memory. The third placed its macros in six columns with a channel on each pin side (`syn/floorplan/ivm_weight_store.tcl`) at utilization 30, where the clock tree from a corner pin reached 998 ps at WC and hold repair of the write data ran out of buffers (RSZ-0060, -204.0 ps). The fourth, with the clock pin at the middle of the south edge and utilization 50, passed global routing without overflow with 315.9 ps setup slack at WC, but the first detail routing pass reached 21.6 GB of the 23 GB machine at 60% with 8,339 violations and was stopped. `ivm_axi_master` (38,198 cells with 12 `fakeregfile_128x64`) was stopped in detail routing twice. Its first run at utilization 40 reached 14 GB in the first pass, and its second at utilization 30 and density 0.50 passed global routing with 251.1 ps setup slack at WC, but its first pass left 10,390 violations, most of them on M2, and reached 17.1 GB. The lower utilization did not reduce the violations of the first pass (6,735 in the first run). Both now have a floorplan in `syn/floorplan`. `ivm_weight_store_slice` (bank 0 of the weight store with its side RAM, 26,668 cells and 9 `fakeram7_256x256`) places its macros in two rows by column tile, cuts the rows 5 um from every macro and has clk at the middle of the west edge. It passed global routing without overflow with 682.3 ps setup slack at WC, but its first detail routing pass grows by about 1 GB a minute and was stopped three times when the available memory of the shared machine fell below 3 GB, at 11.6 GB and 20% at the most. `ivm_chan_ingest_slice` (the ingest with components 0 to 15 of its buffer read path, 28,887 cells and 4 `fakeram7_64x256`) faces its macro columns across one middle channel. Its first run was stopped in placement repair for lack of time. Its second, at utilization 40 and density 0.60, routed every net with no detail routing violation (7,773 in the first pass, none after the fifth) in 48.9 minutes with a peak of 12.7 GB. It meets setup at both corners (556.9 ps at WC, 1,142.6 ps at BC) and hold at WC (50.5 ps), but fails hold at BC by 11.7 ps (TNS -217.5 ps) on the write data into its entry RAMs, because the routed clock tree reaches the macro clock pins about 32 ps after the launching registers. A hold repair margin in its row of `syn/pnr_pieces.csv` is the next step and has not been run (`make pnr-ivm_chan_ingest_slice`). The floorplan of `ivm_axi_master` pairs its column tiles back to back and stops the rows 4 um inside the core edge. It was checked through the floorplan step only and not laid out. One piece of 14,000 to 35,000 cells took 44 minutes to 2 hours, with a peak of 5.5 to 15.0 GB (`ivm_vec_lane_slice`) in detail routing, as `make pnr-report` gives them |
 | Full-size synthesis | `make synth` of the whole tops at the full preset was not run to the end (the hierarchical run passed 12 GB in an earlier attempt), so the full preset is timed unit by unit and by slices. `make synth-ivm_weight_engine PRESET=FULL` was stopped in ABC after 81 minutes at 5.8 GB. Its vector operation handshake is timed whole by `make synth-ivm_vop_issue_slice PRESET=FULL` (which now fails, see the row below), whose owner select, issue logic and activity logic are copies of the RTL and must follow every change to it. Paths between other units are timed only against the 800 ps port budget of each unit |
 | Vector operation handshake timing | `make synth-ivm_vop_issue_slice PRESET=FULL` fails by 349.7 ps at 538 endpoints on the RTL with reciprocity calibration (112.1 ps of slack before it). The worst path runs from `owner_q` through the owner select and the calibration copy select into the row b read address of the row file, and on through the hazard check and `accept` to the read enables of the macros. Most of its 3,013 ps is spent on two nets that the unplaced timing cannot buffer. The read address bit is driven by a `NOR2x1` into 41 pins and 182.7 fF (1,176 ps), and the read enable by an `AND2x2` into 36 macro pins and 180.0 fF (614 ps). Because the copy row has that bit at zero, the copy select (`cal_select` of `ivm_weight_engine`) reduces the bit to a two-input gate, which the timing step can only resize. The copy beat is a `VOP_WRITE` that reads no row, so its row could travel in a request field that the read address does not use, which would take the copy select off this path. That change was not made or timed. The path is also not checked in a placed design |
 | Four-state gate-level test | `make gls-test GLS_SIM=icarus` runs `zero_noise` on the weights-only netlist in Icarus from X and fails at 1,923.5 ns with `m_axi_awvalid` unknown. The mapped next-state logic of reset flops does not mask the unreset data of the queues behind them, so 239 reset flops take X in the first cycle after release, although the RTL holds them whatever the data (Ivinghoe-MIMO Formal Verification, section 5). The gate-level test therefore runs on two-state Verilator |
