@@ -1554,11 +1554,11 @@ bank, is stale or has no computed group. The sums cover every group of the
 bank, including groups beyond the symbol's ``GROUP_ACTIVE``.
 
 Two descriptors of one slot can place different own users (different bits of
-``own_mask``) on the same lane. One value cannot describe two users, so such
-a lane reports ``0x80`` for every symbol served from that bank, while the
-other lanes are unaffected. Software that needs an estimate for every user
-keeps each user on one lane in all descriptors of a slot, which is always
-possible with 16 lanes.
+``own_mask``) on the same lane in unmuted groups. One value cannot describe
+two users, so such a lane reports ``0x80`` for every symbol served from that
+bank, while the other lanes are unaffected. Software that needs an estimate
+for every user keeps each user on one lane in all descriptors of a slot,
+which is always possible with 16 lanes.
 
 A descriptor with ``ul_noise`` 0 asks for zero-forcing combining, for which
 the predicted SINR has no upper bound. The engine then writes ``e = 0`` for
@@ -1660,13 +1660,16 @@ The array is shared between the streams group by group. Each stream keeps
 its own framing, buffer, serving bank and symbol state, and every group uses
 the bank of its own symbol, so no symbol mixes banks. When the shadow copy is
 free, the next group is taken from the downlink if a downlink group is fully
-buffered, otherwise from the uplink. The downlink wins because its output
-has an air-time deadline. It waits at most for two uplink groups (the one in
-progress and the one already loaded) and for its own load. A group whose
-input is still arriving never holds the array. This is why arbitration by
-whole symbols fails: a symbol paced at 4 cycles per subcarrier would hold the
-array for about 13,056 cycles of a 13,166-cycle symbol period and starve the
-other stream.
+buffered, otherwise from the uplink. The downlink goes first because its
+output has an air-time deadline, and it waits at most for two uplink groups
+(the one in progress and the one already loaded) and for its own load. Its
+next group can complete only after the running group has left its two-group
+buffer, so while both streams are backlogged the uplink takes the shadow copy
+in between and the array alternates between the streams group by group. A
+group whose input is still arriving never holds the array. This is why
+arbitration by whole symbols fails: a symbol paced at 4 cycles per subcarrier
+would hold the array for about 13,056 cycles of a 13,166-cycle symbol period
+and starve the other stream.
 
 The tolerance follows from the numbers below, for ``K`` active layers at full
 band (3,264 subcarriers).
@@ -1677,10 +1680,13 @@ band (3,264 subcarriers).
   is 47, 71 and 87 cycles at 6, 12 and 16 layers, taken from the symbol
   periods of section 7.8.
 * While ``N`` symbols of downlink lead and uplink lag overlap, both streams
-  deliver a symbol per ``T``. When ``2C > T`` the uplink falls behind by
-  ``2C - T`` cycles per overlapping symbol and catches up at ``T - C`` per
-  symbol afterwards, so it finishes its slot ``D = N (2C - T) T / (T - C)``
-  cycles late. When ``2C <= T``, ``D`` is zero.
+  deliver a symbol per ``T``. When ``2C > T`` the two streams together fall
+  behind by ``2C - T`` cycles of array time per overlapping symbol, shared
+  between them by the alternation, and either one can hold up to
+  ``N (2C - T)`` cycles of it. After the overlap the array catches up at
+  ``T - C`` per symbol, so the uplink finishes its slot at most
+  ``D = N (2C - T) T / (T - C)`` cycles late. When ``2C <= T``, neither
+  stream falls behind and ``D`` is zero.
 * The bank of uplink slot ``n`` is released when the uplink finishes that
   slot, and the engine must then write slot ``n + 2`` into it before the
   downlink lead of slot ``n + 2`` begins. With an engine time of ``W`` cycles
@@ -1715,11 +1721,31 @@ plus uplink lag is given below.
      - none
 
 The block therefore tolerates a downlink lead plus uplink lag of 4 symbols in
-total up to 12 layers, and of 1 symbol at 13 to 16 layers. At 13 to 16 layers
-with one overlapping symbol, the ``s_ant`` source is held back by up to
-6,592 cycles of array time, about 2,200 subcarriers, and must buffer them
-under backpressure. An engine at the required 2,400 cycles per group leaves
-room for 1 symbol up to 12 layers and none above.
+total up to 12 layers, and of 1 symbol at 13 to 16 layers. An engine at the
+required 2,400 cycles per group leaves room for 1 symbol up to 12 layers and
+none above.
+
+Both sources must buffer what the array holds back. The bound ``N (2C - T)``
+applies to the ``s_layer`` source as well as to the ``s_ant`` source, because
+the downlink falls behind while the uplink drains its backlog. A radio sizes
+its downlink lead and both source buffers from the figures below, per
+overlapping symbol.
+
+.. list-table:: Largest holdback of either stream per overlapping symbol
+   :header-rows: 1
+
+   * - Active layers
+     - Array time ``2C - T``
+     - Subcarriers
+   * - 1 to 6
+     - 0
+     - 0
+   * - 7 to 12
+     - 32 cycles
+     - 16
+   * - 13 to 16
+     - 6,592 cycles
+     - about 2,200
 
 7.8 Buffers and measured rates
 ------------------------------
@@ -2902,14 +2928,14 @@ accepted side write marks its group scheduled. For an unmuted group it adds
 the gain and error of each active layer ``k`` (``k`` below the number of set
 bits of ``own_mask``) to the bank's sums at the stream lane
 ``layer_map[u_k]`` of that layer, one cycle after the write. For each bank
-and lane the store keeps the first own user written to the lane, and sets
-``mixed`` when a later write places another user there. When a bank clear
-and a side write meet in one cycle, the clear takes effect first and the
-write lands in the cleared bank. A clear also drops the sums of a side write
-made in the cycle before it, which belong to the slot that leaves the bank.
-The
-engine never writes a bank that a stream can still read, so the single-port
-macros of a bank never see a read and a write together.
+and lane the store keeps the first own user that an unmuted side write
+places on the lane, and sets ``mixed`` when a later write places another
+user there. When a bank clear and a side write meet in one cycle, the clear
+takes effect first and the write lands in the cleared bank. A clear also
+drops the sums of a side write made in the cycle before it, which belong to
+the slot that leaves the bank. The engine never writes a bank that a stream
+can still read, so the single-port macros of a bank never see a read and a
+write together.
 
 In the weights-only build ``ivm_axi_master`` takes the place of the apply
 array and reads a bank while the engine is still writing it. The master
