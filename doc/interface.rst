@@ -478,6 +478,12 @@ zero. All registers are reset by the core reset.
      - 0
      - [7:0] bank 0 slot, [15:8] bank 1 slot, [23:16] downlink slot,
        [31:24] uplink slot
+   * - 0x02C
+     - ``SLOT_TIMEOUT``
+     - RW
+     - 0x005A_0000
+     - [27:0] slot record timeout in core cycles, 0 disables (section 5.2).
+       Stored without effect in the weights-only build
    * - 0x030
      - ``IRQ_ENABLE``
      - RW

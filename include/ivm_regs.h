@@ -23,6 +23,7 @@
 #define IVM_REG_DL_POWER_LIMIT      0x020u
 #define IVM_REG_WATCHDOG            0x024u
 #define IVM_REG_SLOT_STATUS         0x028u
+#define IVM_REG_SLOT_TIMEOUT        0x02Cu
 #define IVM_REG_IRQ_ENABLE          0x030u
 #define IVM_REG_IRQ_STATUS          0x034u
 #define IVM_REG_ERR_STATUS          0x040u
@@ -87,6 +88,7 @@
 #define IVM_PIVOT_FLOOR_RESET       0x00000100u
 #define IVM_DL_POWER_LIMIT_RESET    0x4000u
 #define IVM_WATCHDOG_RESET          0x004000u
+#define IVM_SLOT_TIMEOUT_RESET      0x005A0000u
 #define IVM_COUNTER_MAX             0xFFFFFFFFu
 #define IVM_PM_CTRL_RESET           0x00000002u
 #define IVM_CAL_COEF_RESET          0x00004000u
@@ -149,6 +151,7 @@
 #define IVM_PIVOT_FLOOR_MASK                0xFFFFFFFFu
 #define IVM_DL_POWER_LIMIT_MASK             0x0000FFFFu
 #define IVM_WATCHDOG_MASK                   0x00FFFFFFu
+#define IVM_SLOT_TIMEOUT_MASK               0x0FFFFFFFu
 
 #define IVM_SLOT_STATUS_BANK0_SLOT_SHIFT    0u
 #define IVM_SLOT_STATUS_BANK0_SLOT_MASK     0x000000FFu

@@ -55,6 +55,7 @@ package ivm_pkg;
   localparam int NUM_LANE = 16;
   localparam int NULL_W = 3;
   localparam int SYMBOL_CNT_W = 8;
+  localparam int SLOT_TIMEOUT_W = 28;
 
   localparam int SAMPLE_W = 16;
   localparam int IQ_W = 2 * SAMPLE_W;
@@ -248,13 +249,14 @@ package ivm_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic               enable;
-    logic [GROUP_W-1:0] num_group_active;
-    logic [15:0]        rank_threshold;
-    logic [15:0]        collapse_ratio;
-    logic [31:0]        pivot_floor;
-    logic [15:0]        dl_power_limit;
-    logic [23:0]        watchdog_limit;
+    logic                      enable;
+    logic [GROUP_W-1:0]        num_group_active;
+    logic [15:0]               rank_threshold;
+    logic [15:0]               collapse_ratio;
+    logic [31:0]               pivot_floor;
+    logic [15:0]               dl_power_limit;
+    logic [23:0]               watchdog_limit;
+    logic [SLOT_TIMEOUT_W-1:0] slot_timeout;
   } ivm_ctrl_t;
 
   // --------------------------------------------------------------------------

@@ -62,6 +62,7 @@ module ivm_regs
   localparam addr_t ADDR_DL_POWER_LIMIT = 12'h020;
   localparam addr_t ADDR_WATCHDOG = 12'h024;
   localparam addr_t ADDR_SLOT_STATUS = 12'h028;
+  localparam addr_t ADDR_SLOT_TIMEOUT = 12'h02C;
   localparam addr_t ADDR_IRQ_ENABLE = 12'h030;
   localparam addr_t ADDR_IRQ_STATUS = 12'h034;
   localparam addr_t ADDR_ERR_STATUS = 12'h040;
@@ -100,6 +101,7 @@ module ivm_regs
   localparam word_t PIVOT_FLOOR_RESET = 32'h0000_0100;
   localparam word_t DL_POWER_LIMIT_RESET = 32'h0000_4000;
   localparam word_t WATCHDOG_RESET = 32'h0000_4000;
+  localparam word_t SLOT_TIMEOUT_RESET = 32'h005A_0000;
   localparam word_t PM_CTRL_RESET = 32'h0000_0002;
 
   // Counters in address order: ERR_COUNT and nine event counters from 0x048
@@ -194,6 +196,7 @@ module ivm_regs
   logic write_pivot_floor;
   logic write_dl_power_limit;
   logic write_watchdog;
+  logic write_slot_timeout;
   logic write_irq_enable;
   logic write_irq_status;
   logic write_err_status;
@@ -208,6 +211,7 @@ module ivm_regs
   assign write_pivot_floor    = write && (addr == ADDR_PIVOT_FLOOR);
   assign write_dl_power_limit = write && (addr == ADDR_DL_POWER_LIMIT);
   assign write_watchdog       = write && (addr == ADDR_WATCHDOG);
+  assign write_slot_timeout   = write && (addr == ADDR_SLOT_TIMEOUT);
   assign write_irq_enable     = write && (addr == ADDR_IRQ_ENABLE);
   assign write_irq_status     = write && (addr == ADDR_IRQ_STATUS);
   assign write_err_status     = write && (addr == ADDR_ERR_STATUS);
@@ -226,6 +230,7 @@ module ivm_regs
   word_t pivot_floor_q;
   word_t dl_power_limit_q;
   word_t watchdog_q;
+  word_t slot_timeout_q;
   word_t irq_enable_q;
   word_t pm_ctrl_q;
 
@@ -234,6 +239,7 @@ module ivm_regs
   localparam word_t GROUP_ACTIVE_BITS = 32'h0000_007F;
   localparam word_t HALF_BITS = 32'h0000_FFFF;
   localparam word_t WATCHDOG_BITS = 32'h00FF_FFFF;
+  localparam word_t SLOT_TIMEOUT_BITS = 32'h0FFF_FFFF;
   localparam word_t IRQ_BITS = 32'h0000_000F;
   localparam word_t PM_CTRL_BITS = 32'h0000_0003;
 
@@ -246,6 +252,7 @@ module ivm_regs
       pivot_floor_q    <= PIVOT_FLOOR_RESET;
       dl_power_limit_q <= DL_POWER_LIMIT_RESET;
       watchdog_q       <= WATCHDOG_RESET;
+      slot_timeout_q   <= SLOT_TIMEOUT_RESET;
       irq_enable_q     <= '0;
       pm_ctrl_q        <= PM_CTRL_RESET;
     end else begin
@@ -270,6 +277,9 @@ module ivm_regs
       if (write_watchdog) begin
         watchdog_q <= merge(watchdog_q, request_q.wdata, write_mask & WATCHDOG_BITS);
       end
+      if (write_slot_timeout) begin
+        slot_timeout_q <= merge(slot_timeout_q, request_q.wdata, write_mask & SLOT_TIMEOUT_BITS);
+      end
       if (write_irq_enable) begin
         irq_enable_q <= merge(irq_enable_q, request_q.wdata, write_mask & IRQ_BITS);
       end
@@ -288,6 +298,7 @@ module ivm_regs
     ctrl_o.pivot_floor      = pivot_floor_q;
     ctrl_o.dl_power_limit   = dl_power_limit_q[15:0];
     ctrl_o.watchdog_limit   = watchdog_q[23:0];
+    ctrl_o.slot_timeout     = slot_timeout_q[SLOT_TIMEOUT_W-1:0];
   end
 
   // A clear acts on any write to its offset, whatever its strobes
@@ -777,6 +788,7 @@ module ivm_regs
       ADDR_DL_POWER_LIMIT: read_data = dl_power_limit_q;
       ADDR_WATCHDOG:       read_data = watchdog_q;
       ADDR_SLOT_STATUS:    read_data = slot_status_value;
+      ADDR_SLOT_TIMEOUT:   read_data = slot_timeout_q;
       ADDR_IRQ_ENABLE:     read_data = irq_enable_q;
       ADDR_IRQ_STATUS:     read_data = word_t'(irq_status_q);
       ADDR_ERR_STATUS:     read_data = word_t'(err_status_q);

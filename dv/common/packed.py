@@ -191,6 +191,7 @@ CTRL = Layout("ivm_ctrl_t", [
     ("pivot_floor",      32),
     ("dl_power_limit",   16),
     ("watchdog_limit",   24),
+    ("slot_timeout",     28),
 ])
 
 CAL_BIND = Layout("ivm_cal_bind_t", [

@@ -35,6 +35,7 @@ SPEC_REGS = {
     "DL_POWER_LIMIT": (0x020, "RW", 0x4000, 0x0000_FFFF),
     "WATCHDOG": (0x024, "RW", 0x00_4000, 0x00FF_FFFF),
     "SLOT_STATUS": (0x028, "RO", 0, 0),
+    "SLOT_TIMEOUT": (0x02C, "RW", 0x005A_0000, 0x0FFF_FFFF),
     "IRQ_ENABLE": (0x030, "RW", 0, 0x0000_000F),
     "IRQ_STATUS": (0x034, "W1C", 0, 0),
     "ERR_STATUS": (0x040, "W1C", 0, 0),
@@ -71,7 +72,7 @@ CAL_ONE = 0x0000_4000
 CAL_MAG_LIMIT = 1 << 28
 
 # Offsets that the map leaves out, answered SLVERR
-UNMAPPED = [0x02C, 0x038, 0x03C, 0x0FC, 0x120, 0x13C,
+UNMAPPED = [0x038, 0x03C, 0x0FC, 0x120, 0x13C,
             0x1C0, 0x1FC, 0x248, 0x25C, 0x268, 0x2FC, 0x400, 0xFFC]
 
 # Field macros of the register header and their values from the same
@@ -87,6 +88,7 @@ SPEC_FIELDS = {
     "IVM_PIVOT_FLOOR_RESET": 0x0100,
     "IVM_DL_POWER_LIMIT_RESET": 0x4000,
     "IVM_WATCHDOG_RESET": 0x4000,
+    "IVM_SLOT_TIMEOUT_RESET": 0x005A_0000,
     "IVM_COUNTER_MAX": 0xFFFF_FFFF,
     "IVM_DESC_WORDS": 16,
     "IVM_DESC_QUEUE_DEPTH": 16,
@@ -113,6 +115,7 @@ SPEC_FIELDS = {
     "IVM_PIVOT_FLOOR_MASK": 0xFFFF_FFFF,
     "IVM_DL_POWER_LIMIT_MASK": 0xFFFF,
     "IVM_WATCHDOG_MASK": 0xFF_FFFF,
+    "IVM_SLOT_TIMEOUT_MASK": 0x0FFF_FFFF,
     "IVM_SLOT_STATUS_BANK0_SLOT_SHIFT": 0, "IVM_SLOT_STATUS_BANK0_SLOT_MASK": 0xFF,
     "IVM_SLOT_STATUS_BANK1_SLOT_SHIFT": 8, "IVM_SLOT_STATUS_BANK1_SLOT_MASK": 0xFF00,
     "IVM_SLOT_STATUS_DL_SLOT_SHIFT": 16, "IVM_SLOT_STATUS_DL_SLOT_MASK": 0xFF_0000,
@@ -203,7 +206,7 @@ APPLY_FIELDS = ERR_FIELDS + [("sat_ant", 8), ("sat_layer", 16), ("sinr_valid", 1
 PUSH_RSP_FIELDS = [("ready", 1), ("level", 5)]
 CTRL_FIELDS = [("enable", 1), ("num_group_active", 7), ("rank_threshold", 16),
                ("collapse_ratio", 16), ("pivot_floor", 32), ("dl_power_limit", 16),
-               ("watchdog_limit", 24)]
+               ("watchdog_limit", 24), ("slot_timeout", 28)]
 
 
 def pack(fields, values):
