@@ -965,21 +965,26 @@ descriptors of a late slot are rejected when they reach the head of the queue
 every late slot are drained without an error, whether or not a bank was being
 written for it. Up to two late slots that the other stream has yet to reach
 are remembered. When a third is declared, the oldest is forgotten, and a
-stream that reaches it afterwards declares it late again.
+stream that reaches it afterwards declares it late again. A slot that is
+declared late anew after it was forgotten has unknown counts, except on a
+stream that finished it on a declared count of zero.
 
 Rule 4 also applies to the first symbol of a slot. A stream whose declared
 count for a slot is zero still switches to the bank of that slot, and every
 symbol of that slot on that stream leaves as zeros with ``SYMBOL_COUNT``
 logged. This holds even after the bank of that slot has been released. Each
-stream remembers the last slot that it finished on a declared count of zero
-without starting it, and keeps the later slot when two such releases meet
-out of slot order. A symbol that begins that slot or an older one on that
-stream, while no complete bank holds its slot and no remembered late slot
-matches it, is declared late as in rule 2. Every symbol of that slot on that
-stream then leaves as zeros with ``SYMBOL_COUNT`` logged, because the stream
-has already passed it. This applies to an older slot whatever its own
-declared count was, and it takes precedence over the fallback bank of a
-forgotten late slot.
+stream remembers the last slot whose bank was released while the stream's
+declared count for it was zero and the stream had not started it, and keeps
+the later slot when two such releases meet out of slot order. A symbol that
+begins that slot or an older one on that stream, while no complete bank holds
+its slot and no remembered late slot matches it, is declared late as in rule
+2. Every symbol of that slot on that stream then leaves as zeros with
+``SYMBOL_COUNT`` logged, because the stream has already passed it. This
+applies to an older slot whatever its own declared count was, and it takes
+precedence over the fallback bank of a forgotten late slot. A stream that
+joins a remembered late slot and remembers that slot in this way also leaves
+every symbol of it as zeros with ``SYMBOL_COUNT`` logged, whatever fallback
+bank the late slot has.
 
 Slot numbers are compared serially modulo 256. Slot ``s`` is later than slot
 ``n`` when ``(s - n) mod 256`` lies between 1 and 127, and older at every

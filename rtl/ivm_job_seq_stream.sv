@@ -166,8 +166,11 @@ module ivm_job_seq_stream
     join_late = fire_i && req_new && (complete_hit == '0) && (late_hit != '0);
     declare = fire_i && req_new && (complete_hit == '0) && (late_hit == '0);
 
-    // The stream has passed the slot, so its symbols carry nothing
-    skip_hit = declare && skipped_kept[req_dir] && !slot_later(req_slot, skipped_slot_q[req_dir]);
+    // The stream has passed the slot, so its symbols carry nothing. A late
+    // slot that the other stream declared has unknown counts, so a stream
+    // joining it uses its own memory of the slot.
+    skip_hit = skipped_kept[req_dir] && ((declare && !slot_later(req_slot, skipped_slot_q[req_dir]))
+                                         || (join_late && (req_slot == skipped_slot_q[req_dir])));
 
     // Only a stream that has yet to reach the late slot needs its entry. The
     // other stream's record is taken as it stands after this cycle's drop,

@@ -19,7 +19,8 @@ import cocotb  # noqa: E402
 from common import packed  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
 from common.frames import frame_counts, frame_events, symbol_batches  # noqa: E402
-from model.control import COMPLETE, DL, UL, WRITING, slot_later  # noqa: E402
+from model.control import (COMPLETE, DL, ERR_LATE_JOB, ERR_SYMBOL_COUNT, UL,  # noqa: E402
+                           WRITING, slot_later)
 
 LAYOUT = {"num_group": 68, "num_layer": 4}
 FULL = {"num_group": 68, "num_layer": 16}
@@ -59,6 +60,15 @@ async def play(bench, events, settle_each=True):
 def assert_served(decision, slot):
     assert decision.serving_slot == slot and not decision.zero, \
         f"{decision} should be served with the weights of slot {slot}"
+
+
+async def served_slot(bench, slot, push=True):
+    """One slot with counts 1 and 1, one symbol on each stream."""
+    if push:
+        await bench.push(desc(slot, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+    for decision in await play(bench, [(DL, slot), (UL, slot)]):
+        assert_served(decision, slot % 256)
 
 
 # ----------------------------------------------------------------------------
@@ -618,6 +628,36 @@ async def reset_mid_traffic(dut):
 
 
 # ----------------------------------------------------------------------------
+# Late slot finished on a count of zero
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def zero_count_late_slot_joined(dut):
+    """Slot n+1 has counts 0 and 0, and its bank is released once complete. One
+    stream declares it late, and the other joins the late slot that it finished
+    on a count of zero, so all three symbols leave as zeros with SYMBOL_COUNT,
+    with or without slot n as fallback, and with either stream first."""
+    for first in (UL, DL):
+        for with_fallback in (True, False):
+            bench = await make_bench(dut, seed=first + 2 * with_fallback)
+            n = 90
+            if with_fallback:
+                await served_slot(bench, n)
+            await bench.push(desc(n + 1, 0, 3, eos=True, dl=0, ul=0))
+            await bench.settle()
+            assert bench.model.slot(n + 1).bank is None
+            second = DL if first == UL else UL
+            decisions = await play(bench, [(first, n + 1), (second, n + 1), (second, n + 1)])
+            assert decisions[0].late
+            for decision in decisions:
+                assert decision.zero and decision.excess, decision
+            await bench.settle()
+            codes = [event.code for event in bench.model.regs.log]
+            assert codes == [ERR_LATE_JOB] + [ERR_SYMBOL_COUNT] * 3, codes
+            await bench.finish()
+
+
+# ----------------------------------------------------------------------------
 # Calibration commit binding
 # ----------------------------------------------------------------------------
 
@@ -960,7 +1000,7 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "descriptor_gap_ages_out", "reset_mid_traffic", "late_slot_withdraws_task",
          "cal_commit_before_bank", "cal_commit_mid_bank", "cal_slot_reused", "cal_order_restart",
          "cal_abandoned_bank_reassigned", "cal_take_withdrawn", "cal_withdrawn_without_take",
-         "cal_reset_with_commit"]
+         "cal_reset_with_commit", "zero_count_late_slot_joined"]
 
 KNOWN_ISSUES = {}
 
