@@ -644,8 +644,9 @@ The bank state fields of ``STATUS`` read 0 for free, 1 for writing and 2 for
 complete (section 5). A bank slot field of ``SLOT_STATUS`` keeps the last slot
 given to its bank and is meaningful only while the bank is not free. The
 downlink and uplink slot fields hold the current slot of each stream, which
-stays in place after its bank pointer becomes invalid and reads zero until
-the first symbol of that stream after reset. Every field of ``STATUS`` except
+stays in place after its bank pointer becomes invalid or its record expires
+(section 5.2) and reads zero until the first symbol of that stream after
+reset. Every field of ``STATUS`` except
 bit 5, and every field of ``SLOT_STATUS``, is registered once on its way from
 the units, so ``STATUS[4:0]`` can trail ``DESC_LEVEL`` and ``STATUS[5]`` by
 one core cycle.
@@ -874,8 +875,9 @@ stream).
 Otherwise it has no effect beyond its error.
 
 The slot of the last accepted descriptor is forgotten when it leaves the slot
-record window (section 5.2), and in the weights-only build also as section 8.6
-states. The next descriptor is then not compared with it.
+record window, when the slot records expire while that slot is not open
+(section 5.2), and in the weights-only build also as section 8.6 states. The
+next descriptor is then not compared with it.
 
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
@@ -933,10 +935,9 @@ first groups (section 7.7).
    stream. If a complete bank holds that slot, the stream switches to it
    (``IRQ_STATUS[2]`` or ``[3]``). This is the atomic swap. A slot 64 to 128
    slots older than the current one lies outside the slot record window and
-   begins a new slot in the same way, so a stream recovers at its first
-   symbol after a pause of any length. A stream has no current slot after
-   reset (section 6), so its first symbol begins a new slot whatever its
-   number, 0 included.
+   begins a new slot in the same way. A stream has no current slot after
+   reset (section 6) or after the slot records expire, so its first symbol
+   then begins a new slot whatever its number, 0 included.
 2. If no complete bank holds it, the slot is late. It is declared late once,
    for both directions, ``LATE_JOB`` is logged and ``CNT_LATE_JOB`` counts
    it. Both streams are then served for the whole of that slot from one
@@ -993,7 +994,8 @@ slots less than 128 apart, so the sequencer keeps a slot record only while
 its slot lies in a window from 63 slots before to 64 slots after the newest
 slot that either stream has begun. Slot ``s`` lies inside the window of the
 newest slot ``n`` when ``(n - s) mod 256`` is at most 63 or at least 192.
-The newest slot is set by the first symbol after reset. It then moves to a
+The newest slot is set by the first symbol after reset or after an expiry. It
+then moves to a
 later slot when a symbol begins one, and back to the slot of a symbol that
 begins a new slot 64 to 128 slots older than its stream's current slot (rule
 1). In that case the record of the other stream and every remembered late
@@ -1018,6 +1020,35 @@ fallback is dropped, a slot declared late afterwards has no fallback bank and
 its symbols leave as zeros. A complete bank whose slot lies outside the window
 is no longer held for a stream that has not reached it (section 5.3).
 
+The slot records also expire when both streams pause. The sequencer counts
+the core cycles since the last symbol decision of either stream, or since the
+core reset. When the count reaches a nonzero ``SLOT_TIMEOUT`` in a cycle
+without a decision, every record of the list above is dropped as by a core
+reset, except the slot of the last accepted descriptor while that slot is
+open. The open slot stays open. There is then no newest slot until the next
+symbol decision, so the next symbol of each stream begins a new slot whatever
+its number (rule 1), and the next descriptor of a slot other than the open
+one is compared with no earlier slot (section 4.1). The count then starts
+again, and a further expiry changes nothing. A decision made at most
+``SLOT_TIMEOUT`` cycles after the one before therefore finds the records in
+place, and a later one finds none. No error is logged and no counter counts
+an expiry. With ``SLOT_TIMEOUT`` at 0 the records never expire, and the
+window rules above apply alone.
+
+An expiry does not change the banks. A complete bank whose slot a stream
+has started is then held only while a symbol served from it is in flight, or
+by a stream that begins its slot again (section 5.3). A writing or complete
+bank of a slot that no stream has started keeps its slot and state, and a
+stream that begins that slot swaps to it as usual.
+
+``SLOT_TIMEOUT`` must exceed the longest gap between symbol decisions in
+operation, because a running stream would otherwise lose its records. It
+must also be below 63 slot periods less the descriptor lead, so that a pause
+of 64 or more slots has expired before the first descriptor after it arrives.
+The slot posted after such a pause, and every later slot, is then served
+from its own bank, however long the pause was. The reset value of 5,898,240
+cycles is 32 slot periods of 184,320 cycles (0.5 ms at 368.64 MHz).
+
 5.3 Releasing a bank
 --------------------
 
@@ -1027,7 +1058,8 @@ declared count of zero finishes the slot as soon as it is known. A bank is
 free again once both of the following hold.
 
 * Each stream is finished with the bank's slot, or the slot lies outside the
-  slot record window (section 5.2).
+  slot record window, or a stream had started the slot when the slot records
+  last expired (section 5.2).
 * No stream is serving a late slot from this bank and not yet finished with
   that late slot.
 
@@ -1039,8 +1071,8 @@ does not hold that slot's bank once its declared count of zero is known.
 A bank is also held in the following two cases.
 
 * It holds the latest complete slot that either stream has started. It is
-  held until a stream switches to a later slot, or until that slot leaves the
-  slot record window (section 5.2). A late slot therefore finds its fallback
+  held until a stream switches to a later slot, until that slot leaves the
+  slot record window, or until the slot records expire (section 5.2). A late slot therefore finds its fallback
   bank unless the fallback has left the window.
 * A symbol served from it has started and has not yet completed.
 

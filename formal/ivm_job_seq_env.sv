@@ -433,6 +433,16 @@ module ivm_job_seq_env
     cover property (@(posedge clk) disable iff (!rst_n)
                     u_dut.last_valid_q && !u_dut.last_valid_d && !u_dut.head_commit);
 
+    // Slot record expiry, and a late slot joined on a count of zero
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.expire
+                    && u_dut.stream_q[DIR_DL].valid && u_dut.late_q[0].valid);
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.expire && u_dut.open_valid_q
+                    && u_dut.last_valid_q);
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_stream.join_late
+                    && u_dut.u_stream.skip_hit);
+
     // A take withdrawn with its task reaches the next bank
     cover property (@(posedge clk) disable iff (!rst_n)
                     u_dut.u_dispatch.take_carry_q && u_dut.load.valid);

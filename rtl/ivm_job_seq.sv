@@ -232,6 +232,44 @@ module ivm_job_seq
   );
 
   // --------------------------------------------------------------------------
+  // Slot record expiry
+  // --------------------------------------------------------------------------
+
+  typedef logic [SLOT_TIMEOUT_W-1:0] idle_t;
+
+  logic expire_q;
+  logic expire;
+
+  // The count runs one cycle ahead of the idle time, so that the compare
+  // ends in expire_q and the record drop starts from a flop. A decision in
+  // the cycle of the expiry cancels it.
+  if (WEIGHTS_ONLY) begin : g_no_expiry
+    assign expire_q = 1'b0;
+  end else begin : g_expiry
+    idle_t ahead_q;
+    logic  restart;
+
+    assign restart = req_fire || expire_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ahead_q  <= idle_t'(1);
+        expire_q <= 1'b0;
+      end else begin
+        if (restart) begin
+          ahead_q <= idle_t'(2);
+        end else if (ahead_q != '1) begin
+          ahead_q <= ahead_q + 1'b1;
+        end
+        expire_q <= (ctrl_i.slot_timeout != '0) && (restart ?
+            (ctrl_i.slot_timeout == idle_t'(1)) : (ahead_q >= ctrl_i.slot_timeout));
+      end
+    end
+  end
+
+  assign expire = expire_q && !req_fire;
+
+  // --------------------------------------------------------------------------
   // Stream positions
   // --------------------------------------------------------------------------
 
@@ -405,6 +443,7 @@ module ivm_job_seq
       .req_dir_i          (req_dir),
       .req_slot_i         (req_slot),
       .fire_i             (req_fire),
+      .expire_i           (expire),
       .end_i              (sym_done),
       .end_slot_i         (sym_done_slot),
       .bank_i             (bank_q),
@@ -464,6 +503,7 @@ module ivm_job_seq
       .desc_counts_i     (head_counts),
       .abandon_i         (abandon),
       .abandon_slot_i    (abandon_slot),
+      .expire_i          (expire),
       .stream_i          (stream_q),
       .late_i            (late_q),
       .inflight_i        (inflight),
@@ -535,6 +575,10 @@ module ivm_job_seq
     // An abandoned slot is closed with its bank
     if (abandon && open_valid_q && (open_slot_q == abandon_slot)) begin
       open_valid_d = 1'b0;
+    end
+
+    if (expire && !open_valid_d) begin
+      last_valid_d = 1'b0;
     end
   end
 
@@ -719,6 +763,13 @@ module ivm_job_seq
                    !(newest_valid_d && last_valid_d && slot_outside(
       newest_slot_d, last_slot_d
   )) || head_commit);
+
+  // An expiry keeps the last accepted slot only while that slot is open
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(expire && last_valid_d) || (open_valid_d && (open_slot_d == last_slot_d)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(open_valid_q && last_valid_q) || (open_slot_q == last_slot_q));
 
   // The open slot is being written into its bank, and so is the slot of a
   // task waiting for dispatch

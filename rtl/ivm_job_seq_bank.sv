@@ -36,6 +36,7 @@ module ivm_job_seq_bank
     input  counts_t                                                  desc_counts_i,
     input  logic                                                     abandon_i,
     input  logic        [  SLOT_W-1:0]                               abandon_slot_i,
+    input  logic                                                     expire_i,
     input  stream_t     [ NUM_DIR-1:0]                               stream_i,
     input  late_t       [NUM_LATE-1:0]                               late_i,
     input  logic        [ NUM_DIR-1:0][NUM_BANK-1:0][INFLIGHT_W-1:0] inflight_i,
@@ -74,15 +75,34 @@ module ivm_job_seq_bank
   // --------------------------------------------------------------------------
 
   // A bank slot outside the record window counts as reached, so a stream that
-  // has stopped cannot hold a bank for ever.
+  // has stopped cannot hold a bank for ever. So does the slot of a started
+  // bank after an expiry, because no record is left to say which streams
+  // have reached it.
   logic [NUM_BANK-1:0] outside;
+  logic [NUM_BANK-1:0] started;
+  logic [NUM_BANK-1:0] started_q;
+  logic [NUM_BANK-1:0] started_d;
+  logic [NUM_BANK-1:0] expired_q;
+  logic [NUM_BANK-1:0] expired_d;
 
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
       outside[b] = newest_valid_i && slot_outside(newest_slot_i, bank_q[b].slot);
       for (int d = 0; d < NUM_DIR; d++) begin
-        unreached_o[b][d] = !outside[b] &&
+        unreached_o[b][d] = !outside[b] && !expired_q[b] &&
             !reached(stream_i[d].valid, stream_i[d].slot, bank_q[b].slot);
+      end
+    end
+  end
+
+  // A stream pointer that names the bank for the bank's own slot was set by
+  // a swap, so a stream has started that slot
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      started[b] = started_q[b];
+      for (int d = 0; d < NUM_DIR; d++) begin
+        started[b] |= stream_i[d].bank_valid && (stream_i[d].bank == 1'(b))
+            && (stream_i[d].slot == bank_q[b].slot);
       end
     end
   end
@@ -227,6 +247,15 @@ module ivm_job_seq_bank
     end
   end
 
+  // Both marks fall when the bank is released
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      started_d[b] = started[b] && (bank_d[b].state != BANK_FREE);
+      expired_d[b] = (expired_q[b] || (expire_i && started[b]))
+          && (bank_q[b].state == BANK_COMPLETE) && (bank_d[b].state == BANK_COMPLETE);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Registers and outputs
   // --------------------------------------------------------------------------
@@ -237,10 +266,14 @@ module ivm_job_seq_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_q       <= '0;
+      started_q    <= '0;
+      expired_q    <= '0;
       clear_q      <= '0;
       slot_ready_q <= 1'b0;
     end else begin
       bank_q       <= bank_d;
+      started_q    <= started_d;
+      expired_q    <= expired_d;
       slot_ready_q <= 1'b0;
       for (int b = 0; b < NUM_BANK; b++) begin
         clear_q[b] <= alloc_i && (alloc_bank_i == 1'(b));
@@ -304,6 +337,10 @@ module ivm_job_seq_bank
     // A passed bank is abandoned, never completed
     assert property (@(posedge clk) disable iff (!rst_n)
                      !passed_o[b] || (bank_d[b].state != BANK_COMPLETE));
+
+    // Only a started complete bank carries the expiry mark
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !expired_q[b] || ((bank_q[b].state == BANK_COMPLETE) && started_q[b]));
 
     // Only a writing bank has groups pending
     assert property (@(posedge clk) disable iff (!rst_n)

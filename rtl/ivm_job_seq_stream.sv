@@ -19,6 +19,7 @@ module ivm_job_seq_stream
     input  ivm_dir_e                             req_dir_i,
     input  logic     [  SLOT_W-1:0]              req_slot_i,
     input  logic                                 fire_i,
+    input  logic                                 expire_i,
     input  logic     [ NUM_DIR-1:0]              end_i,
     input  logic     [ NUM_DIR-1:0][ SLOT_W-1:0] end_slot_i,
     input  bank_t    [NUM_BANK-1:0]              bank_i,
@@ -135,6 +136,9 @@ module ivm_job_seq_stream
         ) || req_far)) begin
       newest_valid_d = 1'b1;
       newest_slot_d  = req_slot;
+    end
+    if (expire_i) begin
+      newest_valid_d = 1'b0;
     end
 
     // Records that a new slot pushes out of the window are not used for it.
@@ -352,6 +356,19 @@ module ivm_job_seq_stream
       stream_d[req_dir].started = increment(stream_q[req_dir].started);
     end
 
+    // Expiry of every record, as by a core reset
+    if (expire_i) begin
+      for (int d = 0; d < NUM_DIR; d++) begin
+        stream_d[d].valid      = 1'b0;
+        stream_d[d].bank_valid = 1'b0;
+      end
+      for (int i = 0; i < NUM_LATE; i++) begin
+        late_d[i].valid = 1'b0;
+      end
+      recent_valid_d  = 1'b0;
+      skipped_valid_d = '0;
+    end
+
     // A stream pointer never outlives its bank.
     for (int d = 0; d < NUM_DIR; d++) begin
       if (release_i[stream_d[d].bank]) begin
@@ -518,6 +535,30 @@ module ivm_job_seq_stream
                    !(fire_i && answer_bank_valid_o)
                    || ((bank_i[answer_bank_o].state == BANK_COMPLETE)
                        && !release_i[answer_bank_o]));
+
+  // An expiry drops every slot record and leaves no newest slot
+  logic records_q;
+  logic records_d;
+
+  always_comb begin
+    records_q = newest_valid_q || recent_valid_q || (skipped_valid_q != '0);
+    records_d = newest_valid_d || recent_valid_d || (skipped_valid_d != '0);
+    for (int d = 0; d < NUM_DIR; d++) begin
+      records_q |= stream_q[d].valid || stream_q[d].bank_valid;
+      records_d |= stream_d[d].valid || stream_d[d].bank_valid;
+    end
+    for (int i = 0; i < NUM_LATE; i++) begin
+      records_q |= late_q[i].valid;
+      records_d |= late_d[i].valid;
+    end
+  end
+
+  slot_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n) !expire_i || (!records_d && !fire_i));
+
+`ifndef FORMAL
+  assert property (@(posedge clk) disable iff (!rst_n) expire_i |=> !records_q);
+`endif
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

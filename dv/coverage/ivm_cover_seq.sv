@@ -1,6 +1,6 @@
 // ============================================================================
 // ivm_cover_seq.sv
-// Cover points of bank swaps, late slots and commits
+// Cover points of bank swaps, late slots, expiry and commits
 // ============================================================================
 
 module ivm_cover_seq (
@@ -16,7 +16,8 @@ module ivm_cover_seq (
     input logic       join_late,
     input logic       join_fallback,
     input logic       late_abandon,
-    input logic       skip
+    input logic       skip,
+    input logic       join_skip
 );
 
   logic swap_dl;
@@ -51,6 +52,7 @@ module ivm_cover_seq (
   cover property (@(posedge clk) disable iff (!rst_n) join_late && join_fallback);
   late_slot_bank_abandoned: cover property (@(posedge clk) disable iff (!rst_n) late_abandon);
   skipped_slot_symbol: cover property (@(posedge clk) disable iff (!rst_n) skip);
+  late_slot_join_skipped: cover property (@(posedge clk) disable iff (!rst_n) join_skip);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -68,7 +70,37 @@ bind ivm_job_seq_stream ivm_cover_seq u_cover_seq (
     .join_late    (join_late),
     .join_fallback(fallback_ok),
     .late_abandon (declare && (writing_hit != '0)),
-    .skip         (skip_hit)
+    .skip         (skip_hit),
+    .join_skip    (join_late && skip_hit)
+);
+
+module ivm_cover_seq_expiry (
+    input logic clk,
+    input logic rst_n,
+    input logic expire,
+    input logic records,
+    input logic open_slot
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // --------------------------------------------------------------------------
+  // Slot record expiry
+  // --------------------------------------------------------------------------
+
+  expiry_records_held: cover property (@(posedge clk) disable iff (!rst_n) expire && records);
+  expiry_open_slot: cover property (@(posedge clk) disable iff (!rst_n) expire && open_slot);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind ivm_job_seq ivm_cover_seq_expiry u_cover_seq_expiry (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .expire   (expire),
+    .records  (stream_q[0].valid || stream_q[1].valid || recent_valid
+               || late_q[0].valid || late_q[1].valid),
+    .open_slot(open_valid_q)
 );
 
 module ivm_cover_seq_cal (

@@ -56,6 +56,42 @@ class CalBinding:
             self.take[bank] = False
 
 
+class ExpiryModel(control.ControlModel):
+    """Control model with the slot record expiry of Interface Specification,
+    section 5.2. The bench calls ``expire_records`` once it has let more than
+    SLOT_TIMEOUT cycles pass without a symbol decision."""
+
+    def expire_records(self):
+        for stream in self.streams.values():
+            stream.slot = None
+            stream.bank = None
+            stream.started = 0
+            stream.passed = False
+            stream.zero_slot = None
+        self.late_slots = []
+        for record in self.slots.values():
+            record.late = False
+            record.fallback = None
+
+        # A complete bank of a started slot is held by nothing but the symbols
+        # still reading it, while a slot that no stream has started keeps its bank
+        for bank in self.banks:
+            record = self.slots.get(bank.slot)
+            if bank.state == COMPLETE and record is not None \
+                    and (record.started[DL] or record.started[UL]):
+                bank.forgotten = True
+        if self.open_slot is None:
+            self.previous_slot = None
+        self.newest = None
+        self.events.append(("expire",))
+
+        # Records of slots without a bank go once the released banks are free
+        self.settle()
+        for number in list(self.slots):
+            if self.bank_holding(number) is None and number != self.open_slot:
+                del self.slots[number]
+
+
 class SeqBench:
     """Drives ivm_job_seq as the registers, the ingest, the weight store and
     the apply array would, and checks it against the control model.
@@ -71,7 +107,8 @@ class SeqBench:
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
-        self.model = control.ControlModel(num_group=num_group, num_layer=num_layer)
+        self.model = ExpiryModel(num_group=num_group, num_layer=num_layer)
+        self.slot_timeout = 0
         self.cal = CalBinding()
         self.cal_drive = {"enable": 0, "commit": 0}
         self.num_group = num_group
@@ -161,7 +198,24 @@ class SeqBench:
         return packed.CTRL.pack(enable=enable, num_group_active=self.num_group,
                                 rank_threshold=0x100, collapse_ratio=0x100,
                                 pivot_floor=0x100, dl_power_limit=0x4000,
-                                watchdog_limit=0x4000)
+                                watchdog_limit=0x4000, slot_timeout=self.slot_timeout)
+
+    async def set_slot_timeout(self, cycles):
+        """SLOT_TIMEOUT as the register file passes it on, with the enable kept."""
+        self.slot_timeout = cycles
+        await RisingEdge(self.dut.clk)
+        self.dut.ctrl_i.value = self._ctrl(int(self.model.enable))
+
+    async def pause(self, cycles):
+        """No symbol on either stream for ``cycles`` after the last decision has
+        settled. The records expire in the model when that exceeds a nonzero
+        SLOT_TIMEOUT."""
+        await self.settle()
+        await self.cycles(cycles)
+        if self.slot_timeout and cycles > self.slot_timeout:
+            self.model.expire_records()
+            self.note(f"model records expire after {cycles} idle cycles")
+        await self.settle()
 
     async def reset(self, cycles=4, offset_ps=None):
         """Assert rst_n asynchronously, hold it, and release it after a rising edge."""

@@ -19,8 +19,8 @@ import cocotb  # noqa: E402
 from common import packed  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
 from common.frames import frame_counts, frame_events, symbol_batches  # noqa: E402
-from model.control import (COMPLETE, DL, ERR_LATE_JOB, ERR_SYMBOL_COUNT, UL,  # noqa: E402
-                           WRITING, slot_later)
+from model.control import (COMPLETE, DL, ERR_DESC_REJECT, ERR_LATE_JOB,  # noqa: E402
+                           ERR_SYMBOL_COUNT, UL, WRITING, slot_later)
 
 LAYOUT = {"num_group": 68, "num_layer": 4}
 FULL = {"num_group": 68, "num_layer": 16}
@@ -628,6 +628,122 @@ async def reset_mid_traffic(dut):
 
 
 # ----------------------------------------------------------------------------
+# Slot record expiry
+# ----------------------------------------------------------------------------
+
+# SLOT_TIMEOUT of these cases, and a pause well beyond it
+TIMEOUT = 2000
+PAUSE = TIMEOUT + 400
+
+
+async def pause_then_three_slots(dut, distances):
+    """Slot s, a pause of P slots with no symbol and longer than SLOT_TIMEOUT,
+    then slots s+P, s+P+1 and s+P+2, each posted after the pause."""
+    for distance in distances:
+        bench = await make_bench(dut, seed=distance)
+        await bench.set_slot_timeout(TIMEOUT)
+        s = 17
+        await served_slot(bench, s)
+        await bench.pause(PAUSE)
+        for slot in range(s + distance, s + distance + 3):
+            await served_slot(bench, slot)
+        await bench.settle()
+        assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+        await bench.finish()
+
+
+@cocotb.test()
+async def pause_192_expires(dut):
+    await pause_then_three_slots(dut, [192])
+
+
+@cocotb.test()
+async def pause_far_behind_expires(dut):
+    await pause_then_three_slots(dut, [193, 224, 255])
+
+
+@cocotb.test()
+async def pause_65_to_127_expires(dut):
+    await pause_then_three_slots(dut, [65, 100, 127])
+
+
+@cocotb.test()
+async def expiry_keeps_unstarted_bank(dut):
+    """Slot n+1 is complete and not started when the records expire, so it
+    keeps its bank and swaps in. The bank of slot n, which both streams
+    started, is released."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 230
+    await served_slot(bench, n)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    bank_n = bench.model.slot(n).bank
+    bank_next = bench.model.slot(n + 1).bank
+    await bench.pause(PAUSE)
+    assert bench.model.banks[bank_n].state != COMPLETE
+    assert bench.model.bank_states()[bank_next] == (COMPLETE, (n + 1) % 256)
+    decisions = await play(bench, [(UL, n + 1), (DL, n + 1)])
+    for decision in decisions:
+        assert_served(decision, (n + 1) % 256)
+        assert decision.swap
+    await served_slot(bench, n + 2)
+    assert not bench.model.regs.log
+    await bench.finish()
+
+
+@cocotb.test()
+async def expiry_with_open_slot(dut):
+    """The records expire while slot n+1 is open and its bank is being written.
+    The open slot keeps its record, so an older slot is still rejected and
+    the rest of n+1 is accepted and served."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 40
+    await served_slot(bench, n)
+    bench.hold(n + 1)
+    await bench.push(desc(n + 1, 0, 3))
+    await bench.settle()
+    bank = bench.model.slot(n + 1).bank
+    assert bench.model.banks[bank].state == WRITING
+    await bench.pause(PAUSE)
+    assert bench.model.slot(n).bank is None, "bank of slot n still held"
+    assert bench.model.banks[bank].state == WRITING
+
+    await bench.push(desc(n - 3, 0, 1))
+    await bench.push(desc(n + 1, 4, 7, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert [event.code for event in bench.model.regs.log] == [ERR_DESC_REJECT]
+    bench.release(n + 1)
+    await bench.settle()
+    assert bench.model.bank_states()[bank] == (COMPLETE, n + 1)
+    await served_slot(bench, n + 1, push=False)
+    await bench.finish()
+
+
+@cocotb.test()
+async def no_expiry(dut):
+    """With SLOT_TIMEOUT at 0, or a pause shorter than it, the window rules
+    apply alone: after 192 slots the descriptors read as older, and every slot
+    is late and served from the fallback slot s."""
+    for timeout, pause in ((0, PAUSE), (TIMEOUT, TIMEOUT // 2)):
+        bench = await make_bench(dut, seed=timeout)
+        await bench.set_slot_timeout(timeout)
+        s = 17
+        await served_slot(bench, s)
+        await bench.pause(pause)
+        for slot in range(s + 192, s + 195):
+            await bench.push(desc(slot, 0, 3, eos=True, dl=1, ul=1))
+            await bench.settle()
+            for decision in await play(bench, [(DL, slot), (UL, slot)]):
+                assert decision.serving_slot == s and not decision.excess, decision
+        await bench.settle()
+        codes = [event.code for event in bench.model.regs.log]
+        assert codes.count(ERR_DESC_REJECT) == 3 and codes.count(ERR_LATE_JOB) >= 3, codes
+        await bench.finish()
+
+
+# ----------------------------------------------------------------------------
 # Late slot finished on a count of zero
 # ----------------------------------------------------------------------------
 
@@ -1000,7 +1116,9 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "descriptor_gap_ages_out", "reset_mid_traffic", "late_slot_withdraws_task",
          "cal_commit_before_bank", "cal_commit_mid_bank", "cal_slot_reused", "cal_order_restart",
          "cal_abandoned_bank_reassigned", "cal_take_withdrawn", "cal_withdrawn_without_take",
-         "cal_reset_with_commit", "zero_count_late_slot_joined"]
+         "cal_reset_with_commit", "pause_192_expires", "pause_far_behind_expires",
+         "pause_65_to_127_expires", "expiry_keeps_unstarted_bank", "expiry_with_open_slot",
+         "no_expiry", "zero_count_late_slot_joined"]
 
 KNOWN_ISSUES = {}
 
