@@ -1022,7 +1022,7 @@ is no longer held for a stream that has not reached it (section 5.3).
 
 The slot records also expire when both streams pause. The sequencer counts
 the core cycles since the last symbol decision of either stream, or since the
-core reset. When the count reaches a nonzero ``SLOT_TIMEOUT`` in a cycle
+core reset. When the count is at least a nonzero ``SLOT_TIMEOUT`` in a cycle
 without a decision, every record of the list above is dropped as by a core
 reset, except the slot of the last accepted descriptor while that slot is
 open. The open slot stays open. There is then no newest slot until the next
@@ -1036,8 +1036,9 @@ an expiry. With ``SLOT_TIMEOUT`` at 0 the records never expire, and the
 window rules above apply alone.
 
 An expiry does not change the banks. A complete bank whose slot a stream
-has started is then held only while a symbol served from it is in flight, or
-by a stream that begins its slot again (section 5.3). A writing or complete
+has started is then held only while a symbol served from it is in flight
+(section 5.3), and no stream swaps to it in the meantime, so a stream that
+begins its slot again declares the slot late (rule 2). A writing or complete
 bank of a slot that no stream has started keeps its slot and state, and a
 stream that begins that slot swaps to it as usual.
 

@@ -407,6 +407,7 @@ module ivm_job_seq
   // --------------------------------------------------------------------------
 
   logic     [NUM_BANK-1:0]              release_bank;
+  logic     [NUM_BANK-1:0]              bank_expired;
   logic     [NUM_BANK-1:0][NUM_DIR-1:0] bank_unreached;
   logic     [NUM_BANK-1:0]              bank_passed;
   logic                                 passed_go;
@@ -448,6 +449,7 @@ module ivm_job_seq
       .end_slot_i         (sym_done_slot),
       .bank_i             (bank_q),
       .release_i          (release_bank),
+      .expired_i          (bank_expired),
       .unreached_i        (bank_unreached),
       .late_end_i         (head_reject && head.desc.end_of_slot),
       .late_end_slot_i    (head.desc.slot),
@@ -517,6 +519,7 @@ module ivm_job_seq
       .bank_ctrl_o       (bank_ctrl_o),
       .slot_ready_o      (slot_ready),
       .release_o         (release_bank),
+      .expired_o         (bank_expired),
       .unreached_o       (bank_unreached),
       .passed_o          (bank_passed)
   );

@@ -50,6 +50,7 @@ module ivm_job_seq_bank
     output bank_ctrl_t  [NUM_BANK-1:0]                               bank_ctrl_o,
     output logic                                                     slot_ready_o,
     output logic        [NUM_BANK-1:0]                               release_o,
+    output logic        [NUM_BANK-1:0]                               expired_o,
     output logic        [NUM_BANK-1:0][ NUM_DIR-1:0]                 unreached_o,
     output logic        [NUM_BANK-1:0]                               passed_o
 );
@@ -285,6 +286,7 @@ module ivm_job_seq_bank
   end
 
   assign bank_o       = bank_q;
+  assign expired_o    = expired_q;
   assign slot_ready_o = slot_ready_q;
 
   always_comb begin

@@ -24,6 +24,7 @@ module ivm_job_seq_stream
     input  logic     [ NUM_DIR-1:0][ SLOT_W-1:0] end_slot_i,
     input  bank_t    [NUM_BANK-1:0]              bank_i,
     input  logic     [NUM_BANK-1:0]              release_i,
+    input  logic     [NUM_BANK-1:0]              expired_i,
     input  logic     [NUM_BANK-1:0][NUM_DIR-1:0] unreached_i,
     input  logic                                 late_end_i,
     input  logic     [  SLOT_W-1:0]              late_end_slot_i,
@@ -158,9 +159,11 @@ module ivm_job_seq_stream
           !(newest_valid_d && slot_outside(newest_slot_d, skipped_slot_q[d]));
     end
 
+    // A started bank left by an expiry only waits for its symbols in flight
     for (int b = 0; b < NUM_BANK; b++) begin
-      complete_hit[b] = (bank_i[b].state == BANK_COMPLETE) && (bank_i[b].slot == req_slot);
-      writing_hit[b]  = (bank_i[b].state == BANK_WRITING) && (bank_i[b].slot == req_slot);
+      complete_hit[b] = (bank_i[b].state == BANK_COMPLETE) && !expired_i[b]
+          && (bank_i[b].slot == req_slot);
+      writing_hit[b] = (bank_i[b].state == BANK_WRITING) && (bank_i[b].slot == req_slot);
     end
     for (int i = 0; i < NUM_LATE; i++) begin
       late_hit[i] = late_kept[i] && (late_q[i].slot == req_slot);

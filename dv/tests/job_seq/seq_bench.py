@@ -253,11 +253,16 @@ class SeqBench:
 
     async def symbol(self, direction, slot, length=4):
         """One symbol: request, answer, ``length`` cycles, end. Returns the model decision."""
+        request = await self.timed_symbol(direction, slot, length)
+        return request["decision"]
+
+    async def timed_symbol(self, direction, slot, length=4):
+        """As ``symbol``, returning the request with the cycles of its call and answer."""
         request = {"direction": direction, "slot": slot % 256, "length": length,
-                   "done": cocotb.triggers.Event(), "decision": None}
+                   "done": cocotb.triggers.Event(), "decision": None, "call_cycle": self.cycle}
         self.sym_queue[direction].append(request)
         await request["done"].wait()
-        return request["decision"]
+        return request
 
     async def start_symbol(self, direction, slot):
         """Request a symbol and leave it open. ``end_symbol`` closes it."""
@@ -526,6 +531,7 @@ class SeqBench:
             return
         request = self.sym_waiting.popleft()
         request["answered_flag"] = True
+        request["answer_cycle"] = self.cycle
         decision = request["decision"]
         where = f"{control.DIR_NAME[decision.direction]} symbol of slot {decision.slot}"
         if decision.stale:

@@ -722,6 +722,41 @@ async def expiry_with_open_slot(dut):
 
 
 @cocotb.test()
+async def expiry_boundary(dut):
+    """A decision SLOT_TIMEOUT cycles after the one before still finds the
+    records, so the second downlink symbol of slot n is served from its bank.
+    One cycle later the records have expired, the symbol begins slot n anew
+    and, with the bank of n released, is late with zero output."""
+    timeout = 300
+    for gap in (timeout, timeout + 1):
+        bench = await make_bench(dut, seed=gap)
+        await bench.set_slot_timeout(timeout)
+        n = 120
+        await bench.push(desc(n, 0, 3, eos=True, dl=2, ul=1))
+        await bench.settle()
+        first = await bench.timed_symbol(DL, n)
+        latency = first["answer_cycle"] - first["call_cycle"]
+        last = await bench.timed_symbol(UL, n)
+        assert_served(last["decision"], n)
+
+        # Queue the next symbol so that its decision follows the last by gap cycles
+        start = last["answer_cycle"] + gap - latency
+        await bench.cycles(1)
+        assert bench.cycle < start, "the bench is late for the gap"
+        await bench.cycles(start - bench.cycle)
+        if gap > timeout:
+            bench.model.expire_records()
+        second = await bench.timed_symbol(DL, n)
+        assert second["answer_cycle"] - last["answer_cycle"] == gap, \
+            (second["answer_cycle"], last["answer_cycle"], gap)
+        if gap > timeout:
+            assert second["decision"].late and second["decision"].zero, second["decision"]
+        else:
+            assert_served(second["decision"], n)
+        await bench.finish()
+
+
+@cocotb.test()
 async def no_expiry(dut):
     """With SLOT_TIMEOUT at 0, or a pause shorter than it, the window rules
     apply alone: after 192 slots the descriptors read as older, and every slot
@@ -1118,7 +1153,7 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "cal_abandoned_bank_reassigned", "cal_take_withdrawn", "cal_withdrawn_without_take",
          "cal_reset_with_commit", "pause_192_expires", "pause_far_behind_expires",
          "pause_65_to_127_expires", "expiry_keeps_unstarted_bank", "expiry_with_open_slot",
-         "no_expiry", "zero_count_late_slot_joined"]
+         "expiry_boundary", "no_expiry", "zero_count_late_slot_joined"]
 
 KNOWN_ISSUES = {}
 
