@@ -646,10 +646,9 @@ given to its bank and is meaningful only while the bank is not free. The
 downlink and uplink slot fields hold the current slot of each stream, which
 stays in place after its bank pointer becomes invalid or its record expires
 (section 5.2) and reads zero until the first symbol of that stream after
-reset. Every field of ``STATUS`` except
-bit 5, and every field of ``SLOT_STATUS``, is registered once on its way from
-the units, so ``STATUS[4:0]`` can trail ``DESC_LEVEL`` and ``STATUS[5]`` by
-one core cycle.
+reset. Every field of ``STATUS`` except bit 5, and every field of
+``SLOT_STATUS``, is registered once on its way from the units, so
+``STATUS[4:0]`` can trail ``DESC_LEVEL`` and ``STATUS[5]`` by one core cycle.
 
 ``RANK_THRESHOLD``, ``COLLAPSE_RATIO``, ``PIVOT_FLOOR`` and
 ``DL_POWER_LIMIT`` are read by the weight engine at the step that uses them.
@@ -978,8 +977,8 @@ stream remembers the last slot whose bank was released while the stream's
 declared count for it was zero and the stream had not started it, and keeps
 the later slot when two such releases meet out of slot order. A symbol that
 begins that slot or an older one on that stream, while no complete bank holds
-its slot and no remembered late slot matches it, is declared late as in rule
-2. Every symbol of that slot on that stream then leaves as zeros with
+its slot and no remembered late slot matches it, is declared late as in
+rule 2. Every symbol of that slot on that stream then leaves as zeros with
 ``SYMBOL_COUNT`` logged, because the stream has already passed it. This
 applies to an older slot whatever its own declared count was, and it takes
 precedence over the fallback bank of a forgotten late slot. A stream that
@@ -994,15 +993,15 @@ slots less than 128 apart, so the sequencer keeps a slot record only while
 its slot lies in a window from 63 slots before to 64 slots after the newest
 slot that either stream has begun. Slot ``s`` lies inside the window of the
 newest slot ``n`` when ``(n - s) mod 256`` is at most 63 or at least 192.
-The newest slot is set by the first symbol after reset or after an expiry. It
-then moves to a
-later slot when a symbol begins one, and back to the slot of a symbol that
-begins a new slot 64 to 128 slots older than its stream's current slot (rule
-1). In that case the record of the other stream and every remembered late
-slot are also dropped if they are later than the new newest slot. The
-fallback bank of such a late slot may already have been released, so a stream
-that reaches the slot again declares it late anew (rule 2). Until the first
-symbol there is no newest slot and no record is dropped. The records
+The newest slot is set by the first symbol after reset or after an expiry
+(see below). It then moves to a later slot when a symbol begins one, and back
+to the slot of a symbol that begins a new slot 64 to 128 slots older than its
+stream's current slot (rule 1). In that case the record of the other stream
+and every remembered late slot are also dropped if they are later than the
+new newest slot. The fallback bank of such a late slot may already have been
+released, so a stream that reaches the slot again declares it late anew
+(rule 2). Until that first symbol there is no newest slot and no record
+leaves the window. The records
 concerned are the following.
 
 * The current slot and bank pointer of each stream.
@@ -1073,8 +1072,9 @@ A bank is also held in the following two cases.
 
 * It holds the latest complete slot that either stream has started. It is
   held until a stream switches to a later slot, until that slot leaves the
-  slot record window, or until the slot records expire (section 5.2). A late slot therefore finds its fallback
-  bank unless the fallback has left the window.
+  slot record window, or until the slot records expire (section 5.2). A late
+  slot therefore finds its fallback bank unless the fallback has left the
+  window or expired.
 * A symbol served from it has started and has not yet completed.
 
 A bank that is still being written is never released. When a bank is
