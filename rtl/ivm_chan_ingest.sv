@@ -162,8 +162,9 @@ module ivm_chan_ingest
   ivm_err_evt_t                  err_event;
 
   ivm_chan_ingest_match #(
-      .CFG      (CFG),
-      .abandon_t(abandon_t)
+      .CFG       (CFG),
+      .abandon_t (abandon_t),
+      .TASK_DEPTH(TASK_FIFO_DEPTH)
   ) u_match (
       .clk                    (clk),
       .rst_n                  (rst_n),

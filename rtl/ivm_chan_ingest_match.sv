@@ -6,8 +6,9 @@
 module ivm_chan_ingest_match
   import ivm_pkg::*;
 #(
-    parameter ivm_cfg_t CFG       = CFG_FULL,
-    parameter type      abandon_t = ivm_pkg::ivm_abandon_t
+    parameter ivm_cfg_t CFG        = CFG_FULL,
+    parameter type      abandon_t  = ivm_pkg::ivm_abandon_t,
+    parameter int       TASK_DEPTH = 4
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -110,6 +111,7 @@ module ivm_chan_ingest_match
   logic  newest_valid;
   slot_t newest_slot;
   logic  start_taken;
+  logic  abandon_newest;
 
   logic  task_push_newer;
 
@@ -119,7 +121,10 @@ module ivm_chan_ingest_match
   // any distance from the newest slot and is taken as the newest
   assign task_push_newer = task_push_order_start_i || slot_later(task_push_slot_i, newest_slot_q);
 
+  // An abandon outside the 64 slots up to the newest one follows a pause or a
+  // jump back of a stream, so it restarts the order as an order start does
   always_comb begin
+    slot_t behind;
     newest_valid = newest_valid_q;
     newest_slot  = newest_slot_q;
     if (task_push_i && (!newest_valid || task_push_newer)) begin
@@ -130,7 +135,9 @@ module ivm_chan_ingest_match
       newest_valid = 1'b1;
       newest_slot  = user.slot;
     end
-    if (abandon_i.valid && (!newest_valid || slot_later(abandon_i.slot, newest_slot))) begin
+    behind         = newest_slot - abandon_i.slot;
+    abandon_newest = abandon_i.valid && (!newest_valid || (32'(behind) >= SLOT_AGE_LIMIT));
+    if (abandon_newest) begin
       newest_valid = 1'b1;
       newest_slot  = abandon_i.slot;
     end
@@ -156,17 +163,38 @@ module ivm_chan_ingest_match
   logic  [NUM_ABANDON-1:0] abandon_valid_q;
   slot_t [NUM_ABANDON-1:0] abandon_slot_q;
   logic  [NUM_ABANDON-1:0] abandon_live;
-  logic                    abandon_known;
+  logic  [NUM_ABANDON-1:0] abandon_match;
+  logic  [NUM_ABANDON-1:0] push_match;
+  logic  [NUM_ABANDON-1:0] abandon_named;
+  logic  [NUM_ABANDON-1:0] abandon_freed;
+  logic  [NUM_ABANDON-1:0] abandon_kept;
+  logic  [NUM_ABANDON-1:0] abandon_moves;
+  logic                    push_killed;
 
+  assign push_killed = abandon_i.valid && (abandon_i.slot == task_push_slot_i);
+
+  // A task handed over for a remembered slot belongs to a descriptor accepted
+  // anew, so the slot is freed for its groups
   always_comb begin
-    abandon_known = 1'b0;
     for (int entry = 0; entry < NUM_ABANDON; entry++) begin
       slot_t age;
-      age                 = newest_slot_q - abandon_slot_q[entry];
-      abandon_live[entry] = abandon_valid_q[entry] && (32'(age) < SLOT_AGE_LIMIT);
-      if (abandon_live[entry] && (abandon_slot_q[entry] == abandon_i.slot)) begin
-        abandon_known = 1'b1;
-      end
+      age                  = newest_slot_q - abandon_slot_q[entry];
+      abandon_live[entry]  = abandon_valid_q[entry] && (32'(age) < SLOT_AGE_LIMIT);
+      abandon_match[entry] = abandon_i.valid && (abandon_slot_q[entry] == abandon_i.slot);
+      push_match[entry]    = task_push_i && (abandon_slot_q[entry] == task_push_slot_i);
+      abandon_named[entry] = abandon_live[entry] && abandon_match[entry];
+      abandon_freed[entry] = abandon_live[entry] && push_match[entry] && !push_killed;
+      abandon_kept[entry]  = abandon_live[entry] && !abandon_named[entry] && !abandon_freed[entry];
+    end
+  end
+
+  // Entries up to the one named again move back one place
+  always_comb begin
+    logic named_ahead;
+    named_ahead = 1'b0;
+    for (int entry = 0; entry < NUM_ABANDON; entry++) begin
+      abandon_moves[entry] = !named_ahead;
+      named_ahead          = named_ahead || abandon_named[entry];
     end
   end
 
@@ -175,36 +203,100 @@ module ivm_chan_ingest_match
     if (!rst_n) begin
       abandon_valid_q <= '0;
       abandon_slot_q  <= '0;
-    end else if (abandon_i.valid && !abandon_known) begin
-      abandon_valid_q <= {abandon_live[NUM_ABANDON-2:0], 1'b1};
-      abandon_slot_q  <= {abandon_slot_q[NUM_ABANDON-2:0], abandon_i.slot};
+    end else if (abandon_i.valid) begin
+      abandon_valid_q[0] <= 1'b1;
+      abandon_slot_q[0]  <= abandon_i.slot;
+      for (int entry = 1; entry < NUM_ABANDON; entry++) begin
+        if (abandon_moves[entry]) begin
+          abandon_valid_q[entry] <= abandon_kept[entry-1];
+          abandon_slot_q[entry]  <= abandon_slot_q[entry-1];
+        end else begin
+          abandon_valid_q[entry] <= abandon_kept[entry];
+        end
+      end
     end else begin
-      abandon_valid_q <= abandon_live;
+      abandon_valid_q <= abandon_kept;
     end
   end
 
-  function automatic logic slot_abandoned(slot_t slot, logic [NUM_ABANDON-1:0] live,
-                                          slot_t [NUM_ABANDON-1:0] slots, logic pulse_valid,
-                                          slot_t pulse_slot);
+  function automatic logic slot_remembered(slot_t slot, logic [NUM_ABANDON-1:0] live,
+                                           slot_t [NUM_ABANDON-1:0] slots);
     logic hit;
-    hit = pulse_valid && (slot == pulse_slot);
+    hit = 1'b0;
     for (int entry = 0; entry < NUM_ABANDON; entry++) begin
       hit = hit || (live[entry] && (slot == slots[entry]));
     end
     return hit;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Task marks
+  // --------------------------------------------------------------------------
+
+  // An abandon marks every queued task of its slot, so a later task of the
+  // same slot stays live. Entry 0 shadows the head of the task queue.
+  logic  [TASK_DEPTH-1:0] queued_q;
+  slot_t [TASK_DEPTH-1:0] queued_slot_q;
+  logic  [TASK_DEPTH-1:0] dead_q;
+  logic  [TASK_DEPTH-1:0] task_named;
+  logic  [TASK_DEPTH-1:0] queued_next;
+  slot_t [TASK_DEPTH-1:0] queued_slot_next;
+  logic  [TASK_DEPTH-1:0] dead_next;
+  logic  [TASK_DEPTH-1:0] queue_place;
+
+  always_comb begin
+    for (int entry = 0; entry < TASK_DEPTH; entry++) begin
+      task_named[entry] = abandon_i.valid && (queued_slot_q[entry] == abandon_i.slot);
+    end
+    dead_next        = queued_q & (dead_q | task_named);
+    queued_next      = queued_q;
+    queued_slot_next = queued_slot_q;
+
+    if (head_pop_o) begin
+      queued_next      = queued_q >> 1;
+      queued_slot_next = queued_slot_q >> SLOT_W;
+      dead_next        = dead_next >> 1;
+    end
+
+    queue_place = ~queued_next & {queued_next[TASK_DEPTH-2:0], 1'b1};
+    for (int entry = 0; entry < TASK_DEPTH; entry++) begin
+      if (task_push_i && queue_place[entry]) begin
+        queued_next[entry]      = 1'b1;
+        queued_slot_next[entry] = task_push_slot_i;
+        dead_next[entry]        = push_killed;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q      <= '0;
+      queued_slot_q <= '0;
+      dead_q        <= '0;
+    end else begin
+      queued_q      <= queued_next;
+      queued_slot_q <= queued_slot_next;
+      dead_q        <= dead_next;
+    end
+  end
+
+  logic head_named;
   logic head_dead;
   logic head_live;
+  logic arrival_named;
+  logic arrival_remembered;
+  logic arrival_freed;
   logic arrival_dead;
 
-  assign head_dead = head_valid_i && slot_abandoned(
-      head_i.slot, abandon_live, abandon_slot_q, abandon_i.valid, abandon_i.slot
-  );
-  assign head_live = head_valid_i && !head_dead;
-  assign arrival_dead = slot_abandoned(
-      user.slot, abandon_live, abandon_slot_q, abandon_i.valid, abandon_i.slot
-  );
+  assign head_named         = abandon_i.valid && (head_i.slot == abandon_i.slot);
+  assign head_dead          = head_valid_i && (dead_q[0] || head_named);
+  assign head_live          = head_valid_i && !head_dead;
+
+  // A task handed over in this cycle frees its slot for a group starting now
+  assign arrival_named      = abandon_i.valid && (user.slot == abandon_i.slot);
+  assign arrival_remembered = slot_remembered(user.slot, abandon_live, abandon_slot_q);
+  assign arrival_freed      = task_push_i && (task_push_slot_i == user.slot);
+  assign arrival_dead       = arrival_named || (arrival_remembered && !arrival_freed);
 
   // --------------------------------------------------------------------------
   // Carried marks
@@ -499,14 +591,61 @@ module ivm_chan_ingest_match
     assert property (@(posedge clk) disable iff (!rst_n) abandon_valid_q[entry] |-> newest_valid_q);
   end
 
-  // A group of an abandoned slot is never completed
-  logic commit_abandoned;
+  // A group of an abandoned slot is never completed or muted
+  logic push_named;
+  logic push_remembered;
 
-  assign commit_abandoned = slot_abandoned(
-      push_task_o.slot, abandon_live, abandon_slot_q, abandon_i.valid, abandon_i.slot
-  );
+  assign push_named      = abandon_i.valid && (push_task_o.slot == abandon_i.slot);
+  assign push_remembered = slot_remembered(push_task_o.slot, abandon_live, abandon_slot_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) commit_o |-> !commit_abandoned);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   push_valid_o |-> !push_named && !push_remembered);
+
+  // The marks follow the task queue, entry 0 at its head
+  assert property (@(posedge clk) disable iff (!rst_n) ((queued_q + 1'b1) & queued_q) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid_i == queued_q[0]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_valid_i |-> (head_i.slot == queued_slot_q[0]));
+
+  assert property (@(posedge clk) disable iff (!rst_n) (dead_q & ~queued_q) == '0);
+
+  // Marks are set only by an abandon, and a marked head leaves at once
+  int dead_count;
+
+  assign dead_count = $countones(dead_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !abandon_i.valid |=> (dead_count <= $past(
+      dead_count
+  )));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_valid_i && dead_q[0] |-> head_pop_o && !take_task);
+
+  // Every task held at an abandon of its slot is marked
+  function automatic logic unmarked_task(slot_t slot, logic [TASK_DEPTH-1:0] queued,
+                                         slot_t [TASK_DEPTH-1:0] slots,
+                                         logic [TASK_DEPTH-1:0] dead);
+    logic hit;
+    hit = 1'b0;
+    for (int entry = 0; entry < TASK_DEPTH; entry++) begin
+      hit = hit || (queued[entry] && !dead[entry] && (slots[entry] == slot));
+    end
+    return hit;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i.valid |=> !unmarked_task(
+      $past(abandon_i.slot), queued_q, queued_slot_q, dead_q
+  ));
+
+  // A live queued task never names a remembered slot, so its groups match
+  for (genvar entry = 0; entry < TASK_DEPTH; entry++) begin : g_mark_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     queued_q[entry] && !dead_q[entry] |-> !slot_remembered(
+        queued_slot_q[entry], abandon_live, abandon_slot_q
+    ));
+  end
 
   // A take carried past an abandoned task leaves with the next task taken
   assert property (@(posedge clk) disable iff (!rst_n) take_task |-> push_task_o.cal.take

@@ -118,12 +118,27 @@ endmodule
 module ivm_cover_seq_ingest (
     input logic clk,
     input logic rst_n,
-    input logic take_passed
+    input logic take_passed,
+    input logic named_again,
+    input logic far_behind,
+    input logic queued_marked,
+    input logic handover_marked,
+    input logic slot_freed
 );
 
   /* verilator lint_off SYNCASYNCNET */
   commit_take_passed_on:
   cover property (@(posedge clk) disable iff (!rst_n) take_passed);
+
+  // --------------------------------------------------------------------------
+  // Abandoned slots
+  // --------------------------------------------------------------------------
+
+  abandon_named_again: cover property (@(posedge clk) disable iff (!rst_n) named_again);
+  abandon_far_behind_newest: cover property (@(posedge clk) disable iff (!rst_n) far_behind);
+  abandon_marks_queued_task: cover property (@(posedge clk) disable iff (!rst_n) queued_marked);
+  abandon_marks_handed_task: cover property (@(posedge clk) disable iff (!rst_n) handover_marked);
+  task_frees_abandoned_slot: cover property (@(posedge clk) disable iff (!rst_n) slot_freed);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -143,7 +158,13 @@ bind ivm_job_seq ivm_cover_seq_cal u_cover_seq_cal (
 );
 
 bind ivm_chan_ingest_match ivm_cover_seq_ingest u_cover_seq_ingest (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .take_passed(take_task && take_carry_q)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .take_passed    (take_task && take_carry_q),
+    .named_again    (abandon_named[NUM_ABANDON-1:1] != '0),
+    .far_behind     (abandon_newest && newest_valid_q
+                     && slot_later(newest_slot_q, abandon_i.slot)),
+    .queued_marked  ((task_named & queued_q & ~dead_q) != '0),
+    .handover_marked(task_push_i && push_killed),
+    .slot_freed     (abandon_freed != '0)
 );

@@ -162,6 +162,20 @@ class Bench:
         await RisingEdge(self.dut.clk)
         self.dut.abandon_i.value = 0
 
+    async def push_task_abandoned(self, **task):
+        """Hand a task over in the cycle of the abandon of its slot."""
+        dut = self.dut
+        await ReadOnly()
+        assert int(dut.task_rsp_o.value) & 1, "task queue not ready for the same-cycle case"
+        await RisingEdge(dut.clk)
+        dut.task_req_i.value = packed.TASK_REQ.pack(valid=1, task_info=task)
+        dut.abandon_i.value = packed.ABANDON.pack(valid=1, slot=task["slot"])
+        await ReadOnly()
+        assert int(dut.task_rsp_o.value) & 1, "task not taken in the cycle of its abandon"
+        await RisingEdge(dut.clk)
+        dut.task_req_i.value = 0
+        dut.abandon_i.value = 0
+
     async def source(self):
         dut = self.dut
         while True:
@@ -613,6 +627,122 @@ async def dead_task_passes_marks(dut):
     await ClockCycles(dut.clk, 60)
     assert [seen(group) for group in bench.groups] == [(53, 0, 1, 0, 1, 9), (53, 1, 0, 0, 0, 9)]
     assert bench.errors == [(ERR_GROUP_ORDER, 53, 0)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def slot_named_again(dut):
+    """A slot named again by an abandon moves to the newest place, so the slot
+    that is then oldest leaves first."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    for slot in (10, 15, 16, 17, 15, 18, 19):
+        await bench.abandon(slot)
+        await ClockCycles(dut.clk, 1)
+
+    # Slot 15 is among the last four distinct slots named (19, 18, 15, 17),
+    # so its groups drain at once with no task expected
+    sent = len(bench.accepted_cycles)
+    groups = [single_row_group(bench, 15, group) for group in range(3)]
+    bench.send(sum(groups, []))
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == sum(len(beats) for beats in groups)
+    assert bench.errors == []
+
+    # Slot 16 was forgotten, so its group is earlier than the expected one
+    await bench.push_task(slot=22, group=0, own_mask=0b1)
+    bench.send(single_row_group(bench, 16, 0))
+    bench.send(single_row_group(bench, 22, 0))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(22, 0, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 16, 0)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def abandon_far_behind(dut):
+    """An abandon 64 or more slots behind the newest slot becomes the newest
+    slot and is remembered. One 0 to 63 slots behind leaves it alone."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    await bench.push_task(slot=200, group=0, own_mask=0b1)
+    bench.send(single_row_group(bench, 200, 0))
+    await ClockCycles(dut.clk, 30)
+    assert outcomes(bench) == [(200, 0, 0)]
+
+    # Slot 190 is 10 behind and remembered. Slot 100 is 100 behind, becomes
+    # the newest slot and forgets 190, which now lies later than it. Slot 70
+    # is 30 behind 100 and leaves the newest slot at 100.
+    for slot in (190, 100, 70):
+        await bench.abandon(slot)
+        await ClockCycles(dut.clk, 1)
+    sent = len(bench.accepted_cycles)
+    groups = [single_row_group(bench, 100, 0), single_row_group(bench, 100, 1),
+              single_row_group(bench, 70, 0)]
+    bench.send(sum(groups, []))
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == sum(len(beats) for beats in groups)
+    assert bench.errors == []
+
+    # The order restarts at 195, and the group of the forgotten slot 190 is
+    # compared with it like any other
+    await bench.push_task(slot=195, group=0, own_mask=0b1, order_start=1)
+    bench.send(single_row_group(bench, 190, 0))
+    bench.send(single_row_group(bench, 195, 0))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(200, 0, 0), (195, 0, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 190, 0)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def abandon_drops_held_tasks(dut):
+    """An abandon drops the tasks of its slot held at that time, a task handed
+    over in the same cycle included. A later task of a remembered slot is
+    taken, and the slot's groups are then matched with it."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+
+    def seen(group):
+        return (group["slot"], group["group"], group["muted"], group["order_start"],
+                group["cal"]["take"])
+
+    # Slot 40 accepted anew after its abandon: its stale group drains, the
+    # group sent after its order start is computed
+    await bench.push_task(slot=38, group=0, own_mask=0b1)
+    await bench.abandon(40)
+    bench.send(single_row_group(bench, 40, 0))
+    bench.send(single_row_group(bench, 38, 0))
+    await ClockCycles(dut.clk, 40)
+    await bench.push_task(slot=40, group=0, own_mask=0b1, order_start=1)
+    bench.send(single_row_group(bench, 40, 0, value=3))
+    await ClockCycles(dut.clk, 40)
+    assert [seen(group) for group in bench.groups] == [(38, 0, 0, 0, 0), (40, 0, 0, 1, 0)]
+    assert bench.errors == []
+
+    # Two tasks of slot 50 queued before its abandon are dropped, the later
+    # task of slot 50 is taken and carries the take of the first
+    bench.groups.clear()
+    await bench.push_task(slot=50, group=0, own_mask=0b1, cal={"take": 1})
+    await bench.push_task(slot=50, group=1, own_mask=0b1)
+    await ClockCycles(dut.clk, 4)
+    await bench.abandon(50)
+    await ClockCycles(dut.clk, 2)
+    await bench.push_task(slot=50, group=0, own_mask=0b1, order_start=1)
+    bench.send(single_row_group(bench, 50, 0))
+    await ClockCycles(dut.clk, 40)
+    assert [seen(group) for group in bench.groups] == [(50, 0, 0, 1, 1)]
+    assert bench.errors == []
+
+    # A task of slot 60 handed over in the cycle of the abandon of slot 60 is
+    # dropped. Its group drains, and a later task of slot 60 is computed.
+    bench.groups.clear()
+    await bench.push_task_abandoned(slot=60, group=0, own_mask=0b1)
+    bench.send(single_row_group(bench, 60, 0))
+    await ClockCycles(dut.clk, 30)
+    await bench.push_task(slot=60, group=5, own_mask=0b1, order_start=1)
+    bench.send(single_row_group(bench, 60, 5))
+    await ClockCycles(dut.clk, 40)
+    assert [seen(group) for group in bench.groups] == [(60, 5, 0, 1, 0)]
+    assert bench.errors == []
+    assert bench.malformed == 0
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
