@@ -1087,7 +1087,8 @@ next expected group.
   ``GROUP_ORDER`` is logged and counted. A group of a later slot counts as
   later than the expected group even when no group of its slot has been
   dispatched yet.
-* Of an abandoned slot: the group is drained silently.
+* Of a remembered abandoned slot (see below): the group is drained
+  silently.
 
 A slot is later than another by serial comparison modulo 256. A group arriving
 while no group is expected waits until one is. One lost or merged group
@@ -1095,24 +1096,63 @@ therefore mutes only the groups that were lost.
 
 The ingest remembers the last four distinct slots named by an abandon, and a
 group of any of them is drained silently, whether or not a group is expected.
-A remembered slot is forgotten once it is 64 or more slots behind the newest
-slot seen in a task, an abandon or a ``group_start`` beat, as with the slot
-records of the sequencer (section 5.2). A slot number that comes round again
-after the wrap is therefore taken as a new slot. A group of a forgotten slot
-is compared with the expected group like any other.
+A slot that is named again moves to the newest place, so the slot that a new
+name pushes out is the one named longest ago. A remembered slot is forgotten
+once it is 64 or more slots behind the newest slot of the ingest, or later
+than it, as with the slot records of the sequencer (section 5.2). A slot
+number that comes round again after the wrap is therefore taken as a new
+slot. A group of a forgotten slot is compared with the expected group like
+any other.
+
+The newest slot is that of the first task, ``group_start`` beat or abandon
+after reset. It then moves to the slot of each event listed below.
+
+.. list-table:: Events that move the newest slot of the ingest
+   :header-rows: 1
+
+   * - Event
+     - Condition
+   * - task handed over
+     - its slot is later than the newest slot, or the task is an order start
+   * - ``group_start`` beat taken
+     - its slot is later than the newest slot
+   * - abandon
+     - its slot is not 0 to 63 slots behind the newest slot
 
 The first task of a descriptor that the sequencer accepted without a last
 accepted slot to compare it with (section 4.1) is marked as an order start.
 Its slot becomes the newest slot, however far it lies from the one before,
-because the two are not ordered.
+because the two are not ordered. An abandon 64 or more slots behind the
+newest slot restarts the order in the same way, because after a pause or a
+jump back of a stream (section 5.2) the sequencer can declare a slot late at
+any distance from the slots before. The remembered slots ahead of it are then
+forgotten.
 
-A task of an abandoned slot is dropped by the ingest, but two marks that it
-may carry are not. The calibration take (section 5.7) and the order start of
-a dropped task move to the next task that the ingest takes from its queue,
-and the group of that task carries them to the engine, whether it is computed
-or muted. This holds for a task still queued when its slot is abandoned and
-for a task whose group was being received. The marks wait in the ingest until
-a task arrives. The take is therefore never lost, and the engine copies the
+An abandon drops every task of its slot that the ingest holds at that time.
+These are the tasks still queued, the task whose group is being received and
+a task handed over in the same cycle. The sequencer drops the pending jobs of
+the slot at the same time, so a task of a remembered slot that is handed over
+later belongs to a descriptor that was accepted anew after the records of
+the slot were dropped. Such a task is taken as usual, and its slot is
+forgotten from the cycle of the handover, so the groups of the slot are
+matched with its tasks and computed (section 5.1). A group of that slot whose
+``group_start`` beat is taken before that cycle is still drained silently.
+
+The ingest has no timer. It keeps its remembered slots and its newest slot
+across a pause of any length, and across the expiry of the slot records of
+the sequencer. After a pause or a jump back, each slot that the sequencer
+declares late is remembered whatever its distance from the newest slot, so
+the estimates of a late slot are drained without an error while it is among
+the last four distinct slots named (section 5.2). A slot that the sequencer
+no longer holds but the ingest still remembers is forgotten by the rules
+above or by the first task of a descriptor accepted anew for it.
+
+A task dropped by an abandon still passes on two marks that it may carry.
+The calibration take (section 5.7) and the order start of a dropped task move
+to the next task that the ingest takes from its queue, and the group of that
+task carries them to the engine, whether it is computed or muted. This holds
+for every task that an abandon drops. The marks wait in the ingest until a
+task arrives. The take is therefore never lost, and the engine copies the
 shadow table with the next group it is handed.
 
 Beats that arrive outside a group, after ``tlast`` and before the next
