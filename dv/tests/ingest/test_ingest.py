@@ -635,7 +635,19 @@ async def slot_named_again(dut):
     that is then oldest leaves first."""
     bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
-    for slot in (10, 15, 16, 17, 15, 18, 19):
+    for slot in (10, 15, 16, 17, 15):
+        await bench.abandon(slot)
+        await ClockCycles(dut.clk, 1)
+
+    # Slot 15 named again takes no second place, so slot 10 is still kept
+    sent = len(bench.accepted_cycles)
+    groups = [single_row_group(bench, 10, group) for group in range(3)]
+    bench.send(sum(groups, []))
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == sum(len(beats) for beats in groups)
+    assert bench.errors == []
+
+    for slot in (18, 19):
         await bench.abandon(slot)
         await ClockCycles(dut.clk, 1)
 
