@@ -33,6 +33,10 @@ QUEUE_DEPTH = 16
 WINDOW_BEHIND = 63
 WINDOW_AHEAD  = 64
 
+# Abandoned slots that the ingest remembers, and how far behind its newest slot
+INGEST_REMEMBERED = 4
+INGEST_REACH      = 64
+
 # Error codes
 ERR_LATE_JOB        = 1
 ERR_DESC_REJECT     = 2
@@ -147,6 +151,7 @@ class Task:
     layer_map: tuple
     cal: Calibration = Calibration()
     cal_take: bool = False
+    order_start: bool = False
 
 
 @dataclass
@@ -519,6 +524,7 @@ class ControlModel:
                     record.cal_take = take
                     self.events.append(("assign", bank, slot))
 
+                order_start = self.previous_slot is None
                 self.queue.popleft()
                 self.events.append(("take", desc, TAKE_ACCEPTED))
                 if self.weights_only:
@@ -531,8 +537,9 @@ class ControlModel:
                     self.pending_tasks.append(Task(
                         slot, group, record.bank, desc.own_mask, desc.null_mask,
                         desc.dl_reg, desc.ul_noise, tuple(desc.layer_map),
-                        self.banks[record.bank].cal, record.cal_take))
+                        self.banks[record.bank].cal, record.cal_take, order_start))
                     record.cal_take = False
+                    order_start = False
                 if desc.end_of_slot:
                     self._close(record, desc)
                 progressed = True
@@ -882,11 +889,15 @@ class GroupOutcome:
 class IngestModel:
     """Matching of arriving channel groups with dispatched groups (section 5.4).
 
-    ``dispatch`` appends a task in dispatch order, ``abandon`` marks a late
-    slot, and ``arrive`` queues one arriving group. A group is classified only
-    while a group is expected, as the ingest holds an arrival until then.
-    Outcomes are "accept", "muted" (malformed, or skipped by a later arrival),
-    "drain" and "silent", collected in ``outcomes``.
+    ``dispatch`` appends a task in dispatch order, ``abandon`` names a slot
+    that the sequencer has declared late or abandoned, and ``arrive`` queues
+    one arriving group. A group is classified only while a group is expected,
+    as the ingest holds an arrival until then, except that a group of a
+    remembered slot is drained at once. Outcomes are "accept", "muted"
+    (malformed, or skipped by a later arrival), "drain" and "silent",
+    collected in ``outcomes``. ``remembered`` holds the last distinct slots
+    named by an abandon, the most recently named last, and ``newest`` the
+    newest slot seen in a task, an abandon or a group_start beat.
     """
 
     def __init__(self, regs=None):
@@ -896,18 +907,40 @@ class IngestModel:
     def reset(self):
         self.expected = deque()
         self.arrivals = deque()
-        self.abandoned = set()
+        self.remembered = []
+        self.newest = None
         self.dispatched_slots = set()
         self.outcomes = []
 
-    def dispatch(self, slot, group):
-        self.expected.append((slot % SLOT_MOD, group))
-        self.dispatched_slots.add(slot % SLOT_MOD)
+    def _see(self, slot, restart=False):
+        """Move the newest slot, then forget the remembered slots that are 64 or
+        more behind it or later than it."""
+        if restart or self.newest is None or slot_later(slot, self.newest):
+            self.newest = slot
+        self.remembered = [number for number in self.remembered
+                           if (self.newest - number) % SLOT_MOD < INGEST_REACH]
+
+    def dispatch(self, slot, group, order_start=False):
+        slot %= SLOT_MOD
+        self._see(slot, restart=order_start)
+
+        # A task of a remembered slot comes from a descriptor accepted anew
+        if slot in self.remembered:
+            self.remembered.remove(slot)
+        self.expected.append((slot, group))
+        self.dispatched_slots.add(slot)
         self._process()
 
     def abandon(self, slot):
         slot %= SLOT_MOD
-        self.abandoned.add(slot)
+        behind = None if self.newest is None else (self.newest - slot) % SLOT_MOD
+        self._see(slot, restart=behind is None or behind >= INGEST_REACH)
+
+        # A slot named again moves to the newest place
+        if slot in self.remembered:
+            self.remembered.remove(slot)
+        self.remembered.append(slot)
+        del self.remembered[:-INGEST_REMEMBERED]
         self.expected = deque(item for item in self.expected if item[0] != slot)
         self._process()
 
@@ -936,7 +969,8 @@ class IngestModel:
         while self.arrivals:
             slot, group, well_formed = self.arrivals[0]
             arrival = (slot, group)
-            if slot in self.abandoned:
+            self._see(slot)
+            if slot in self.remembered:
                 self.arrivals.popleft()
                 self.outcomes.append(GroupOutcome("silent", slot, group))
                 continue

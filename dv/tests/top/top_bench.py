@@ -144,14 +144,17 @@ class TopBench:
             await self.push(self.descriptor(plan, first, last, eos=index == len(ranges) - 1))
 
     def _forward_tasks(self):
+        # Abandons go first. A task still pending after an abandon was
+        # dispatched after it, because the abandon drops the pending tasks of
+        # its slot.
+        for event in self.model.take_events():
+            if event[0] == "abandon":
+                self.ingest.abandon(event[1])
         while True:
             task = self.model.task_dispatched()
             if task is None:
                 break
-            self.ingest.dispatch(task.slot, task.group)
-        for event in self.model.take_events():
-            if event[0] == "abandon":
-                self.ingest.abandon(event[1])
+            self.ingest.dispatch(task.slot, task.group, task.order_start)
         self._collect_outcomes()
 
     # ---- channel estimates -------------------------------------------------
