@@ -14,10 +14,15 @@ if str(DV) not in sys.path:
 
 import cocotb  # noqa: E402
 
-from model.control import DL, UL  # noqa: E402
+from common import regmap  # noqa: E402
+from model.control import DL, FREE, UL, Stream  # noqa: E402
 from top_bench import TopBench  # noqa: E402
 
 GROUPS = 8
+
+# SLOT_TIMEOUT, well above the gap between symbol decisions of these tests
+SLOT_TIMEOUT_OFFSET = 0x02C
+SLOT_TIMEOUT        = 20000
 
 
 def outcome_kinds(bench, slot):
@@ -29,6 +34,39 @@ async def run_symbols(bench, slot):
     for direction in (DL, UL):
         decision = await bench.symbol(direction, slot)
         assert decision.serving_slot == slot, decision
+
+
+async def late_symbols(bench, steps):
+    """Symbols of slots that no descriptor has named, each declared late."""
+    for direction, slot in steps:
+        decision = await bench.symbol(direction, slot)
+        assert decision.late and decision.zero, decision
+
+
+async def drained_at_once(bench, plan, groups=16, cycles=2000):
+    """Send groups of a remembered slot while no group is expected. The ingest
+    must drain them at once, so that they do not hold s_chan. More groups are
+    sent than the input of the ingest can take while it holds the first."""
+    for group in range(groups):
+        outcomes = bench.send_group(plan, group)
+        assert [outcome.kind for outcome in outcomes] == ["silent"], outcomes
+    try:
+        await bench.env.chan_source.wait_idle(timeout=cycles)
+    except AssertionError as error:
+        raise AssertionError(f"the groups of slot {plan.slot} still wait on s_chan after "
+                             f"{cycles} cycles") from error
+
+
+def expire_records(model):
+    """The records of the control model after the slot records expire. With
+    every bank free and no open slot, every record is dropped."""
+    assert model.open_slot is None and all(bank.state == FREE for bank in model.banks), \
+        "the expiry is modelled here only with every bank free"
+    model.streams = {direction: Stream() for direction in (DL, UL)}
+    model.slots = {}
+    model.late_slots = []
+    model.newest = None
+    model.previous_slot = None
 
 
 @cocotb.test()
@@ -123,7 +161,110 @@ async def estimates_of_late_slot(dut):
     await bench.check_error_registers()
 
 
+# ----------------------------------------------------------------------------
+# Abandoned slots
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def abandon_named_again(dut):
+    """Slot 40 is declared late by the downlink, forgotten by the sequencer
+    after two more late slots, and declared late again by the uplink. It is
+    then among the last four distinct slots named by an abandon when slots 43
+    and 44 follow, so a group of it is drained at once without an error."""
+    bench = TopBench(dut, seed=25, group_active=2)
+    await bench.start()
+    slot = 40
+    await late_symbols(bench, [(UL, slot - 5), (DL, slot), (DL, slot + 1), (DL, slot + 2),
+                               (UL, slot), (DL, slot + 3), (DL, slot + 4)])
+    await drained_at_once(bench, bench.plan(slot, 1, 1))
+
+    after = bench.plan(slot + 7, 1, 1)
+    await bench.push_slot(after)
+    await bench.send_estimates(after)
+    await run_symbols(bench, after.slot)
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def late_slot_far_behind(dut):
+    """Slot 20 is served on both streams. The downlink then begins slot 176,
+    100 behind, which is declared late while it lies 64 or more slots behind
+    the newest slot of the ingest. A group of it is drained at once without an
+    error, and slot 177 is served afterwards."""
+    bench = TopBench(dut, seed=26, group_active=2)
+    await bench.start()
+    first = bench.plan(20, 1, 1)
+    await bench.push_slot(first)
+    await bench.send_estimates(first)
+    await run_symbols(bench, first.slot)
+
+    far = bench.plan(176, 1, 1)
+    await late_symbols(bench, [(DL, far.slot)])
+    await drained_at_once(bench, far)
+
+    after = bench.plan(177, 1, 1)
+    await bench.push_slot(after)
+    await bench.send_estimates(after)
+    await run_symbols(bench, after.slot)
+    await bench.check_error_registers()
+
+
+async def accepted_anew(bench, plan):
+    """Post a slot that the ingest still remembers as abandoned. Its group is
+    computed and its bank completes. Returns the bank."""
+    await bench.push_slot(plan)
+    bank = bench.model.slot(plan.slot).bank
+    assert bank is not None, "the descriptor was not accepted"
+    outcomes = bench.send_group(plan, 0)
+    assert [outcome.kind for outcome in outcomes] == ["accept"], outcomes
+    await bench.env.chan_source.wait_idle()
+    await bench.wait_complete(plan.slot)
+    return bank
+
+
+@cocotb.test()
+async def slot_accepted_after_jump_back(dut):
+    """The downlink declares slots 40 and 43 late, then begins slot 172, 127
+    behind, which drops the late records ahead of it. The descriptor of slot
+    43 is then accepted anew, its group is computed and its bank completes.
+    Slot 43 lies outside the record window, so the bank is released at once."""
+    bench = TopBench(dut, seed=27, group_active=1)
+    await bench.start()
+    plan = bench.plan(43, 1, 1)
+    await late_symbols(bench, [(DL, 40), (DL, plan.slot), (DL, plan.slot - 127)])
+
+    bank = await accepted_anew(bench, plan)
+    assert bench.model.bank_states()[bank] == (FREE, plan.slot), bench.model.bank_states()
+    await bench.env.core_cycles(100)
+    status = await bench.env.read("STATUS")
+    assert regmap.field("STATUS", f"BANK{bank}_STATE", status) == FREE, f"STATUS {status:#x}"
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def slot_accepted_after_expiry(dut):
+    """As slot_accepted_after_jump_back, with the jump back replaced by an
+    expiry of the slot records after SLOT_TIMEOUT cycles without a symbol.
+    Slot 43 is then computed and served from its own bank on both streams."""
+    bench = TopBench(dut, seed=28, group_active=1)
+    await bench.start()
+    await bench.env.write(SLOT_TIMEOUT_OFFSET, SLOT_TIMEOUT)
+    plan = bench.plan(43, 1, 1)
+    await late_symbols(bench, [(DL, 40), (DL, plan.slot)])
+
+    await bench.env.core_cycles(SLOT_TIMEOUT + 500)
+    expire_records(bench.model)
+    await accepted_anew(bench, plan)
+    for direction in (DL, UL):
+        decision = await bench.symbol(direction, plan.slot)
+        assert decision.swap and decision.serving_slot == plan.slot, decision
+    await bench.check_error_registers()
+
+
 CASES = ["malformed_groups", "order_and_stale_groups", "lost_tlast", "estimates_of_late_slot"]
+
+ABANDON_CASES = ["abandon_named_again", "late_slot_far_behind", "slot_accepted_after_jump_back",
+                 "slot_accepted_after_expiry"]
 
 KNOWN_ISSUES = {}
 
@@ -136,3 +277,12 @@ def test_top_ingest(case, preset):
     from common import runner
     runner.run("ivm_top", "test_top_ingest", ["ivm_top.f"], preset=preset,
                build_name=f"vtop_{preset}", testcase=case)
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+    if case in KNOWN_ISSUES else case for case in ABANDON_CASES])
+def test_top_ingest_abandon(case):
+    from common import runner
+    runner.run("ivm_top", "test_top_ingest", ["ivm_top.f"], preset="layout",
+               build_name="vtop_layout", testcase=case)
