@@ -20,9 +20,8 @@ from top_bench import TopBench  # noqa: E402
 
 GROUPS = 8
 
-# SLOT_TIMEOUT, well above the gap between symbol decisions of these tests
-SLOT_TIMEOUT_OFFSET = 0x02C
-SLOT_TIMEOUT        = 20000
+# Well above the gap between symbol decisions of these tests
+SLOT_TIMEOUT = 20000
 
 
 def outcome_kinds(bench, slot):
@@ -248,7 +247,7 @@ async def slot_accepted_after_expiry(dut):
     Slot 43 is then computed and served from its own bank on both streams."""
     bench = TopBench(dut, seed=28, group_active=1)
     await bench.start()
-    await bench.env.write(SLOT_TIMEOUT_OFFSET, SLOT_TIMEOUT)
+    await bench.env.write("SLOT_TIMEOUT", SLOT_TIMEOUT)
     plan = bench.plan(43, 1, 1)
     await late_symbols(bench, [(DL, 40), (DL, plan.slot)])
 
