@@ -208,6 +208,30 @@ async def late_slot_far_behind(dut):
     await bench.check_error_registers()
 
 
+@cocotb.test()
+async def late_slot_far_behind_after_expiry(dut):
+    """The downlink declares slot 20 late, and after the slot records expire it
+    begins slot 176, which is declared late 100 behind the newest slot of the
+    ingest. A group of it is drained at once without an error, and slot 177 is
+    served afterwards."""
+    bench = TopBench(dut, seed=29, group_active=2)
+    await bench.start()
+    await bench.env.write("SLOT_TIMEOUT", SLOT_TIMEOUT)
+    await late_symbols(bench, [(DL, 20)])
+
+    await bench.env.core_cycles(SLOT_TIMEOUT + 500)
+    expire_records(bench.model)
+    far = bench.plan(176, 1, 1)
+    await late_symbols(bench, [(DL, far.slot)])
+    await drained_at_once(bench, far)
+
+    after = bench.plan(177, 1, 1)
+    await bench.push_slot(after)
+    await bench.send_estimates(after)
+    await run_symbols(bench, after.slot)
+    await bench.check_error_registers()
+
+
 async def accepted_anew(bench, plan):
     """Post a slot that the ingest still remembers as abandoned. Its group is
     computed and its bank completes. Returns the bank."""
@@ -262,8 +286,8 @@ async def slot_accepted_after_expiry(dut):
 
 CASES = ["malformed_groups", "order_and_stale_groups", "lost_tlast", "estimates_of_late_slot"]
 
-ABANDON_CASES = ["abandon_named_again", "late_slot_far_behind", "slot_accepted_after_jump_back",
-                 "slot_accepted_after_expiry"]
+ABANDON_CASES = ["abandon_named_again", "late_slot_far_behind", "late_slot_far_behind_after_expiry",
+                 "slot_accepted_after_jump_back", "slot_accepted_after_expiry"]
 
 KNOWN_ISSUES = {}
 
