@@ -88,7 +88,7 @@ test-full-slot:
 	$(PYTHON) -m pytest -q -ra -s dv/tests/top_null/full_slot.py
 
 # ----------------------------------------------------------------------------
-# Coverage: line, toggle and cover points over the tests of make test
+# Coverage: line, branch, toggle and cover points over the tests of make test
 # ----------------------------------------------------------------------------
 
 COV_BUILD   := $(BUILD)/coverage

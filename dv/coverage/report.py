@@ -10,9 +10,10 @@ import pathlib
 import re
 import sys
 
-LINE_TARGET = 90.0
+LINE_TARGET   = 90.0
+BRANCH_TARGET = 90.0
 
-INFO_TYPES = ("line", "branch", "toggle")
+INFO_TYPES = ("line", "branch")
 DAT_HEADER = "# SystemC::Coverage-3"
 DAT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 COVER_LABEL = re.compile(r"(\w+):\s*cover property")
@@ -29,7 +30,7 @@ class ReportError(Exception):
 # ----------------------------------------------------------------------------
 
 def read_info(path):
-    """Per-file line counts and branch counts of one lcov file."""
+    """Per-file line counts and branch records of one lcov file."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     files = {}
@@ -40,7 +41,7 @@ def read_info(path):
                 continue
             tag, _, value = text.partition(":")
             if tag == "SF":
-                current = files.setdefault(value, {"lines": {}, "branches": []})
+                current = files.setdefault(value, {"lines": {}, "records": {}})
             elif tag == "DA":
                 line, count = value.split(",")
                 lines = current["lines"]
@@ -48,8 +49,13 @@ def read_info(path):
             elif tag == "BRDA":
                 line, block, rest = value.split(",", 2)
                 name, count = rest.rsplit(",", 1)
-                int(line), int(block)
-                current["branches"].append(int(count))
+                int(block)
+                if not name:
+                    raise ValueError("no branch name")
+                count = 0 if count == "-" else int(count)
+                if count < 0:
+                    raise ValueError("negative count")
+                current["records"].setdefault(int(line), []).append((name, count))
             elif tag in ("BRF", "BRH", "LF", "LH"):
                 int(value)
             else:
@@ -59,13 +65,15 @@ def read_info(path):
     return files
 
 
-def read_points(path):
-    """User and covergroup points, and the line spans of block points, of the
-    merged data file."""
+def read_data(path):
+    """User and covergroup points, the line spans of block points, the branch
+    points and the toggle counts of the merged data file."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     points = []
     blocks = []
+    branches = []
+    toggles = {}
     with path.open() as handle:
         header = handle.readline().rstrip("\n")
         if header != DAT_HEADER:
@@ -80,11 +88,21 @@ def read_points(path):
                 if not separator:
                     raise ReportError(f"{path}:{number}: key without value '{field[:40]}'")
                 keys[key] = value
-            if keys.get("t") in ("user", "covergroup"):
-                points.append((keys, int(match.group(2))))
-            elif keys.get("t") == "line" and keys.get("o") == "block":
+            count = int(match.group(2))
+            kind = keys.get("t")
+            if kind in ("user", "covergroup"):
+                points.append((keys, count))
+            elif kind == "line" and keys.get("o") == "block":
                 blocks.append((keys["f"], int(keys["l"]), span_lines(keys.get("S", keys["l"]))))
-    return points, blocks
+            elif kind == "branch":
+                if not all(key in keys for key in ("f", "l", "o", "n", "page", "h")):
+                    raise ReportError(f"{path}:{number}: branch point without its keys")
+                branches.append((keys, count))
+            elif kind == "toggle":
+                tally = toggles.setdefault(pathlib.Path(keys["f"]).resolve(), [0, 0])
+                tally[0] += count > 0
+                tally[1] += 1
+    return points, blocks, branches, toggles
 
 
 def span_lines(span):
@@ -96,6 +114,40 @@ def span_lines(span):
     return lines
 
 
+def branch_arms(branches, records):
+    """Arms per RTL file and line, with the counts of every instance added.
+
+    An lcov branch record stands for a point on a line, not for an arm. The
+    writer lists every point of a line with more than one, so an arm appears
+    again on each line of its span and a lone arm only as a DA count. The arms
+    are therefore taken from the points, and the records are rebuilt from the
+    same points and compared, so the two cannot disagree unseen."""
+    arms = {}
+    listed = {}
+    seen = {}
+    for keys, count in sorted(branches, key=lambda item: int(item[0]["n"])):
+        line = int(keys["l"])
+        instance = (keys["f"], keys["page"], keys["h"], line, keys["o"])
+        seen[instance] = seen.get(instance, 0) + 1
+        label = keys["o"] if seen[instance] == 1 else f"{keys['o']}.{seen[instance]}"
+        file_arms = arms.setdefault(pathlib.Path(keys["f"]).resolve(), {})
+        file_arms[(line, label)] = file_arms.get((line, label), 0) + count
+        for covered in {line, *span_lines(keys.get("S", keys["l"]))}:
+            listed.setdefault(keys["f"], {}).setdefault(covered, []).append((keys["o"], count))
+
+    # Records rebuilt from the points
+    for name in sorted(set(listed) | set(records)):
+        lines = listed.get(name, {})
+        record = records.get(name, {"lines": {}, "records": {}})
+        expected = {line: sorted(points) for line, points in lines.items() if len(points) > 1}
+        found = {line: sorted(points) for line, points in record["records"].items()}
+        counts = {line: max(count for _, count in points) for line, points in lines.items()}
+        for line in sorted(set(expected) | set(found) | set(counts) | set(record["lines"])):
+            if expected.get(line) != found.get(line) or counts.get(line) != record["lines"].get(line):
+                raise ReportError(f"branch.info: {name}:{line} differs from the merged data")
+    return arms
+
+
 def read_exclusions(path):
     entries = []
     for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -104,7 +156,8 @@ def read_exclusions(path):
             continue
         fields = [field.strip() for field in text.split("|")]
         kind = fields[0]
-        expected = {"line": 4, "function": 4, "default": 3, "point": 3, "file": 3}.get(kind)
+        expected = {"line": 4, "arm": 5, "function": 4, "default": 3, "point": 3,
+                    "file": 3}.get(kind)
         if expected is None or len(fields) != expected or not all(fields):
             raise ReportError(f"{path}:{number}: cannot parse '{text}'")
         entries.append({"kind": kind, "fields": fields[1:-1], "reason": fields[-1],
@@ -192,7 +245,8 @@ def main():
     args = parser.parse_args()
 
     info = {kind: read_info(args.info / f"{kind}.info") for kind in INFO_TYPES}
-    points, blocks = read_points(args.info / "merged.dat")
+    points, blocks, branches, toggles = read_data(args.info / "merged.dat")
+    arms = branch_arms(branches, info["branch"])
     exclusions = read_exclusions(args.exclusions)
     sources = Sources()
     failures = []
@@ -210,83 +264,119 @@ def main():
             settle.setdefault(pathlib.Path(name).resolve(), set()).update(span)
 
     by_name = {}
-    for kind in INFO_TYPES:
+    for kind in ("line", "branch"):
         for name, record in info[kind].items():
             by_name.setdefault(pathlib.Path(name).resolve(), {})[kind] = record
 
-    # Lines and toggles per file
-    out.append("Line and toggle coverage per RTL file")
+    # Lines, branch arms and toggles per file
+    out.append("Line, branch and toggle coverage per RTL file")
     out.append("")
     out.append("Lines are those with a line or branch point, less the Comb lines: unconditional")
     out.append("statements of an always_comb block, which Verilator counts only at the initial")
-    out.append("evaluation. Counted % leaves out the unhit lines of the exclusion list.")
+    out.append("evaluation. Arms are the if, else, cond_then and cond_else points of each")
+    out.append("decision, counted once over every instance. Case items are line points in")
+    out.append("Verilator. Toggles are counted per instance. Counted % leaves out the unhit")
+    out.append("lines and arms of the exclusion list.")
     out.append("")
     out.append(f"{'File':<28} {'Lines':>11} {'Comb':>5} {'Line %':>7} {'Counted %':>9} "
+               f"{'Arms':>9} {'Branch %':>8} {'Counted %':>9} "
                f"{'Toggles':>13} {'Toggle %':>8}  Status")
     unhit_report = []
-    totals = [0, 0, 0, 0]
+    unhit_arm_report = []
+    totals = {"line": [0, 0], "arm": [0, 0], "toggle": [0, 0]}
     for path in rtl_files:
         records = by_name.get(path, {})
         lines = dict(records.get("line", {}).get("lines", {}))
         for line, count in records.get("branch", {}).get("lines", {}).items():
             lines[line] = max(lines.get(line, 0), count)
-        toggles = records.get("toggle", {}).get("branches", [])
-        file_rules = [entry for entry in exclusions
-                      if entry["kind"] == "file" and entry["fields"][0] == path.name]
-        line_rules = [entry for entry in exclusions
-                      if entry["kind"] == "line" and entry["fields"][0] == path.name]
+        file_arms = arms.get(path, {})
+        toggle_hit, toggle_count = toggles.get(path, (0, 0))
+        rules = {kind: [entry for entry in exclusions
+                        if entry["kind"] == kind and entry["fields"][0] == path.name]
+                 for kind in ("file", "line", "arm", "function", "default")}
 
-        function_rules = [entry for entry in exclusions
-                          if entry["kind"] == "function" and entry["fields"][0] == path.name]
         bodies = [(entry, function_lines(sources, path, entry["fields"][1]))
-                  for entry in function_rules]
-        bodies += [(entry, default_lines(sources, path)) for entry in exclusions
-                   if entry["kind"] == "default" and entry["fields"][0] == path.name]
+                  for entry in rules["function"]]
+        bodies += [(entry, default_lines(sources, path)) for entry in rules["default"]]
 
         comb = {line for line in settle.get(path, ()) if lines.get(line) == 0}
         for line in comb:
             del lines[line]
 
+        # Unhit lines
         unhit = sorted(line for line, count in lines.items() if count == 0)
         excluded = set()
         for line in unhit:
             text = sources.line(str(path), line).strip()
-            matched = next((entry for entry in line_rules if entry["fields"][1] in text), None)
+            matched = next((entry for entry in rules["line"] if entry["fields"][1] in text), None)
             if matched is None:
                 matched = next((entry for entry, body in bodies if line in body), None)
-            reason = matched["reason"] if matched else ""
             if matched:
                 matched["used"] = True
                 excluded.add(line)
             unhit_report.append(f"{path.name}:{line}: {text}" +
-                                (f"  [excluded: {reason}]" if reason else ""))
+                                (f"  [excluded: {matched['reason']}]" if matched else ""))
+
+        # Unhit arms
+        unhit_arms = sorted(arm for arm, count in file_arms.items() if count == 0)
+        excluded_arms = set()
+        for line, label in unhit_arms:
+            text = sources.line(str(path), line).strip()
+            matched = next((entry for entry in rules["arm"]
+                            if entry["fields"][1] in text and entry["fields"][2] == label), None)
+            if matched is None:
+                matched = next((entry for entry, body in bodies if line in body), None)
+            if matched:
+                matched["used"] = True
+                excluded_arms.add((line, label))
+            unhit_arm_report.append(f"{path.name}:{line} {label}: {text}" +
+                                    (f"  [excluded: {matched['reason']}]" if matched else ""))
 
         hit = len(lines) - len(unhit)
-        toggle_hit = sum(1 for count in toggles if count > 0)
-        totals = [totals[0] + hit, totals[1] + len(lines),
-                  totals[2] + toggle_hit, totals[3] + len(toggles)]
+        arm_hit = len(file_arms) - len(unhit_arms)
+        for kind, found, count in (("line", hit, len(lines)), ("arm", arm_hit, len(file_arms)),
+                                   ("toggle", toggle_hit, toggle_count)):
+            totals[kind][0] += found
+            totals[kind][1] += count
         counted = len(lines) - len(excluded)
+        counted_arms = len(file_arms) - len(excluded_arms)
         line_percent = 100.0 * hit / len(lines) if lines else 0.0
         counted_percent = 100.0 * hit / counted if counted else 100.0
-        toggle_percent = 100.0 * toggle_hit / len(toggles) if toggles else 0.0
+        arm_percent = 100.0 * arm_hit / len(file_arms) if file_arms else 0.0
+        counted_arm_percent = 100.0 * arm_hit / counted_arms if counted_arms else 100.0
+        toggle_percent = 100.0 * toggle_hit / toggle_count if toggle_count else 0.0
 
-        if file_rules:
-            file_rules[0]["used"] = True
-            status = f"excluded: {file_rules[0]['reason']}"
+        if rules["file"]:
+            rules["file"][0]["used"] = True
+            status = f"excluded: {rules['file'][0]['reason']}"
         elif not lines:
             status = "FAIL: no line points"
             failures.append(f"{path.name} has no line points")
-        elif counted_percent < LINE_TARGET:
-            status = "FAIL"
-            failures.append(f"{path.name} at {counted_percent:.1f}% of counted lines")
         else:
-            status = "pass"
+            low = []
+            if counted_percent < LINE_TARGET:
+                low.append("lines")
+                failures.append(f"{path.name} at {counted_percent:.1f}% of counted lines")
+            if counted_arm_percent < BRANCH_TARGET:
+                low.append("branches")
+                failures.append(f"{path.name} at {counted_arm_percent:.1f}% of counted branch arms")
+            status = f"FAIL: {' and '.join(low)}" if low else "pass"
+        if file_arms:
+            arm_columns = (f"{arm_hit:>4}/{len(file_arms):<4} {arm_percent:>8.1f} "
+                           f"{counted_arm_percent:>9.1f}")
+        else:
+            arm_columns = f"{'-':>4} {'':<4} {'-':>8} {'-':>9}"
         out.append(f"{path.name:<28} {hit:>5}/{len(lines):<5} {len(comb):>5} {line_percent:>7.1f} "
-                   f"{counted_percent:>9.1f} {toggle_hit:>6}/{len(toggles):<6} "
+                   f"{counted_percent:>9.1f} {arm_columns} {toggle_hit:>6}/{toggle_count:<6} "
                    f"{toggle_percent:>8.1f}  {status}")
-    out.append(f"{'All files':<28} {totals[0]:>5}/{totals[1]:<5} {'':>5} "
-               f"{100.0 * totals[0] / max(totals[1], 1):>7.1f} {'':>9} "
-               f"{totals[2]:>6}/{totals[3]:<6} {100.0 * totals[2] / max(totals[3], 1):>8.1f}")
+
+    def percent(kind):
+        found, count = totals[kind]
+        return 100.0 * found / max(count, 1)
+    out.append(f"{'All files':<28} {totals['line'][0]:>5}/{totals['line'][1]:<5} {'':>5} "
+               f"{percent('line'):>7.1f} {'':>9} "
+               f"{totals['arm'][0]:>4}/{totals['arm'][1]:<4} {percent('arm'):>8.1f} {'':>9} "
+               f"{totals['toggle'][0]:>6}/{totals['toggle'][1]:<6} {percent('toggle'):>8.1f}")
 
     # Cover points
     named = {}
@@ -330,6 +420,10 @@ def main():
     out.append("Unhit lines")
     out.append("")
     out.extend(unhit_report)
+    out.append("")
+    out.append("Unhit branch arms")
+    out.append("")
+    out.extend(unhit_arm_report)
     out.append("")
     out.append("Failures" if failures else "No failures")
     out.extend(f"  {failure}" for failure in failures)
