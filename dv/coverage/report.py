@@ -143,7 +143,8 @@ def branch_arms(branches, records):
         found = {line: sorted(points) for line, points in record["records"].items()}
         counts = {line: max(count for _, count in points) for line, points in lines.items()}
         for line in sorted(set(expected) | set(found) | set(counts) | set(record["lines"])):
-            if expected.get(line) != found.get(line) or counts.get(line) != record["lines"].get(line):
+            if (expected.get(line) != found.get(line)
+                    or counts.get(line) != record["lines"].get(line)):
                 raise ReportError(f"branch.info: {name}:{line} differs from the merged data")
     return arms
 
@@ -274,9 +275,9 @@ def main():
     out.append("Lines are those with a line or branch point, less the Comb lines: unconditional")
     out.append("statements of an always_comb block, which Verilator counts only at the initial")
     out.append("evaluation. Arms are the if, else, cond_then and cond_else points of each")
-    out.append("decision, counted once over every instance. Case items are line points in")
-    out.append("Verilator. Toggles are counted per instance. Counted % leaves out the unhit")
-    out.append("lines and arms of the exclusion list.")
+    out.append("decision, counted once over every instance. Verilator gives case items and the")
+    out.append("head of an else-if chain line points only. Toggles are counted per instance.")
+    out.append("Counted % leaves out the unhit lines and arms of the exclusion list.")
     out.append("")
     out.append(f"{'File':<28} {'Lines':>11} {'Comb':>5} {'Line %':>7} {'Counted %':>9} "
                f"{'Arms':>9} {'Branch %':>8} {'Counted %':>9} "

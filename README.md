@@ -118,7 +118,7 @@ them.
 | include/ivm_regs.h | C register header |
 | dv/mutants/README.rst | Mutation Table: columns, removed rows, drawing, outcomes, proofs, runs and the waived row of the mutation runs |
 | dv/mutants/table.csv | deliberate test bugs of the mutation runs |
-| dv/coverage/exclusions.txt | lines and cover points left out of the coverage figures, each with its reason |
+| dv/coverage/exclusions.txt | lines, branch arms and cover points left out of the coverage figures, each with its reason |
 
 ## Running
 
@@ -202,7 +202,7 @@ below.
 | `make mutants` | every row of `dv/mutants/table.csv`, each on a copy of `rtl/`. Fails on a row that is not killed, proved equivalent or waived, and on more than two waived rows |
 | `make mutants-ci` | the quick set of `dv/mutants/table.csv` (column `ci`) for development (outside CI) |
 | `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order, the bank rules of the weight store and apply loader, the error log, counters and calibration state of the register file in both builds and the power counters, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
-| `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines, an unhit cover point or a stale exclusion |
+| `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines or of its counted branch arms, an unhit cover point or a stale exclusion |
 | `make coverage-report` | the coverage summary of the last coverage run again, without running the tests |
 | `make durations` | the run order of the test files in `dv/tests/durations.csv`, from the CPU times of the last coverage run |
 | `make test-long` | further random seeds (outside CI) |
@@ -302,9 +302,10 @@ The figures below were measured by the tests and targets named. Those in
 | Whole inline top at the layout preset, before placement | 849,749 cells, no failing endpoint, worst setup slack 366.5 ps (vector lane shift into a row file macro), 46.4 minutes and 4.5 GB | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
 | Whole weights-only top at the layout preset, before placement | 479,123 cells, no failing endpoint, worst setup slack 65.0 ps, from `m_axi_bvalid` into the status line of the status record writer of `ivm_axi_master` (31.3 ps before that writer's line adder was rearranged). The run took 24.7 minutes and 2.7 GB. The core reset synchronizer reaches no timed data pin, and no path leads from `m_axi_rvalid` to the ring entry address, whose worst path (from `RING_BASE_LO`) has 552.1 ps, where an earlier run failed at 58 endpoints. The two path figures were read with `report_checks` from the timing database of the run before the writer change | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
 | Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 131 s wall at a load average of about 5 | | `make formal` |
-| Line coverage | every RTL file at least 90% of its counted lines, 96.9% of 5,054 lines hit before exclusions | at least 90% per file | `make coverage` |
+| Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,323 lines hit before exclusions | at least 90% per file | `make coverage` |
+| Branch coverage | every RTL file at least 90% of its counted branch arms, 96.9% of 1,622 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
-| Toggle coverage | 88.9% of all toggle points | | `make coverage` |
+| Toggle coverage | 88.6% of all toggle points | | `make coverage` |
 | CI run time on this 8-core machine | 48.7 minutes for the whole of `.ci/run` on a clean clone of this release with an empty HOME, of which the tests of `make coverage` 23.9 minutes (267 passed, 2 expected failures), `make formal` 100 s and the whole mutation table 19.5 minutes with eight jobs. A layout and a gate-level test ran beside it, at a load average of 3.5 when it started, 11 to 21 during the tests and up to 28.5 during the mutation table | about 30 minutes | `.ci/run` |
 | CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 77 minutes for the whole of `.ci/run` on a clean clone of this revision, with the tests and mutant rows of the reciprocity calibration, and an empty HOME: lint 17 s, elab 34 s, `make coverage` 42.4 minutes (tests 39.7 minutes, 349 passed, 2 expected failures), `make formal` 176 s and the whole mutation table 30.7 minutes with two jobs (170 rows: 151 killed, 18 proved equivalent, 1 waived). Other work on the six remaining cores (a layout and two syntheses) kept the load average of the machine at about 5 to 8 | under 100 minutes | `.ci/run` |
 | Mutant rows | 154 rows: 137 killed by their tests, 16 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 19.5 minutes with eight jobs, and `make mutants` alone passed in 29.4 minutes with four jobs and two compile jobs per build at a load average of 9.6 to 18.3 on the previous revision. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
@@ -476,7 +477,7 @@ The items below are open. Each is listed with its reason.
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Error cases without a port-level test | the cycle-exact cases of the Interface Specification, section 3.1 (a push into a full queue in the cycle of a take, a W1C or RC write in the cycle of a hardware update), several sources reporting in one cycle and the saturation of the 32-bit counters at 0xFFFF_FFFF are proved by `make formal` on `ivm_regs` with the descriptor queue in both builds, and the full power window on `ivm_power_mgr` (Ivinghoe-MIMO Formal Verification, section 3). The register testbench `dv/tests/regs/test_regs.py` (cases `error_log` and `counters`) places the W1C and RC writes and several sources on one core cycle at the ports of `ivm_regs`. No test does so from the top ports, and no simulation places a push into a full queue in the cycle of a take, so `test_register_errors.py` case `clears_during_events` checks at the top the bounds that follow clears during a run of events. The 32-bit limits are reached only from a state of the proof or, in `test_regs.py`, from counter values forced near the limit, because 2^32 events cannot be reached in a bounded run |
 | Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |
-| Coverage | Verilator 5.052 never counts the branch of an if statement in a function that ends in return, so nine clamp lines of `ivm_chol`, `ivm_gram`, `ivm_solve_post` and `ivm_vec_lane` read 0 whatever the stimulus. They are excluded in `dv/coverage/exclusions.txt` with the test that runs each, and the weight clamp at -2048 is run by no test. Five lines of `ivm_apply_buffer`, `ivm_apply_front` and `ivm_weight_engine` and the Gram wait cover point cannot be reached by any input and are excluded with the argument. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
+| Coverage | Verilator 5.052 never counts the branch of an if statement in a function that ends in return, so nine clamp lines and five if arms of `ivm_chol`, `ivm_gram`, `ivm_solve_post` and `ivm_vec_lane` read 0 whatever the stimulus. They are excluded in `dv/coverage/exclusions.txt` with the test that runs each, and the weight clamp at -2048 is run by no test. The clamps of the same kind in `ivm_proj` (row shift) and `ivm_solve` (row gain) read 0 for the same reason and are not excluded. Five lines of `ivm_apply_buffer`, `ivm_apply_front` and `ivm_weight_engine`, three branch arms of `ivm_apply_buffer` and `ivm_weight_engine` and the Gram wait cover point cannot be reached by any input and are excluded with the argument. Both arms of a ternary or if whose condition is a parameter read 0, because Verilator folds it and counts it only at the initial evaluation, so 18 such arms are excluded. Verilator gives case items and the head of an else-if chain line points and no branch points, so those decisions are measured only by the line figure. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
 
 ## Tools
 
