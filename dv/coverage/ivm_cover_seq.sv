@@ -123,7 +123,8 @@ module ivm_cover_seq_ingest (
     input logic far_behind,
     input logic queued_marked,
     input logic handover_marked,
-    input logic slot_freed
+    input logic slot_freed,
+    input logic start_freed
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -139,6 +140,7 @@ module ivm_cover_seq_ingest (
   abandon_marks_queued_task: cover property (@(posedge clk) disable iff (!rst_n) queued_marked);
   abandon_marks_handed_task: cover property (@(posedge clk) disable iff (!rst_n) handover_marked);
   task_frees_abandoned_slot: cover property (@(posedge clk) disable iff (!rst_n) slot_freed);
+  task_frees_slot_of_start_beat: cover property (@(posedge clk) disable iff (!rst_n) start_freed);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -166,5 +168,6 @@ bind ivm_chan_ingest_match ivm_cover_seq_ingest u_cover_seq_ingest (
                      && slot_later(newest_slot_q, abandon_i.slot)),
     .queued_marked  ((task_named & queued_q & ~dead_q) != '0),
     .handover_marked(task_push_i && push_killed),
-    .slot_freed     (abandon_freed != '0)
+    .slot_freed     (abandon_freed != '0),
+    .start_freed    (beat_valid_i && user.group_start && arrival_remembered && arrival_freed)
 );

@@ -98,6 +98,7 @@ class Bench:
         self.engine_ready = True
         self.ready_rate = 1.0
         self.valid_rate = 1.0
+        self.source_held = False
         self.rng = random.Random(1)
 
     async def reset(self):
@@ -179,6 +180,9 @@ class Bench:
     async def source(self):
         dut = self.dut
         while True:
+            if self.source_held:
+                await RisingEdge(dut.clk)
+                continue
             if self.beat_queue and self.rng.random() < self.valid_rate:
                 data, user, last = self.beat_queue[0]
                 dut.s_chan_tvalid.value = 1
@@ -755,6 +759,42 @@ async def abandon_drops_held_tasks(dut):
     assert [seen(group) for group in bench.groups] == [(60, 5, 0, 1, 0)]
     assert bench.errors == []
     assert bench.malformed == 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def task_frees_slot_at_once(dut):
+    """A task of a remembered slot frees the slot in the cycle of its handover,
+    so a group start of that slot judged in the same cycle is matched."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    await bench.abandon(70)
+    await ClockCycles(dut.clk, 2)
+
+    # The start beat reaches the matching one cycle after s_chan takes it,
+    # which is the cycle in which the task is handed over
+    beats = single_row_group(bench, 70, 0, value=9)
+    bench.source_held = True
+    await RisingEdge(dut.clk)
+    data, user, last = beats[0]
+    dut.s_chan_tvalid.value = 1
+    dut.s_chan_tdata.value = data
+    dut.s_chan_tuser.value = user
+    dut.s_chan_tlast.value = last
+    await ReadOnly()
+    assert int(dut.s_chan_tready.value), "start beat not taken"
+    await RisingEdge(dut.clk)
+    dut.s_chan_tvalid.value = 0
+    task = dict(slot=70, group=0, own_mask=0b1, order_start=1)
+    dut.task_req_i.value = packed.TASK_REQ.pack(valid=1, task_info=task)
+    await ReadOnly()
+    assert int(dut.task_rsp_o.value) & 1, "task not taken with the start beat"
+    await RisingEdge(dut.clk)
+    dut.task_req_i.value = 0
+    bench.source_held = False
+    bench.send(beats[1:])
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(70, 0, 0)]
+    assert bench.errors == []
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
