@@ -2329,8 +2329,8 @@ is described in section 8.7.
 
 A write to ``RING_SIZE`` or ``STATUS_SIZE`` clears the indices and count
 named in the table whatever its byte strobes, and updates only the bytes
-whose strobes are set. ``GROUP_ACTIVE`` and ``WATCHDOG`` can be written and
-read back but have no effect in this build.
+whose strobes are set. ``GROUP_ACTIVE``, ``WATCHDOG`` and ``SLOT_TIMEOUT``
+can be written and read back but have no effect in this build.
 
 ``RING_BASE`` and ``RING_SIZE`` must be written only while ``CTRL.ENABLE`` is
 clear and no read burst is outstanding (``AXI_STATUS[4]`` clear).
