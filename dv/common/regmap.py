@@ -55,6 +55,7 @@ _TABLE = [
     Register("WATCHDOG",            0x024, RW,  0x004000, _fields(VALUE=(0, 24))),
     Register("SLOT_STATUS",         0x028, RO,  0, _fields(
         BANK0_SLOT=(0, 8), BANK1_SLOT=(8, 8), DL_SLOT=(16, 8), UL_SLOT=(24, 8))),
+    Register("SLOT_TIMEOUT",        0x02C, RW,  0x005A0000, _fields(VALUE=(0, 28))),
     Register("IRQ_ENABLE",          0x030, RW,  0, _fields(ENABLE=(0, 4))),
     Register("IRQ_STATUS",          0x034, W1C, 0, _fields(
         ERROR=(0, 1), SLOT_READY=(1, 1), DL_SWAP=(2, 1), UL_SWAP=(3, 1))),

@@ -33,6 +33,10 @@ QUEUE_DEPTH = 16
 WINDOW_BEHIND = 63
 WINDOW_AHEAD  = 64
 
+# SLOT_TIMEOUT: 32 slot periods of 184,320 core cycles
+SLOT_TIMEOUT_RESET = 0x005A_0000
+SLOT_TIMEOUT_MASK  = 0x0FFF_FFFF
+
 # Error codes
 ERR_LATE_JOB        = 1
 ERR_DESC_REJECT     = 2
@@ -375,6 +379,10 @@ class ControlModel:
         self.newest = None
         self.regs.reset()
 
+        # Slot record expiry
+        self.slot_timeout = SLOT_TIMEOUT_RESET
+        self.idle_cycles = 0
+
         # Commit binding in force
         self.cal = Calibration()
         self.assignments = 0
@@ -676,6 +684,10 @@ class ControlModel:
         return current is not None and not slot_later(slot, current)
 
     def _declare_late(self, record):
+        # A slot declared late anew has lost the counts of its first declaration
+        if record.late:
+            record.counts = {DL: None, UL: None}
+
         # Only late slots that a stream has yet to reach are remembered, two at most
         record.late = True
         self.late_slots = [slot for slot in self.late_slots
@@ -750,6 +762,7 @@ class ControlModel:
     def sym_start(self, direction, slot):
         """A symbol starts on one stream. Returns the Decision."""
         slot %= SLOT_MOD
+        self.idle_cycles = 0
         stream = self.streams[direction]
         decision = Decision(direction, slot)
         far = stream.slot is not None and far_behind(slot, stream.slot)
@@ -763,6 +776,7 @@ class ControlModel:
             record.started[direction] = True
             if record.late and slot in self.late_slots:
                 stream.bank = self._fallback_of(record)
+                stream.passed = stream.zero_slot == slot
             else:
                 ready = self.bank_holding(slot, COMPLETE)
                 if ready is not None:
@@ -807,6 +821,47 @@ class ControlModel:
         slot, _ = stream.open_symbols.popleft()
         if slot is not None:
             self.slot(slot).completed[direction] += 1
+        self.settle()
+
+    # ---- slot record expiry ------------------------------------------------
+
+    def write_slot_timeout(self, value, strobes=0xF):
+        self.slot_timeout = merge_strobes(self.slot_timeout, value, strobes) & SLOT_TIMEOUT_MASK
+
+    def elapse(self, cycles):
+        """Core cycles pass. Each time the count since the last symbol decision
+        reaches a nonzero SLOT_TIMEOUT, the slot records expire and the count
+        starts again. The weights-only build keeps its records."""
+        self.idle_cycles += cycles
+        if self.weights_only or self.slot_timeout == 0:
+            return
+        while self.idle_cycles >= self.slot_timeout:
+            self.idle_cycles -= self.slot_timeout
+            self._expire()
+
+    def _expire(self):
+        self.newest = None
+        self.late_slots = []
+        for stream in self.streams.values():
+            stream.slot = None
+            stream.bank = None
+            stream.started = 0
+            stream.passed = False
+            stream.zero_slot = None
+        if self.previous_slot != self.open_slot:
+            self.previous_slot = None
+
+        # A complete bank of a started slot loses its stream pointers and the fallback
+        for bank in self.banks:
+            record = self.slots.get(bank.slot)
+            if bank.state == COMPLETE and record is not None \
+                    and (record.started[DL] or record.started[UL]):
+                bank.forgotten = True
+
+        # Only the records of slots held by a bank, and of the open slot, stay
+        for number in list(self.slots):
+            if self.bank_holding(number) is None and number != self.open_slot:
+                del self.slots[number]
         self.settle()
 
     # ---- calibration -------------------------------------------------------

@@ -71,11 +71,13 @@ class TopBench:
         self.muted = {}
         self.outcomes_seen = 0
         self.checked_symbols = 0
+        self.model_cycle = 0
 
     # ---- setup -------------------------------------------------------------
 
     async def start(self, enable=True):
         await self.env.start()
+        self.model_cycle = self.env.cycle
         await self.configure(enable)
 
     async def configure(self, enable=True):
@@ -84,6 +86,7 @@ class TopBench:
         self.regs.irq_enable = 0xF
         if enable:
             await self.env.write("CTRL", 1)
+            self.advance_model()
             self.model.set_enable(True)
             self._forward_tasks()
 
@@ -92,6 +95,18 @@ class TopBench:
         self.ingest.reset()
         self.muted = {}
         self.outcomes_seen = 0
+        self.model_cycle = self.env.cycle
+
+    def advance_model(self):
+        """Hand the core cycles since the last call to the model, for SLOT_TIMEOUT."""
+        self.model.elapse(self.env.cycle - self.model_cycle)
+        self.model_cycle = self.env.cycle
+        self._forward_tasks()
+
+    async def set_slot_timeout(self, value):
+        await self.env.write("SLOT_TIMEOUT", value)
+        self.advance_model()
+        self.model.write_slot_timeout(value)
 
     # ---- slot plans --------------------------------------------------------
 
@@ -130,6 +145,7 @@ class TopBench:
 
     async def push(self, desc, expect_resp=0):
         resp = await self.env.push_descriptor(desc, expect_resp=expect_resp)
+        self.advance_model()
         accepted = self.model.push(desc)
         if accepted != (resp == 0):
             raise ScoreboardError(f"DESC_PUSH answered {resp}, the model queue "
@@ -212,6 +228,7 @@ class TopBench:
                 raise ScoreboardError(f"slot {slot} never completed in bank {bank} "
                                       f"(STATUS {status:#x}, SLOT_STATUS {slots:#x})")
             await self.env.core_cycles(200)
+        self.advance_model()
         for group in record.accepted_groups:
             self.model.group_done(bank, slot, group)
         self._forward_tasks()
@@ -255,6 +272,7 @@ class TopBench:
         """Send one symbol, wait for its output and check it. Returns the decision."""
         slot %= 256
         env = self.env
+        self.advance_model()
         decision = self.model.sym_start(direction, slot)
         self.log.debug("symbol %s: %s", control.DIR_NAME[direction], decision)
         self._forward_tasks()
@@ -277,6 +295,7 @@ class TopBench:
                 raise ScoreboardError(f"{control.DIR_NAME[direction]} symbol of slot {slot} "
                                       f"did not come out")
         await env.core_cycles(4)
+        self.advance_model()
         self.model.sym_end(direction)
         self._forward_tasks()
         if direction == DL:

@@ -165,6 +165,7 @@ class CalBench(TopBench):
 
     async def start(self, enable=True):
         await self.env.start()
+        self.model_cycle = self.env.cycle
         self.tap = null_bench.WriteTap(self.dut)
         await self.configure(enable)
 
@@ -172,6 +173,7 @@ class CalBench(TopBench):
         super().core_reset_model()
         self.model.calibration = self.cal
         self.model.reset()
+        self.model_cycle = self.env.cycle
 
     # ---- slots -------------------------------------------------------------
 
@@ -243,6 +245,7 @@ class CalBench(TopBench):
         for _ in range(timeout):
             if any(side["slot"] == slot and side["group"] == group for side in self.tap.sides):
                 bank = self.model.slot(slot).bank
+                self.advance_model()
                 self.model.group_done(bank, slot, group)
                 self._forward_tasks()
                 return
@@ -270,6 +273,7 @@ class CalBench(TopBench):
         CAL_STATUS against the model. Returns the decision."""
         slot %= 256
         env = self.env
+        self.advance_model()
         decision = self.model.sym_start(direction, slot)
         self._forward_tasks()
         plans = self.serving_plans(decision)
@@ -294,6 +298,7 @@ class CalBench(TopBench):
             raise ScoreboardError(f"{control.DIR_NAME[direction]} symbol of slot {slot} "
                                   f"did not come out")
         await env.core_cycles(4)
+        self.advance_model()
         self.model.sym_end(direction)
         self._forward_tasks()
         if direction == DL:
