@@ -21,7 +21,7 @@ from common.descriptor import Descriptor  # noqa: E402
 from common.env import BUS_FAST_PS, BUS_SLOW_PS, OKAY, SLVERR, IvmEnv  # noqa: E402
 from model import control  # noqa: E402
 
-UNLISTED = [0x02C, 0x038, 0x03C, 0x0FC, 0x120, 0x13C, 0x1C0, 0x1FC, 0x248,
+UNLISTED = [0x038, 0x03C, 0x0FC, 0x120, 0x13C, 0x1C0, 0x1FC, 0x248,
             0x24C, 0x400, 0xFFC]
 
 RW_VALUES = {
@@ -32,6 +32,7 @@ RW_VALUES = {
     "PIVOT_FLOOR":    0xDEADBEEF,
     "DL_POWER_LIMIT": 0x7E57,
     "WATCHDOG":       0xABCDEF,
+    "SLOT_TIMEOUT":   0x3C0FFEE5,
     "IRQ_ENABLE":     0xA,
 }
 
@@ -72,6 +73,11 @@ async def register_access(dut, bus_period_ps):
     assert await env.read("WATCHDOG") == 0x992233
     assert await env.write_resp("PIVOT_FLOOR", 0x0000AB00, strobe_bytes=(1, 1)) == OKAY
     assert await env.read("PIVOT_FLOOR") == (RW_VALUES["PIVOT_FLOOR"] & ~0xFF00) | 0xAB00
+    await env.write("SLOT_TIMEOUT", 0x0123_4567)
+    assert await env.write_resp("SLOT_TIMEOUT", 0xFE00_0000, strobe_bytes=(3, 1)) == OKAY
+    assert await env.read("SLOT_TIMEOUT") == 0x0E23_4567
+    assert await env.write_resp("SLOT_TIMEOUT", 0x0000_9800, strobe_bytes=(0, 2)) == OKAY
+    assert await env.read("SLOT_TIMEOUT") == 0x0E23_9800
 
     # read-only registers ignore writes, unlisted offsets answer SLVERR
     for name in ("ID", "BUILD", "STATUS", "SLOT_STATUS", "ERR_FIRST", "DESC_LEVEL", "SINR[3]"):
@@ -246,6 +252,7 @@ async def core_reset_alone(dut):
     await env.start()
     await env.write("GROUP_ACTIVE", 9)
     await env.write("IRQ_ENABLE", 5)
+    await env.write("SLOT_TIMEOUT", 0x1234)
 
     # registers return to reset values, the bus side is untouched
     await env.reset_core(cycles=5, offset_ps=env.rng.randint(1, 2700))

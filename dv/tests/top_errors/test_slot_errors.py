@@ -128,12 +128,58 @@ async def counts_of_rejected_descriptor(dut):
     await bench.check_error_registers()
 
 
+async def zero_count_late_slot(dut, first, earlier):
+    """Slot 31 declares no symbols on either stream, so its bank is released as
+    soon as it completes. One symbol of it on the stream ``first`` declares it
+    late, and the other stream then joins the late slot with two symbols. Each
+    stream finished slot 31 on a declared count of zero, so all three symbols
+    leave as zeros with SYMBOL_COUNT, whether or not slot 30 could serve as
+    the fallback."""
+    slot = 31
+    if earlier:
+        bench = await served_slot(dut, 84 + first, slot - 1)
+    else:
+        bench = TopBench(dut, seed=86 + first, group_active=2)
+        await bench.start()
+    plan = bench.plan(slot, 0, 0)
+    await bench.push_slot(plan)
+    await bench.send_estimates(plan)
+    await bench.wait_complete(slot)
+    assert bench.model.slot(slot).bank is None, "the model holds the bank of a slot of no symbols"
+
+    second = UL if first == DL else DL
+    decisions = [await bench.symbol(first, slot)]
+    decisions += [await bench.symbol(second, slot) for _ in range(2)]
+    assert decisions[0].late, decisions
+    assert all(decision.zero and decision.excess for decision in decisions), decisions
+    events = [(event.code, event.slot) for event in bench.regs.log]
+    assert events == [(ERR_LATE_JOB, slot)] + [(ERR_SYMBOL_COUNT, slot)] * 3, events
+    assert await bench.env.read("ERR_COUNT") == 4
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def zero_count_late_downlink_first(dut):
+    await zero_count_late_slot(dut, DL, earlier=True)
+
+
+@cocotb.test()
+async def zero_count_late_uplink_first(dut):
+    await zero_count_late_slot(dut, UL, earlier=True)
+
+
+@cocotb.test()
+async def zero_count_late_no_fallback(dut):
+    await zero_count_late_slot(dut, DL, earlier=False)
+
+
 # ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
 
 CASES = ["held_slot_rejected", "late_slot_declared_again",
-         "counts_of_rejected_descriptor"]
+         "counts_of_rejected_descriptor", "zero_count_late_downlink_first",
+         "zero_count_late_uplink_first", "zero_count_late_no_fallback"]
 
 
 @pytest.mark.parametrize("case", CASES)

@@ -19,7 +19,7 @@ import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 from cocotb.triggers import Combine, RisingEdge  # noqa: E402
 
-from common import runner  # noqa: E402
+from common import regmap, runner  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
 from model import memory_image as image  # noqa: E402
 from model import numerics as num  # noqa: E402
@@ -566,6 +566,48 @@ async def group_active_ignored(dut):
     await bench.finish(1)
 
 
+@cocotb.test()
+async def slot_timeout_ignored(dut):
+    """SLOT_TIMEOUT holds its 28 bits and expires nothing in this build. With a
+    count of 16 cycles, slot 60 stays the slot of the last accepted descriptor
+    while its bank waits for its estimates, so a descriptor of slot 55 fetched
+    2,000 cycles later is still rejected as older."""
+    bench = WeightsBench(dut, seed=101, preset=preset(), latency=(20, 60), stall=0.2,
+                         model=True)
+    await bench.start(RING_BASE, ring_size=8, status_base=STATUS_BASE, status_size=4)
+    env = bench.env
+
+    # Register
+    reset = regmap.REGISTERS["SLOT_TIMEOUT"].reset
+    seen = await env.read("SLOT_TIMEOUT")
+    assert seen == reset, f"SLOT_TIMEOUT reads {seen:#x} after reset, expected {reset:#x}"
+    await env.write("SLOT_TIMEOUT", 0xFFFF_FFFF)
+    assert await env.read("SLOT_TIMEOUT") == 0x0FFF_FFFF
+    assert await env.write_resp("SLOT_TIMEOUT", 0x0000_0000, strobe_bytes=(1, 2)) == OKAY
+    assert await env.read("SLOT_TIMEOUT") == 0x0F00_00FF
+    await env.write("SLOT_TIMEOUT", 16)
+    assert await env.read("SLOT_TIMEOUT") == 16
+
+    # Slot held writing, then an older slot
+    held = bench.job(60, 0, 1, bench.num_layer)
+    bench.queue([held], chan=False)
+    await bench.fill_ring()
+    await bench.wait_fetched()
+    await env.core_cycles(2000)
+    older = bench.raw_job(Descriptor(slot=55, first_group=0, last_group=0, own_mask=1,
+                                     end_of_slot=True))
+    bench.queue([older], chan=False)
+    await bench.fill_ring()
+    await bench.wait_fetched()
+    await env.core_cycles(200)
+    reasons = [reason for _, reason in bench.ring.rejected]
+    assert reasons == ["slot older than the previous descriptor"], reasons
+
+    bench.send_groups(held)
+    bench.computed(60)
+    await check_all(bench)
+
+
 # ----------------------------------------------------------------------------
 # Numeric clamps
 # ----------------------------------------------------------------------------
@@ -663,7 +705,7 @@ async def numeric_clamps(dut):
 CASES = ["ring_queue_room", "ring_held_limit", "status_with_completion", "numeric_clamps",
          "ring_stops_at_prod", "held_until_started", "status_ready_together",
          "fetch_failure_keeps_banks", "size_write_strobes", "slot_busy_bit",
-         "group_active_ignored"]
+         "group_active_ignored", "slot_timeout_ignored"]
 
 KNOWN_ISSUES = {}
 
