@@ -831,11 +831,12 @@ class ControlModel:
     def elapse(self, cycles):
         """Core cycles pass. Each time the count since the last symbol decision
         reaches a nonzero SLOT_TIMEOUT, the slot records expire and the count
-        starts again. The weights-only build keeps its records."""
+        starts again. A decision in the cycle of the expiry still finds the
+        records. The weights-only build keeps its records."""
         self.idle_cycles += cycles
         if self.weights_only or self.slot_timeout == 0:
             return
-        while self.idle_cycles >= self.slot_timeout:
+        while self.idle_cycles > self.slot_timeout:
             self.idle_cycles -= self.slot_timeout
             self._expire()
 

@@ -84,6 +84,8 @@ def test_register():
 def test_expired_pause(pause):
     model = served_near_slot()
     model.elapse(TIMEOUT)
+    assert model.streams[DL].slot == NEAR
+    model.elapse(1)
     assert model.newest is None and model.previous_slot is None
     assert all(model.streams[d].slot is None for d in (DL, UL))
 
@@ -125,7 +127,7 @@ def test_count_restarts_at_decision():
     symbol(model, DL, NEAR)
     model.elapse(TIMEOUT - 10)
     assert model.streams[UL].slot == NEAR
-    model.elapse(10)
+    model.elapse(11)
     assert model.streams[UL].slot is None
 
 
@@ -150,7 +152,7 @@ def test_banks_after_expiry():
     next_slot = (NEAR + 1) % 256
     ready(model, next_slot)
     assert [state for state, _ in model.bank_states()] == [COMPLETE, COMPLETE]
-    model.elapse(TIMEOUT)
+    model.elapse(TIMEOUT + 1)
     assert model.bank_states()[model.slot(next_slot).bank] == (COMPLETE, next_slot)
     assert [state for state, _ in model.bank_states()].count(FREE) == 1
     assert symbol(model, DL, next_slot).swap
