@@ -851,6 +851,9 @@ class ControlModel:
             stream.zero_slot = None
         if self.previous_slot != self.open_slot:
             self.previous_slot = None
+        for record in self.slots.values():
+            record.late = False
+            record.fallback = None
 
         # A complete bank of a started slot loses its stream pointers and the fallback
         for bank in self.banks:
@@ -859,11 +862,11 @@ class ControlModel:
                     and (record.started[DL] or record.started[UL]):
                 bank.forgotten = True
 
-        # Only the records of slots held by a bank, and of the open slot, stay
+        # Only the records of slots still held by a bank, and of the open slot, stay
+        self.settle()
         for number in list(self.slots):
             if self.bank_holding(number) is None and number != self.open_slot:
                 del self.slots[number]
-        self.settle()
 
     # ---- calibration -------------------------------------------------------
 

@@ -156,6 +156,22 @@ def test_banks_after_expiry():
     assert model.bank_states()[model.slot(next_slot).bank] == (COMPLETE, next_slot)
     assert [state for state, _ in model.bank_states()].count(FREE) == 1
     assert symbol(model, DL, next_slot).swap
+    assert NEAR not in model.slots
+
+
+def test_slot_begun_again_after_expiry():
+    """The record of the near slot is dropped with its counts, so the slot
+    begun again is late with unknown counts and serves both symbols from the
+    bank of the slot before it."""
+    model = served_near_slot()
+    ready(model, NEAR + 1)
+    for direction in (DL, UL):
+        symbol(model, direction, NEAR + 1)
+    model.elapse(TIMEOUT + 1)
+    assert model.fallback_bank() is None
+    decisions = [symbol(model, DL, NEAR) for _ in range(2)]
+    assert decisions[0].late and all(d.zero and not d.excess for d in decisions), decisions
+    assert errors(model) == [(ERR_LATE_JOB, NEAR)]
 
 
 def test_weights_only_keeps_records():
