@@ -193,6 +193,7 @@ class Bank:
     state: int = FREE
     slot: int = 0
     forgotten: bool = False
+    expired: bool = False
     cal: Calibration = Calibration()
     serial: int = 0
 
@@ -779,6 +780,8 @@ class ControlModel:
                 stream.passed = stream.zero_slot == slot
             else:
                 ready = self.bank_holding(slot, COMPLETE)
+                if ready is not None and self.banks[ready].expired:
+                    ready = None
                 if ready is not None:
                     stream.bank = ready
                     decision.swap = True
@@ -855,12 +858,14 @@ class ControlModel:
             record.late = False
             record.fallback = None
 
-        # A complete bank of a started slot loses its stream pointers and the fallback
+        # A complete bank of a started slot loses its stream pointers and the
+        # fallback, and no stream swaps to it while symbols in flight hold it
         for bank in self.banks:
             record = self.slots.get(bank.slot)
             if bank.state == COMPLETE and record is not None \
                     and (record.started[DL] or record.started[UL]):
                 bank.forgotten = True
+                bank.expired = True
 
         # Only the records of slots still held by a bank, and of the open slot, stay
         self.settle()

@@ -159,6 +159,24 @@ def test_banks_after_expiry():
     assert NEAR not in model.slots
 
 
+def test_bank_in_flight_at_expiry():
+    """A symbol still reading the near bank holds it across the expiry, but the
+    uplink that begins the near slot again declares it late."""
+    model = make()
+    model.write_slot_timeout(TIMEOUT)
+    ready(model, NEAR, dl=2)
+    for direction in (DL, UL):
+        symbol(model, direction, NEAR)
+    model.sym_start(DL, NEAR)
+    model.elapse(TIMEOUT + 1)
+    bank = model.streams[DL].open_symbols[0][1]
+    assert model.bank_states()[bank] == (COMPLETE, NEAR)
+    decision = model.sym_start(UL, NEAR)
+    assert decision.late and decision.zero and not decision.swap, decision
+    model.sym_end(DL)
+    assert model.bank_states()[bank][0] == FREE
+
+
 def test_slot_begun_again_after_expiry():
     """The record of the near slot is dropped with its counts, so the slot
     begun again is late with unknown counts and serves both symbols from the
