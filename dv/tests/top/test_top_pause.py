@@ -310,7 +310,7 @@ CASES = ["pause_63", "pause_64", "pause_65", "pause_128", "pause_150", "pause_30
          "within_100", "within_192", "within_200", "within_384",
          "disabled_100", "disabled_192", "disabled_255", "expiry_open_slot"]
 
-# One idle period at the reset value of SLOT_TIMEOUT takes about 22 minutes
+# One idle period at the reset value of SLOT_TIMEOUT takes about 23 minutes
 LONG_CASES = ["timeout_reset_value"]
 
 KNOWN_ISSUES = {}
