@@ -147,8 +147,9 @@ async def posted_slot(bench, slot):
     env = bench.env
     posted = env.cycle
     plan = bench.plan(slot, 1, 1)
+    rejected = bench.regs.counters["CNT_DESC_REJECT"]
     await bench.push_slot(plan)
-    if bench.model.slot(slot).bank is not None:
+    if bench.regs.counters["CNT_DESC_REJECT"] == rejected:
         await bench.send_estimates(plan)
         await bench.wait_complete(slot)
     await env.core_cycles(max(0, posted + SLOT_LEAD - env.cycle))
