@@ -26,6 +26,8 @@ TASKS = [
     ("ivm_power_mgr.sby", "prove", "proof"),
     ("ivm_regs.sby", "prove_inline", "proof"),
     ("ivm_regs.sby", "prove_weights", "proof"),
+    ("ivm_axil_cdc.sby", "prove_access", "proof"),
+    ("ivm_axil_cdc.sby", "prove_answer", "proof"),
     ("ivm_job_seq.sby", "cover_inline", "cover"),
     ("ivm_job_seq.sby", "cover_weights", "cover"),
     ("ivm_fifo.sby", "cover", "cover"),
@@ -37,6 +39,7 @@ TASKS = [
     ("ivm_regs.sby", "cover_limits", "cover"),
     ("ivm_power_mgr.sby", "cover", "cover"),
     ("ivm_power_mgr.sby", "cover_limits", "cover"),
+    ("ivm_axil_cdc.sby", "cover", "cover"),
 ]
 PARALLEL = 2
 
