@@ -1324,7 +1324,8 @@ the reset inside the block until its release has passed them. A pulse of any
 length that meets the minimum reset pulse width of the library flops is
 therefore a complete reset. A core reset shorter than one ``s_axil_aclk``
 period is still seen by the bus half, because the bridge synchronizer on
-``s_axil_aclk`` is asserted by either reset input.
+``s_axil_aclk`` is asserted by either reset input. In the same way a bus
+reset of any length is held by a bridge synchronizer on ``clk``.
 
 The core reset ``rst_n`` clears every register and unit on ``clk``.
 In-flight subcarriers and estimates are dropped. Both banks become free, both
@@ -1349,11 +1350,14 @@ After a core reset, the apply array ignores beats until the next
 has been swapped in. The ingest discards beats until the next ``group_start``.
 
 The bus reset ``s_axil_aresetn`` clears only the bus half of the register
-bridge. While it is asserted the register port accepts nothing. A request
-already handed to the core completes there, its effect on the register takes
-place, and its response is discarded. The core keeps running. A bus reset
-alone changes neither the calibration table nor any calibration field, and a
-pending commit stays pending.
+bridge. While it is asserted the register port accepts nothing. The core
+half sees the bus reset synchronously to ``clk`` and takes no request after
+the third ``clk`` edge that follows the assertion. A request that the core
+has taken completes there, its effect on the register takes place, and its
+response is discarded. A request that the core has not taken by then never
+reaches the registers. The core keeps running. A bus reset alone changes
+neither the calibration table nor any calibration field, and a pending commit
+stays pending.
 
 While the core is in reset, the bus half holds ``awready``, ``wready`` and
 ``arready`` low. A request that the bus half accepted and has not yet

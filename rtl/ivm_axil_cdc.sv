@@ -49,9 +49,11 @@ module ivm_axil_cdc
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  // Cycles the core half waits after the link reset before it adopts the
-  // request toggle, so that the toggle synchronizer has flushed
+  // The request toggle has one stage more than the link synchronizer. A
+  // toggle that a bus reset clears, or sets for less than a cycle, then
+  // reaches start only after the link has fallen there.
   localparam int SYNC_STAGES = 2;
+  localparam int REQUEST_STAGES = SYNC_STAGES + 1;
   localparam int SETTLE = SYNC_STAGES + 2;
   localparam int SETTLE_W = $clog2(SETTLE + 1);
 
@@ -60,7 +62,8 @@ module ivm_axil_cdc
   // --------------------------------------------------------------------------
 
   // The link reset is asserted by either reset and released in each clock
-  // domain on its own. It clears the handshake state that both halves share.
+  // domain on its own. In the core half it clears only the ready flag and its
+  // settle count, which reach the rest of that half through a synchronizer.
   logic bus_rst_n;
   logic link_rst_n_async;
   logic link_bus_rst_n;
@@ -112,10 +115,11 @@ module ivm_axil_cdc
   logic                   request_toggle_core;
   logic                   ack_bus;
   logic                   core_ready_bus;
+  logic                   link_ready;
 
   ivm_sync #(
       .WIDTH (1),
-      .STAGES(SYNC_STAGES)
+      .STAGES(REQUEST_STAGES)
   ) u_request_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -143,6 +147,18 @@ module ivm_axil_cdc
       .rst_n(link_bus_rst_n),
       .d    (core_ready_q),
       .q    (core_ready_bus)
+  );
+
+  // The core half sees the link reset only here, synchronously to clk, so no
+  // register that samples start meets an asynchronous change
+  ivm_sync #(
+      .WIDTH (1),
+      .STAGES(SYNC_STAGES)
+  ) u_link_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (core_ready_q),
+      .q    (link_ready)
   );
 
   // --------------------------------------------------------------------------
@@ -371,42 +387,25 @@ module ivm_axil_cdc
   // Core half: link start-up
   // --------------------------------------------------------------------------
 
-  // After either reset the core half waits until no access is open and the
-  // toggle synchronizer has settled, then takes the toggle as answered. The
-  // bus half sends nothing until it sees core_ready_q.
-  typedef enum logic [1:0] {
-    LINK_SETTLE = 2'd0,
-    LINK_ADOPT  = 2'd1,
-    LINK_READY  = 2'd2
-  } link_state_e;
-
-  link_state_e                link_state_q;
-  logic        [SETTLE_W-1:0] settle_count_q;
-  logic                       busy_q;
+  // After either reset the core half counts SETTLE cycles from the one in
+  // which start sees the link down, and raises its ready flag once no access
+  // is open. Until start sees the flag, the ack follows the request toggle,
+  // so that whatever toggle the bus half left behind counts as answered.
+  logic [SETTLE_W-1:0] settle_count_q;
+  logic                busy_q;
 
   always_ff @(posedge clk or negedge link_core_rst_n) begin
     if (!link_core_rst_n) begin
-      link_state_q   <= LINK_SETTLE;
       settle_count_q <= '0;
       core_ready_q   <= 1'b0;
-    end else begin
-      case (link_state_q)
-        LINK_SETTLE: begin
-          if (busy_q) begin
-            settle_count_q <= '0;
-          end else if (settle_count_q == SETTLE_W'(SETTLE)) begin
-            link_state_q <= LINK_ADOPT;
-          end else begin
-            settle_count_q <= settle_count_q + 1'b1;
-          end
-        end
-        LINK_ADOPT: begin
-          link_state_q <= LINK_READY;
-        end
-        default: begin
-          core_ready_q <= 1'b1;
-        end
-      endcase
+    end else if (!core_ready_q) begin
+      if (link_ready) begin
+        settle_count_q <= '0;
+      end else if (settle_count_q != SETTLE_W'(SETTLE)) begin
+        settle_count_q <= settle_count_q + 1'b1;
+      end else if (!busy_q) begin
+        core_ready_q <= 1'b1;
+      end
     end
   end
 
@@ -422,7 +421,7 @@ module ivm_axil_cdc
   logic [AXIL_DATA_W-1:0] core_wdata_q;
   logic [            3:0] core_wstrb_q;
 
-  assign start = core_ready_q && !busy_q && (request_toggle_core != ack_q);
+  assign start = link_ready && !busy_q && (request_toggle_core != ack_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -439,7 +438,7 @@ module ivm_axil_cdc
       end else if (busy_q && reg_rsp_i.valid) begin
         busy_q <= 1'b0;
         ack_q  <= pending_tag_q;
-      end else if (link_state_q == LINK_ADOPT) begin
+      end else if (!link_ready && !busy_q) begin
         ack_q <= request_toggle_core;
       end
     end
@@ -522,6 +521,12 @@ module ivm_axil_cdc
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_i.valid |-> busy_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> !start);
+
+  // The ready flag rises only after start has seen the link down, with no
+  // access open
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      core_ready_q
+  ) |-> !link_ready && !busy_q);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -518,8 +518,10 @@ async def core_reset_under_traffic(dut):
         while monitor.accepted["ar"] + monitor.accepted["aw"] < target + sum(opened):
             await FallingEdge(dut.s_axil_aclk)
         await ClockCycles(dut.clk, round_index, rising=False)
+        # Ten core cycles span the two bus edges at which the bus half answers
+        # the open requests, so the first answer comes while the core is down
         dut.core_rst_n.value = 0
-        await ClockCycles(dut.clk, 6 + 20 * round_index)
+        await ClockCycles(dut.clk, 10 + 20 * round_index)
         dut.core_rst_n.value = 1
         readiness = cocotb.start_soon(wait_ready(env, get_sim_time("ps")))
 
