@@ -12,9 +12,9 @@ Ivinghoe-MIMO Formal Verification
 ===============
 
 The slot and bank rules of the Interface Specification, sections 4, 5, 8.6
-and 10, and its register, error and power counter rules are proved on the RTL
-with SymbiYosys. Five models are built with Yosys and ``read_slang``, each at
-the layout preset except the power manager.
+and 10, and its register, error, power counter and reset rules are proved on
+the RTL with SymbiYosys. Six models are built with Yosys and ``read_slang``,
+each at the layout preset except the power manager.
 
 * The job sequencer (``ivm_job_seq`` with its parts and ``ivm_fifo``), once
   for each build (``WEIGHTS_ONLY`` 0 and 1).
@@ -25,6 +25,9 @@ the layout preset except the power manager.
   sequencer (``ivm_job_seq_intake`` with ``ivm_fifo``), once for each build.
 * The power manager (``ivm_power_mgr``) at the full preset, with six column
   gates and 32-bit counters.
+* The register bridge (``ivm_axil_cdc``) with both of its clocks and resets,
+  in which every flop of the bridge can miss a change of its input just
+  before its clock edge (section 2).
 
 The descriptor queue FIFO (``ivm_fifo`` at depth 16) is proved on its own for
 order, with one data bit and one followed entry. One bit is enough because
@@ -51,6 +54,11 @@ RTL must match in every cycle and at every read. Both units are read with
 ``SYNTHESIS`` defined, because ``read_slang`` cannot read the implications of
 their assertion sections, so those assertions run in simulation only. Every
 counter keeps its 32 bits.
+
+The register bridge is checked against the reset rules of the Interface
+Specification, section 6, by properties on its ports, written in its
+environment file, each a single expression sampled at one of its two clocks.
+It is read with ``SYNTHESIS`` defined for the same reason.
 
 2. Environment
 ==============
@@ -151,6 +159,61 @@ request, that weight and side responses come ``WS_READ_LATENCY`` cycles after
 their requests, that the later groups of a symbol come after its first group
 and before its end, and that a symbol ends only while the loader is not
 working on that stream.
+
+The register bridge is proved with its two clocks and two resets, and each
+step of the model stands for a short interval of time. Each clock changes
+level at free steps and holds a level for one or two steps, so either clock
+can run up to twice as fast as the other and their edges fall in any order.
+Every flop of the bridge, its synchronizers included, is mapped for the proof
+to a flop that takes at its clock edge the input of the step before the edge
+or, chosen freely for each bit in each cycle, the input of the step before
+that (``formal/ivm_late_sample.v``). A change of the input in the last step
+before the edge is therefore taken by some bits and missed by others, as in
+the setup window of a real flop. This is how the model shows a register that
+an asynchronous reset clears at once, or a signal from the other clock, met
+by its neighbours at one edge. An input that changes only at edges of its own
+clock is stable for both steps, so synchronous logic is unchanged. The
+release of an asynchronous reset can likewise be seen one step late, as
+inside the recovery window. The rules of the bridge environment are listed
+below.
+
+.. list-table:: Environment of the register bridge
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Rule
+     - Reason
+   * - The bus reset is free in every step. It is asserted in the first step
+       and stays asserted until the core has left reset.
+     - The bus reset may come alone at any time (Interface Specification,
+       section 6).
+   * - The core reset is the synchronized one of ``ivm_core``. It is
+       asserted until the first ``clk`` edge and never again.
+     - The proof is about the bus reset. Core resets under traffic are run
+       by the register testbench.
+   * - Each channel of the bus master holds its valid and payload until the
+       handshake, and the master starts from idle after a bus reset.
+       ``bready`` and ``rready`` are free.
+     - AXI4-Lite. The master shares the bus reset.
+   * - The register file takes one access at a time and answers it two to
+       four cycles after the request, with free read data and error.
+     - ``ivm_regs`` answers two cycles after the request, and later for a
+       calibration window write (section 3.2).
+
+The field checks compare bit 0 of the address, write data and strobes. Every
+bit of a field passes the same logic with the same enable and takes its own
+late sample, so bit 0 stands for each bit, and the other bits drop out of the
+model.
+
+Note that the bus reset reaches every flop of the bus half in the same step
+of the model. A request toggle that is set at an edge and cleared by the bus
+reset in the next step is therefore in the model, but only with the fields
+of one request. In silicon the reset can reach the flops that decide the
+issue just before that edge and the toggle just after it, which gives such a
+toggle with fields loaded in part. The bridge keeps it from the core by the
+third stage of its request synchronizer, so that a toggle changed by the bus
+reset reaches ``start`` only after the link has fallen there. The model does
+not show that case itself.
 
 3. Properties
 =============
@@ -364,6 +427,36 @@ The power counter properties are listed below.
    * - Columns above the preset
      - ``PM_COLUMN[6]`` and ``PM_COLUMN[7]`` stay zero.
 
+The register bridge properties are listed below. A request is open on the
+bus from its handshake, both halves for a write, until its response is
+taken, and a bus reset closes it. A request is due at the register file from
+its handshake until it reaches the register file, and a bus reset leaves it
+due, because a request that the core has taken completes there.
+
+.. list-table:: Register bridge properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule (Interface Specification, section 6)
+     - Property
+   * - Every accepted request is answered exactly once
+     - A response is raised only for an open request (``answer_write``,
+       ``answer_read``), so none is answered twice or without a request.
+   * - The register port accepts again after a bus reset
+     - ``awready`` or ``arready`` is high by the fourth ``s_axil_aclk`` edge
+       after the twelfth ``clk`` edge that follow the release
+       (``ready_bound``).
+   * - A bus reset never alters an access
+     - Every access at the register file is a due request of its kind and
+       carries the fields of the last such request accepted, and it ends
+       that request's due state, so a request reaches the register file at
+       most once (``access_write``, ``access_read``). A read carries zero
+       data and strobes. One access is open at a time (``access_single``).
+   * - A request that the core has not taken never reaches the registers
+     - From the fourth ``clk`` edge after a bus reset is asserted, no access
+       reaches the register file until the bus accepts a new request
+       (``access_cut``).
+
 ``STATUS_COUNT`` wraps at 2^32 by the Interface Specification, section 8.2,
 and is not checked here.
 
@@ -382,6 +475,18 @@ The following properties are not in an unbounded proof.
   simulation. The sequencer proves that a symbol's bank stays complete until
   the symbol ends, and the loader proves that it reads only that bank while
   the symbol is open.
+* The field checks of the register bridge (``access_write`` and
+  ``access_read``). ``abc pdr`` did not close them in 25 minutes, so they
+  are a bounded run of 48 steps, which holds a bus reset that meets an
+  access in the core (section 4).
+* That every complete request on the register port is answered. A bound on
+  the wait, counted in ``s_axil_aclk`` edges, did not close in 25 minutes of
+  ``abc pdr`` and is not in the model. The register testbench waits for
+  every response under core and bus resets (``dv/tests/regs/test_regs.py``,
+  case ``reset_stress``), and ``ready_bound`` shows that the port accepts
+  again.
+* A core reset of the register bridge after the first ``clk`` edge. The
+  register testbench runs it under traffic.
 
 4. Results
 ==========
@@ -432,6 +537,19 @@ undecided proof, a failed bounded check and an unreached cover.
    * - ``ivm_regs`` ``cover_limits``, ``ivm_power_mgr`` ``cover``,
        ``cover_limits``
      - smtbmc with Yices, ``cover_limits`` from a state of the proof
+     - every cover reached
+   * - ``ivm_axil_cdc`` ``prove_access`` (``access_cut``,
+       ``access_single``), ``prove_answer`` (``answer_write``,
+       ``answer_read``, ``ready_bound``)
+     - PDR (ABC)
+     - proved
+   * - ``ivm_axil_cdc`` ``bmc_fields`` (``access_write``, ``access_read``)
+     - BMC, smtbmc with Yices
+     - no failure in 48 steps
+   * - ``ivm_axil_cdc`` ``cover`` (a bus reset that meets an access in the
+       core, the port accepting again after it, and a later write answered
+       OKAY)
+     - smtbmc with Yices
      - every cover reached
 
 Each property of the register file and the power counters was run against
@@ -524,6 +642,34 @@ the properties below failed first.
      - ``cal_check_stages``
    * - A ``CAL_CTRL`` write while ``PENDING`` is set is carried out
      - ``cal_commit_take``, ``cal_control_value``
+
+In ``make formal`` the register bridge tasks took 16 s (``prove_access``),
+6 s (``prove_answer``), 192 s (``bmc_fields``) and 61 s (``cover``), and the
+whole target 337 s, with other work on the machine at a load average of
+about 8.
+
+The register bridge tasks were run against the faults below, each in a
+copy of ``ivm_axil_cdc``. The first is the bridge before its core half saw
+the bus reset through a synchronizer.
+
+.. list-table:: Planted register bridge faults
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Fault
+     - Failed property
+     - Outcome
+   * - The link reset clears the ready flag that ``start`` reads, so a bus
+       reset in the setup window of the edge that takes a request reaches
+       ``busy_q``, ``core_valid_q`` and the request fields differently
+     - ``access_read`` (a write reaches the register file as a read with
+       ``busy_q`` clear), ``ready_bound`` (``busy_q`` set with no access, so
+       the port stays closed)
+     - traces of 35 and 67 steps
+   * - The request toggle synchronizer has two stages, as many as the link
+       synchronizer
+     - ``access_read``
+     - trace of 39 steps
 
 5. Gate-Level Checks
 ====================

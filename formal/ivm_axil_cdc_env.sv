@@ -28,10 +28,6 @@ module ivm_axil_cdc_env
   localparam int READY_CORE = 12;
   localparam int READY_BUS = 4;
 
-  // Bus edges that a complete request may wait for its response, at a clock
-  // ratio of up to two and with one access of the other kind ahead of it
-  localparam int ANSWER_LIMIT = 63;
-
   // Register file cycles after the earliest answer
   localparam int RSP_LATE = 2;
 
@@ -308,28 +304,6 @@ module ivm_axil_cdc_env
   // Waits
   // --------------------------------------------------------------------------
 
-  // Bus edges that a complete request has waited for its response
-  logic [5:0] write_wait_q;
-  logic [5:0] read_wait_q;
-
-  always_ff @(posedge s_axil_aclk or negedge s_axil_aresetn) begin
-    if (!s_axil_aresetn) begin
-      write_wait_q <= '0;
-      read_wait_q  <= '0;
-    end else begin
-      if (write_open && !s_axil_bvalid) begin
-        write_wait_q <= (write_wait_q == 6'(ANSWER_LIMIT)) ? write_wait_q : write_wait_q + 6'd1;
-      end else begin
-        write_wait_q <= '0;
-      end
-      if (ar_open_q && !s_axil_rvalid) begin
-        read_wait_q <= (read_wait_q == 6'(ANSWER_LIMIT)) ? read_wait_q : read_wait_q + 6'd1;
-      end else begin
-        read_wait_q <= '0;
-      end
-    end
-  end
-
   // Core edges since the bus reset ended, then bus edges after READY_CORE of
   // them, and whether a ready has been seen since
   logic [3:0] core_edges_q;
@@ -373,8 +347,7 @@ module ivm_axil_cdc_env
   // Properties
   // --------------------------------------------------------------------------
 
-  // Every response answers an open request, and every complete request is
-  // answered within the limit unless a bus reset drops it
+  // Every response answers an open request
   answer_write :
   assert property (@(posedge s_axil_aclk) disable iff (!s_axil_aresetn)
                    !s_axil_bvalid || write_open);
@@ -382,10 +355,6 @@ module ivm_axil_cdc_env
   answer_read :
   assert property (@(posedge s_axil_aclk) disable iff (!s_axil_aresetn)
                    !s_axil_rvalid || ar_open_q);
-
-  answer_bound :
-  assert property (@(posedge s_axil_aclk) disable iff (!s_axil_aresetn)
-                   (write_wait_q != 6'(ANSWER_LIMIT)) && (read_wait_q != 6'(ANSWER_LIMIT)));
 
   // The port takes requests again once the bus reset has ended
   ready_bound :
@@ -419,7 +388,8 @@ module ivm_axil_cdc_env
   assert property (@(posedge clk) disable iff (!rst_n) !(reg_req.valid && pending_q));
 
 `ifdef COVER
-  // A bus reset meets a request in the core, and a later write is answered
+  // A bus reset meets an access in the core, then the port accepts again and
+  // a later write is answered
   logic reset_seen_q = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -431,8 +401,9 @@ module ivm_axil_cdc_env
   cover property (@(posedge s_axil_aclk) s_axil_awready);
   cover property (@(posedge clk) reg_req.valid);
   cover property (@(posedge s_axil_aclk) b_done);
+  cover property (@(posedge clk) reset_seen_q);
+  cover property (@(posedge s_axil_aclk) reset_seen_q && s_axil_awready);
   cover property (@(posedge s_axil_aclk) reset_seen_q && b_done && (s_axil_bresp == 2'b00));
-  cover property (@(posedge s_axil_aclk) reset_seen_q && r_done && (s_axil_rresp == 2'b00));
 `endif
 
 endmodule

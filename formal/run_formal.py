@@ -23,6 +23,7 @@ TASKS = [
     ("ivm_bank_swap.sby", "prove_store", "proof"),
     ("ivm_bank_swap.sby", "prove_loader", "proof"),
     ("ivm_bank_swap.sby", "bmc_store", "bounded"),
+    ("ivm_axil_cdc.sby", "bmc_fields", "bounded"),
     ("ivm_power_mgr.sby", "prove", "proof"),
     ("ivm_regs.sby", "prove_inline", "proof"),
     ("ivm_regs.sby", "prove_weights", "proof"),
