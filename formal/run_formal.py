@@ -23,9 +23,12 @@ TASKS = [
     ("ivm_bank_swap.sby", "prove_store", "proof"),
     ("ivm_bank_swap.sby", "prove_loader", "proof"),
     ("ivm_bank_swap.sby", "bmc_store", "bounded"),
+    ("ivm_axil_cdc.sby", "bmc_fields", "bounded"),
     ("ivm_power_mgr.sby", "prove", "proof"),
     ("ivm_regs.sby", "prove_inline", "proof"),
     ("ivm_regs.sby", "prove_weights", "proof"),
+    ("ivm_axil_cdc.sby", "prove_access", "proof"),
+    ("ivm_axil_cdc.sby", "prove_answer", "proof"),
     ("ivm_job_seq.sby", "cover_inline", "cover"),
     ("ivm_job_seq.sby", "cover_weights", "cover"),
     ("ivm_fifo.sby", "cover", "cover"),
@@ -37,6 +40,7 @@ TASKS = [
     ("ivm_regs.sby", "cover_limits", "cover"),
     ("ivm_power_mgr.sby", "cover", "cover"),
     ("ivm_power_mgr.sby", "cover_limits", "cover"),
+    ("ivm_axil_cdc.sby", "cover", "cover"),
 ]
 PARALLEL = 2
 
