@@ -61,11 +61,15 @@ each group's weight sets, with their exponents, gains and flags, to memory.
   a slot, late-slot handling with one fallback bank for both streams, bank
   release by declared symbol counts, abandonment of a bank whose slot both
   streams have passed, a 64-slot record window that a stream leaves by
-  starting a slot far from its own, and one take response for every
-  descriptor, in order.
+  starting a slot far from its own, slot records that expire after
+  `SLOT_TIMEOUT` core cycles without a symbol decision, so that the slot
+  after a pause of any length is served from its own bank, and one take
+  response for every descriptor, in order.
 - A 512-bit channel stream with group matching that mutes only lost groups,
-  block-exponent normalization of the own rows, a shift of its own for every
-  neighbor row, and a four-group buffer.
+  a memory of the last four abandoned slots, ordered by when each was last
+  named, whose estimates are drained silently, block-exponent normalization
+  of the own rows, a shift of its own for every neighbor row, and a
+  four-group buffer.
 - A weight engine on 64 complex MAC lanes: modified Gram-Schmidt with one
   re-orthogonalization pass and rank detection, projection with a guard and
   a row shift and with collapse flags, the Gram matrix, interleaved Cholesky
@@ -201,11 +205,11 @@ below.
 | `make elab` | Yosys reads both builds at both presets and checks for latches, loops, undriven and multiply driven nets, and at the layout preset that every reset net reaches reset pins only |
 | `make mutants` | every row of `dv/mutants/table.csv`, each on a copy of `rtl/`. Fails on a row that is not killed, proved equivalent or waived, and on more than two waived rows |
 | `make mutants-ci` | the quick set of `dv/mutants/table.csv` (column `ci`) for development (outside CI) |
-| `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order, the bank rules of the weight store and apply loader, the error log, counters and calibration state of the register file in both builds and the power counters, a bounded run of the weight store sums, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
+| `make formal` | SymbiYosys: induction proofs of the job sequencer in both builds, the descriptor FIFO order, the bank rules of the weight store and apply loader, the error log, counters and calibration state of the register file in both builds and the power counters, the register bridge under a bus reset that every flop may meet late, a bounded run of the weight store sums and of the bridge's request fields, and covers of every antecedent. Fails on an undecided proof or an unreached cover |
 | `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines or of its counted branch arms, an unhit cover point or a stale exclusion |
 | `make coverage-report` | the coverage summary of the last coverage run again, without running the tests |
 | `make durations` | the run order of the test files in `dv/tests/durations.csv`, from the CPU times of the last coverage run |
-| `make test-long` | further random seeds (outside CI) |
+| `make test-long` | further random seeds, and the slot record expiry at the `SLOT_TIMEOUT` reset value (outside CI) |
 | `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI) |
 | `make accuracy` | the whole accuracy sweep on the RTL against float64, with the reported points outside the stated channel class (outside CI) |
 | `make accuracy-tail` | the bit-accurate transaction model over 3,036 groups of the stated channel class against float64. Fails on any group outside a target and prints the worst group of each figure (outside CI) |
@@ -473,10 +477,12 @@ The items below are open. Each is listed with its reason.
 | Reciprocity calibration closure | The feature is on main with its tests, proofs, mutant rows and coverage, but the full-preset synthesis of every changed unit and the layout of the changed pieces (`ivm_regs`, `ivm_load`, `ivm_vec_lane_slice`, `ivm_solve_dl_slice`) were not all run on this RTL, so the synthesis and layout rows of those units predate it and the `ID` register stays at release 1.0 (`0x4956_0100`). The wrap of the 8-bit commit count after 256 commits and a commit written in the cycle of a bank assignment are not tested at the top level. The wait of a calibrated prescale for its row copy cannot be reached under the copy rules of the Numerics Specification, section 15, so no test drives it and an assertion checks it. A take carried past a dropped task waits for the next task, so `CAL_STATUS.PENDING` stays set until another descriptor arrives (Interface Specification, section 5.7) |
 | Uplink SINR outside the stated class | 0.20 to 0.45 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
-| Inline build after a pause of 65 to 127 slots | the far slot lies outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). `dv/tests/top/test_top_pause.py` case `pause_65` asserts this behaviour |
+| Slot jump of 65 to 127 slots within `SLOT_TIMEOUT` | a stream that jumps 65 to 127 slots ahead without a pause of `SLOT_TIMEOUT` cycles finds the far slot outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). At the reset value a real pause of that many slots lasts longer than `SLOT_TIMEOUT`, and the slot after it is served from its own bank (`dv/tests/top/test_top_pause.py`, cases `timeout_*`). Cases `pause_65`, `within_100` and `disabled_100` assert the late zero output of the jump |
+| Estimates before the task of a slot accepted anew | a group of an abandoned slot that the ingest still remembers, whose `group_start` beat reaches the ingest before the first task of a descriptor accepted anew for that slot, is drained silently, so that group is not computed and is later muted (Interface Specification, section 5.4). Closing this needs the sequencer to tell the ingest of the new acceptance before the task is handed over |
+| Register bridge with a slow bus clock | the proofs of the bridge allow clock ratios of up to 2 between `clk` and `s_axil_aclk`. The bound of 12 `clk` plus 4 `s_axil_aclk` cycles for the ready signals after a reset (Interface Specification, section 6) assumes that `s_axil_aclk` is at most about 6 times slower than `clk`, and with a bus clock about 10 times slower a write accepted while a core reset arrives can take effect after that reset. Neither is covered by a test |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Error cases without a port-level test | the cycle-exact cases of the Interface Specification, section 3.1 (a push into a full queue in the cycle of a take, a W1C or RC write in the cycle of a hardware update), several sources reporting in one cycle and the saturation of the 32-bit counters at 0xFFFF_FFFF are proved by `make formal` on `ivm_regs` with the descriptor queue in both builds, and the full power window on `ivm_power_mgr` (Ivinghoe-MIMO Formal Verification, section 3). The register testbench `dv/tests/regs/test_regs.py` (cases `error_log` and `counters`) places the W1C and RC writes and several sources on one core cycle at the ports of `ivm_regs`. No test does so from the top ports, and no simulation places a push into a full queue in the cycle of a take, so `test_register_errors.py` case `clears_during_events` checks at the top the bounds that follow clears during a run of events. The 32-bit limits are reached only from a state of the proof or, in `test_regs.py`, from counter values forced near the limit, because 2^32 events cannot be reached in a bounded run |
-| Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |
+| Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |. The register bridge carries a request's fields into the core intact only in a bounded run of 48 steps, checked on bit 0 of each field, and that every accepted request is answered is not proved, only that no request is answered twice and that the ready signals return after a bus reset (Ivinghoe-MIMO Formal Verification, section 3)
 | Coverage | Verilator 5.052 never counts the branch of an if statement in a function that ends in return, so nine clamp lines and five if arms of `ivm_chol`, `ivm_gram`, `ivm_solve_post` and `ivm_vec_lane` read 0 whatever the stimulus. They are excluded in `dv/coverage/exclusions.txt` with the test that runs each, and the weight clamp at -2048 is run by no test. The clamps of the same kind in `ivm_proj` (row shift) and `ivm_solve` (row gain) read 0 for the same reason and are not excluded. Five lines of `ivm_apply_buffer`, `ivm_apply_front` and `ivm_weight_engine`, three branch arms of `ivm_apply_buffer` and `ivm_weight_engine` and the Gram wait cover point cannot be reached by any input and are excluded with the argument. Both arms of a ternary or if whose condition is a parameter read 0, because Verilator folds it and counts it only at the initial evaluation, so 18 such arms are excluded. Verilator gives case items and the head of an else-if chain line points and no branch points, so those decisions are measured only by the line figure. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
 
 ## Tools
