@@ -842,13 +842,17 @@ class ControlModel:
         """Core cycles pass. Each time the count since the last symbol decision
         reaches a nonzero SLOT_TIMEOUT, the slot records expire and the count
         starts again. A decision in the cycle of the expiry still finds the
-        records. The weights-only build keeps its records."""
+        records. The weights-only build keeps its records. Returns True when
+        the records expired."""
         self.idle_cycles += cycles
         if self.weights_only or self.slot_timeout == 0:
-            return
+            return False
+        expired = False
         while self.idle_cycles > self.slot_timeout:
             self.idle_cycles -= self.slot_timeout
             self._expire()
+            expired = True
+        return expired
 
     def _expire(self):
         self.newest = None

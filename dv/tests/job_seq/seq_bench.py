@@ -56,42 +56,6 @@ class CalBinding:
             self.take[bank] = False
 
 
-class ExpiryModel(control.ControlModel):
-    """Control model with the slot record expiry of Interface Specification,
-    section 5.2. The bench calls ``expire_records`` once it has let more than
-    SLOT_TIMEOUT cycles pass without a symbol decision."""
-
-    def expire_records(self):
-        for stream in self.streams.values():
-            stream.slot = None
-            stream.bank = None
-            stream.started = 0
-            stream.passed = False
-            stream.zero_slot = None
-        self.late_slots = []
-        for record in self.slots.values():
-            record.late = False
-            record.fallback = None
-
-        # A complete bank of a started slot is held by nothing but the symbols
-        # still reading it, while a slot that no stream has started keeps its bank
-        for bank in self.banks:
-            record = self.slots.get(bank.slot)
-            if bank.state == COMPLETE and record is not None \
-                    and (record.started[DL] or record.started[UL]):
-                bank.forgotten = True
-        if self.open_slot is None:
-            self.previous_slot = None
-        self.newest = None
-        self.events.append(("expire",))
-
-        # Records of slots without a bank go once the released banks are free
-        self.settle()
-        for number in list(self.slots):
-            if self.bank_holding(number) is None and number != self.open_slot:
-                del self.slots[number]
-
-
 class SeqBench:
     """Drives ivm_job_seq as the registers, the ingest, the weight store and
     the apply array would, and checks it against the control model.
@@ -107,7 +71,7 @@ class SeqBench:
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
-        self.model = ExpiryModel(num_group=num_group, num_layer=num_layer)
+        self.model = control.ControlModel(num_group=num_group, num_layer=num_layer)
         self.slot_timeout = 0
         self.cal = CalBinding()
         self.cal_drive = {"enable": 0, "commit": 0}
@@ -205,16 +169,13 @@ class SeqBench:
         self.slot_timeout = cycles
         await RisingEdge(self.dut.clk)
         self.dut.ctrl_i.value = self._ctrl(int(self.model.enable))
+        self.model.write_slot_timeout(cycles)
 
     async def pause(self, cycles):
         """No symbol on either stream for ``cycles`` after the last decision has
-        settled. The records expire in the model when that exceeds a nonzero
-        SLOT_TIMEOUT."""
+        settled. The model counts the idle cycles and expires its records."""
         await self.settle()
         await self.cycles(cycles)
-        if self.slot_timeout and cycles > self.slot_timeout:
-            self.model.expire_records()
-            self.note(f"model records expire after {cycles} idle cycles")
         await self.settle()
 
     async def reset(self, cycles=4, offset_ps=None):
@@ -223,6 +184,7 @@ class SeqBench:
             await Timer(offset_ps, unit="ps")
         self.dut.rst_n.value = 0
         self.model.reset()
+        self.model.write_slot_timeout(self.slot_timeout)
         self.cal = CalBinding()
         self.cal_drive = {"enable": 0, "commit": 0}
         self.held_slots = set()
@@ -377,11 +339,18 @@ class SeqBench:
 
     async def _monitor(self):
         dut = self.dut
+        running = False
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
             if not int(dut.rst_n.value):
+                running = False
                 continue
+
+            # The idle count of the design starts from zero in the first cycle out of reset
+            if running and self.model.elapse(1):
+                self.note("model records expire")
+            running = True
             self._sample()
 
     def _sample(self):

@@ -744,8 +744,6 @@ async def expiry_boundary(dut):
         await bench.cycles(1)
         assert bench.cycle < start, "the bench is late for the gap"
         await bench.cycles(start - bench.cycle)
-        if gap > timeout:
-            bench.model.expire_records()
         second = await bench.timed_symbol(DL, n)
         assert second["answer_cycle"] - last["answer_cycle"] == gap, \
             (second["answer_cycle"], last["answer_cycle"], gap)

@@ -15,7 +15,7 @@ if str(DV) not in sys.path:
 import cocotb  # noqa: E402
 
 from common import regmap  # noqa: E402
-from model.control import DL, FREE, UL, Stream  # noqa: E402
+from model.control import DL, FREE, UL  # noqa: E402
 from top_bench import TopBench  # noqa: E402
 
 GROUPS = 8
@@ -56,16 +56,13 @@ async def drained_at_once(bench, plan, groups=16, cycles=2000):
                              f"{cycles} cycles") from error
 
 
-def expire_records(model):
-    """The records of the control model after the slot records expire. With
-    every bank free and no open slot, every record is dropped."""
+async def expire_records(bench):
+    """Let the slot records expire, with every bank free and no slot open."""
+    model = bench.model
     assert model.open_slot is None and all(bank.state == FREE for bank in model.banks), \
-        "the expiry is modelled here only with every bank free"
-    model.streams = {direction: Stream() for direction in (DL, UL)}
-    model.slots = {}
-    model.late_slots = []
-    model.newest = None
-    model.previous_slot = None
+        "the expiry is meant to find every bank free"
+    await bench.env.core_cycles(SLOT_TIMEOUT + 500)
+    bench.advance_model()
 
 
 @cocotb.test()
@@ -216,11 +213,10 @@ async def late_slot_far_behind_after_expiry(dut):
     served afterwards."""
     bench = TopBench(dut, seed=29, group_active=2)
     await bench.start()
-    await bench.env.write("SLOT_TIMEOUT", SLOT_TIMEOUT)
+    await bench.set_slot_timeout(SLOT_TIMEOUT)
     await late_symbols(bench, [(DL, 20)])
 
-    await bench.env.core_cycles(SLOT_TIMEOUT + 500)
-    expire_records(bench.model)
+    await expire_records(bench)
     far = bench.plan(176, 1, 1)
     await late_symbols(bench, [(DL, far.slot)])
     await drained_at_once(bench, far)
@@ -271,12 +267,11 @@ async def slot_accepted_after_expiry(dut):
     Slot 43 is then computed and served from its own bank on both streams."""
     bench = TopBench(dut, seed=28, group_active=1)
     await bench.start()
-    await bench.env.write("SLOT_TIMEOUT", SLOT_TIMEOUT)
+    await bench.set_slot_timeout(SLOT_TIMEOUT)
     plan = bench.plan(43, 1, 1)
     await late_symbols(bench, [(DL, 40), (DL, plan.slot)])
 
-    await bench.env.core_cycles(SLOT_TIMEOUT + 500)
-    expire_records(bench.model)
+    await expire_records(bench)
     await accepted_anew(bench, plan)
     for direction in (DL, UL):
         decision = await bench.symbol(direction, plan.slot)
