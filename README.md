@@ -326,11 +326,14 @@ Synthesis at the slow corner (2,713 ps), with the port delays of
 `syn/constraints.sdc`, was run unit by unit with `make synth-<unit>
 PRESET=FULL`. The figure below is the worst setup slack of the unit. Every
 unit meets timing except `ivm_vop_issue_slice`, which is listed in Known
-Issues. The rows of `ivm_regs`, `ivm_job_seq`, `ivm_chan_ingest`,
-`ivm_load`, `ivm_solve`, `ivm_axi_master`, `ivm_vec_slice` and
-`ivm_vop_issue_slice` were measured on the RTL with reciprocity calibration.
-Each of those runs took 2.3 to 30.1 minutes with a peak of 0.36 to 1.2 GB,
-beside other runs at a load average of 14 to 38. `ivm_apply_column`, whose
+Issues. The rows of `ivm_axil_cdc`, `ivm_regs`, `ivm_job_seq` and
+`ivm_chan_ingest` were measured on the present RTL, with the slot record
+expiry, the task marks of the abandon memory and the synchronous bus reset
+of the register bridge. The rows of `ivm_load`, `ivm_solve`,
+`ivm_axi_master`, `ivm_vec_slice` and `ivm_vop_issue_slice` were measured on
+the RTL with reciprocity calibration, which those changes do not touch. Each
+of those runs took 2.3 to 30.1 minutes with a peak of 0.36 to 1.2 GB, beside
+other runs at a load average of 14 to 38. `ivm_apply_column`, whose
 antenna rows now sit in row groups of four with the same register levels,
 was not timed again, so its row and the row of the whole array at the layout
 preset are those of the earlier RTL. `ivm_weight_engine` has no row of its
@@ -354,10 +357,10 @@ the error event count into the adder of `CNT_ERR`.
 
 | Unit | Preset | Macros | Cells | Area (um^2) | Worst setup slack |
 |---|---|---|---|---|---|
-| `ivm_axil_cdc` | full | | 792 | 146.2 | 1,539.1 ps |
-| `ivm_regs` | full | | 26,707 | 3,816.6 | 562.3 ps |
-| `ivm_job_seq` | full | | 23,941 | 3,291.0 | 812.8 ps |
-| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 40,768 | 27,616.2 | 972.7 ps |
+| `ivm_axil_cdc` | full | | 788 | 145.7 | 1,539.1 ps |
+| `ivm_regs` | full | | 28,123 | 3,991.0 | 466.1 ps |
+| `ivm_job_seq` | full | | 23,680 | 3,298.5 | 812.8 ps |
+| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 41,064 | 27,674.9 | 980.8 ps |
 | `ivm_power_mgr` | full | | 3,203 | 422.8 | 531.9 ps |
 | `ivm_weight_store` | full | 138 `fakeram7_256x256` | 112,678 | 397,222.5 | 868.2 ps |
 | `ivm_load` | full | | 19,717 | 2,630.3 | 750.8 ps |
