@@ -331,7 +331,7 @@ Issues. The rows of `ivm_axil_cdc`, `ivm_regs`, `ivm_job_seq` and
 expiry, the task marks of the abandon memory and the synchronous bus reset
 of the register bridge. The rows of `ivm_load`, `ivm_solve`,
 `ivm_axi_master`, `ivm_vec_slice` and `ivm_vop_issue_slice` were measured on
-the RTL with reciprocity calibration, which those changes do not touch. Each
+the RTL with reciprocity calibration, whose logic those changes leave alone. Each
 of those runs took 2.3 to 30.1 minutes with a peak of 0.36 to 1.2 GB, beside
 other runs at a load average of 14 to 38. `ivm_apply_column`, whose
 antenna rows now sit in row groups of four with the same register levels,
