@@ -305,14 +305,14 @@ The figures below were measured by the tests and targets named. Those in
 | Reset from X in Icarus, same inline netlist | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
 | Whole inline top at the layout preset, before placement | 849,749 cells, no failing endpoint, worst setup slack 366.5 ps (vector lane shift into a row file macro), 46.4 minutes and 4.5 GB | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
 | Whole weights-only top at the layout preset, before placement | 479,123 cells, no failing endpoint, worst setup slack 65.0 ps, from `m_axi_bvalid` into the status line of the status record writer of `ivm_axi_master` (31.3 ps before that writer's line adder was rearranged). The run took 24.7 minutes and 2.7 GB. The core reset synchronizer reaches no timed data pin, and no path leads from `m_axi_rvalid` to the ring entry address, whose worst path (from `RING_BASE_LO`) has 552.1 ps, where an earlier run failed at 58 endpoints. The two path figures were read with `report_checks` from the timing database of the run before the writer change | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
-| Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded run of the sums 8 steps, every cover reached, 131 s wall at a load average of about 5 | | `make formal` |
-| Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,323 lines hit before exclusions | at least 90% per file | `make coverage` |
-| Branch coverage | every RTL file at least 90% of its counted branch arms, 96.9% of 1,622 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
+| Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 361 s wall in `.ci/run` at a load average of about 7 | | `make formal` |
+| Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,414 lines hit before exclusions | at least 90% per file | `make coverage` |
+| Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,642 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
-| Toggle coverage | 88.6% of all toggle points | | `make coverage` |
-| CI run time on this 8-core machine | 48.7 minutes for the whole of `.ci/run` on a clean clone of this release with an empty HOME, of which the tests of `make coverage` 23.9 minutes (267 passed, 2 expected failures), `make formal` 100 s and the whole mutation table 19.5 minutes with eight jobs. A layout and a gate-level test ran beside it, at a load average of 3.5 when it started, 11 to 21 during the tests and up to 28.5 during the mutation table | about 30 minutes | `.ci/run` |
-| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 77 minutes for the whole of `.ci/run` on a clean clone of this revision, with the tests and mutant rows of the reciprocity calibration, and an empty HOME: lint 17 s, elab 34 s, `make coverage` 42.4 minutes (tests 39.7 minutes, 349 passed, 2 expected failures), `make formal` 176 s and the whole mutation table 30.7 minutes with two jobs (170 rows: 151 killed, 18 proved equivalent, 1 waived). Other work on the six remaining cores (a layout and two syntheses) kept the load average of the machine at about 5 to 8 | under 100 minutes | `.ci/run` |
-| Mutant rows | 154 rows: 137 killed by their tests, 16 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 19.5 minutes with eight jobs, and `make mutants` alone passed in 29.4 minutes with four jobs and two compile jobs per build at a load average of 9.6 to 18.3 on the previous revision. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
+| Toggle coverage | 88.5% of all toggle points | | `make coverage` |
+| CI run time on this 8-core machine | 50 minutes for the whole of `.ci/run` on a clean clone of this revision with an empty HOME: lint 36 s, elab 49 s, `make coverage` 30.7 minutes (tests 27.0 minutes, 402 passed, 2 expected failures), `make formal` 361 s and the whole mutation table 12.0 minutes with eight jobs. Two layouts ran beside it, at a load average of 7.3 when it started | about 30 minutes | `.ci/run` |
+| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 77 minutes for the whole of `.ci/run` on a clean clone of the revision before the slot record expiry, the abandon memory marks and the register bridge proof, with the tests and mutant rows of the reciprocity calibration, and an empty HOME: lint 17 s, elab 34 s, `make coverage` 42.4 minutes (tests 39.7 minutes, 349 passed, 2 expected failures), `make formal` 176 s and the whole mutation table 30.7 minutes with two jobs (170 rows: 151 killed, 18 proved equivalent, 1 waived). Other work on the six remaining cores (a layout and two syntheses) kept the load average of the machine at about 5 to 8. This revision adds 53 test cases, 5 mutant rows and the register bridge proof and was not timed on two cores | under 100 minutes | `.ci/run` |
+| Mutant rows | 175 rows: 156 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 12.0 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
 normalized as the ingest does: channels shaped to condition numbers of about
