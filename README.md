@@ -408,8 +408,12 @@ pieces with many ports (`ivm_gram`, `ivm_apply_loader`, `ivm_apply_issue`,
 the die edge. `ivm_proj` is repaired with a 20 ps hold margin, because its
 hold paths into the write data pins of the coefficient macro fail at BC only
 with the routed parasitics. The utilization column below is the final one
-after repair. The rows of `ivm_regs`, `ivm_load` and `ivm_solve_dl_slice` were measured on the
-RTL with reciprocity calibration. Their flow steps took 58.9, 45.5 and 43.1
+after repair. The rows of `ivm_job_seq` and `ivm_axil_cdc` were measured on
+the present RTL, with the slot record expiry and the synchronous bus reset
+of the register bridge. Their flow steps took 76.8 and 5.2 minutes with a
+peak of 7.7 and 0.9 GB beside other runs. The rows of `ivm_regs`, `ivm_load`
+and `ivm_solve_dl_slice` were measured on the RTL with reciprocity
+calibration. Their flow steps took 58.9, 45.5 and 43.1
 minutes with a peak of 7.8, 6.1 and 10.5 GB, as `make pnr-report` gives them. Each
 run was stopped once when the shared machine fell below 3 GB available
 (`ivm_regs` in global placement, `ivm_load` in detail routing) and was then
@@ -438,9 +442,9 @@ uplink tree.
 
 | Piece | Macros | Cells | Area (um^2) | Utilization | Setup / hold slack, WC | Setup / hold slack, BC | Power WC / BC |
 |---|---|---|---|---|---|---|---|
-| `ivm_axil_cdc` | | 1,029 | 169 | 47% | 1,474.6 / 61.2 ps | 1,589.0 / 25.1 ps | 0.217 / 0.346 mW |
+| `ivm_axil_cdc` | | 1,029 | 169 | 47% | 1,489.9 / 60.6 ps | 1,590.9 / 22.3 ps | 0.216 / 0.345 mW |
 | `ivm_regs` | | 23,596 | 3,056 | 45% | 127.3 / 77.2 ps | 982.9 / 31.1 ps | 2.36 / 3.76 mW |
-| `ivm_job_seq` | | 23,367 | 3,349 | 42% | 630.1 / 74.3 ps | 822.8 / 33.0 ps | 8.65 / 13.9 mW |
+| `ivm_job_seq` | | 23,654 | 3,391 | 42% | 429.5 / 67.3 ps | 822.2 / 29.6 ps | 8.76 / 14.0 mW |
 | `ivm_power_mgr` | | 2,994 | 349 | 45% | 436.8 / 43.4 ps | 451.0 / 31.6 ps | 0.178 / 0.280 mW |
 | `ivm_rsqrt` | | 7,352 | 910 | 40% | 954.1 / 61.8 ps | 1,350.5 / 26.6 ps | 10.5 / 17.7 mW |
 | `ivm_apply_front` | 9 `fakeregfile_128x64` | 8,424 | 3,663 | 42% | 414.7 / 72.9 ps | 663.3 / 13.0 ps | 20.9 / 21.9 mW |
