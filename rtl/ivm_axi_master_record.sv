@@ -400,14 +400,20 @@ module ivm_axi_master_record
     end
   end
 
-  // The step to the next entry enters the line adder as its carry, and a wrap
-  // selects the base afterwards, to keep the wrap compare off the adder path.
-  // The index only advances to a value below STATUS_SIZE, so it never reaches
-  // all ones and the carry gives the same line as the increment above.
+  // Both candidate lines are summed from registers and the write response
+  // only selects one, because the response arrives late in the cycle from
+  // the port. A wrap selects the base afterwards. The index only advances to
+  // a value below STATUS_SIZE, so it never reaches all ones and the step line
+  // is the line of the increment above.
+  line_t status_line_stay;
+  line_t status_line_step;
   line_t status_line_d;
 
+  assign status_line_stay = axim_ctrl_i.status_base + line_t'(status_slot_index_q);
+  assign status_line_step = axim_ctrl_i.status_base + line_t'(status_slot_index_q) + line_t'(1);
+
   always_comb begin
-    status_line_d = axim_ctrl_i.status_base + line_t'(status_slot_index_q) + line_t'(status_response);
+    status_line_d = status_response ? status_line_step : status_line_stay;
     if (axim_ctrl_i.status_reset || (status_response && status_wrap)) begin
       status_line_d = axim_ctrl_i.status_base;
     end
