@@ -12,8 +12,8 @@ nulls toward the protected users.
 The RTL is version 1.0. Its `ID` register reads `0x4956_0100`, with the
 major version 1 in bits 15:8 and the minor version 0 in bits 7:0 (Interface
 Specification, section 3). This is release 1.0. Both builds pass their
-gate-level test and reset check on the layout-preset netlist, and 20 pieces
-are laid out clean at both corners. Three pieces are not laid out after two
+gate-level test and reset check on the layout-preset netlist, and 21 pieces
+are laid out clean at both corners. Two pieces are not laid out after two
 or more attempts each, and the whole tops were not synthesized at the full
 preset. Both are listed in Known Issues with their reasons.
 
@@ -407,7 +407,19 @@ pieces with many ports (`ivm_gram`, `ivm_apply_loader`, `ivm_apply_issue`,
 `ivm_vec_lane_slice`) are given a lower utilization so that their pins fit
 the die edge. `ivm_proj` is repaired with a 20 ps hold margin, because its
 hold paths into the write data pins of the coefficient macro fail at BC only
-with the routed parasitics. The utilization column below is the final one
+with the routed parasitics. `ivm_chan_ingest_slice` (in `syn/slices`)
+stands for `ivm_chan_ingest`, whose global routing overflowed at the read
+data pins of its buffer macros. It is the unit itself with components 0 to
+15 of its buffer read path, and it faces its macro columns across one middle
+channel (`syn/floorplan`). It is repaired with a 40 ps hold margin, because
+the routed clock tree reaches the macro clock pins about 32 ps after the
+launching registers and the write data into the entry RAMs failed hold at
+BC by 11.7 ps without it. On the RTL before the task marks of the abandon
+memory it passed with that margin (17.8 ps hold slack at BC, 89.8 minutes,
+12.9 GB). On the present RTL its run was killed in detail routing by the
+out-of-memory killer of the shared machine at 13.0 GB and was resumed from
+that step, and its steps then took 54.0 minutes with a peak of 13.2 GB, as
+`make pnr-report` gives them. The utilization column below is the final one
 after repair. The rows of `ivm_job_seq` and `ivm_axil_cdc` were measured on
 the present RTL, with the slot record expiry and the synchronous bus reset
 of the register bridge. Their flow steps took 76.8 and 5.2 minutes with a
@@ -457,6 +469,7 @@ uplink tree.
 | `ivm_apply_issue` | | 5,766 | 752 | 31% | 460.3 / 102.2 ps | 685.7 / 45.6 ps | 1.35 / 2.14 mW |
 | `ivm_chol_set_slice` (slice of `ivm_chol`) | | 32,882 | 4,400 | 41% | 335.8 / 46.3 ps | 701.4 / 19.0 ps | 22.2 / 37.2 mW |
 | `ivm_solve_dl_slice` (slice of `ivm_solve`) | | 35,085 | 4,518 | 41% | 191.5 / 20.2 ps | 1,021.0 / 16.3 ps | 26.5 / 44.3 mW |
+| `ivm_chan_ingest_slice` (slice of `ivm_chan_ingest`) | 4 `fakeram7_64x256` | 32,066 | 10,766 | 42% | 636.5 / 84.6 ps | 1,185.5 / 23.8 ps | 14.3 / 20.1 mW |
 | `ivm_proj` | 1 `fakeregfile_128x64` | 13,882 | 2,196 | 32% | 34.7 / 49.3 ps | 894.5 / 7.5 ps | 5.47 / 7.57 mW |
 | `ivm_vec_lane_slice` (slice of `ivm_vec_engine`) | 18 `fakeregfile_128x64` | 30,621 | 8,694 | 27% | 222.3 / 64.1 ps | 1,034.4 / 29.5 ps | 39.7 / 40.6 mW |
 | `ivm_apply_row_slice` (slice of `ivm_apply_column`) | | 25,678 | 3,365 | 41% | 627.7 / 86.8 ps | 1,701.4 / 41.0 ps | 5.91 / 9.74 mW |
@@ -473,7 +486,7 @@ The items below are open. Each is listed with its reason.
 
 | Item | Reason |
 |---|---|
-| Layout | `make pnr` has laid out 20 pieces at the layout preset, those of the layout table. Three are not laid out after two or more attempts each, and `make pnr-report` gives the reason and best figure of each. `ivm_chan_ingest` failed twice: detailed placement of the repair buffers at utilization 30 (DPL-0036), and at utilization 25 with density 0.50 global routing left 109 overflowed edges at the read data pins of its buffer macros (GRT-0116), so it needs a wider channel between those macros, as the macro columns of `ivm_weight_store` give (not tried on it). `ivm_weight_store` (48,543 cells with 18 `fakeram7_256x256`) had four runs. The first stopped in global placement for lack of time and the second was killed there for lack of memory. The third placed its macros in six columns with a channel on each pin side (`syn/floorplan/ivm_weight_store.tcl`) at utilization 30, where the clock tree from a corner pin reached 998 ps at WC and hold repair of the write data ran out of buffers (RSZ-0060, -204.0 ps). The fourth, with the clock pin at the middle of the south edge and utilization 50, passed global routing without overflow with 315.9 ps setup slack at WC, but the first detail routing pass reached 21.6 GB of the 23 GB machine at 60% with 8,339 violations and was stopped. `ivm_axi_master` (38,198 cells with 12 `fakeregfile_128x64`) was stopped in detail routing twice. Its first run at utilization 40 reached 14 GB in the first pass, and its second at utilization 30 and density 0.50 passed global routing with 251.1 ps setup slack at WC, but its first pass left 10,390 violations, most of them on M2, and reached 17.1 GB. The lower utilization did not reduce the violations of the first pass (6,735 in the first run). Both now have a floorplan in `syn/floorplan`. `ivm_weight_store_slice` (bank 0 of the weight store with its side RAM, 26,668 cells and 9 `fakeram7_256x256`) places its macros in two rows by column tile, cuts the rows 5 um from every macro and has clk at the middle of the west edge. It passed global routing without overflow with 682.3 ps setup slack at WC, but its first detail routing pass grows by about 1 GB a minute and was stopped three times when the available memory of the shared machine fell below 3 GB, at 11.6 GB and 20% at the most. `ivm_chan_ingest_slice` (the ingest with components 0 to 15 of its buffer read path, 28,887 cells and 4 `fakeram7_64x256`) faces its macro columns across one middle channel. Its first run was stopped in placement repair for lack of time. Its second, at utilization 40 and density 0.60, routed every net with no detail routing violation (7,773 in the first pass, none after the fifth) in 48.9 minutes with a peak of 12.7 GB. It meets setup at both corners (556.9 ps at WC, 1,142.6 ps at BC) and hold at WC (50.5 ps), but fails hold at BC by 11.7 ps (TNS -217.5 ps) on the write data into its entry RAMs, because the routed clock tree reaches the macro clock pins about 32 ps after the launching registers. A hold repair margin in its row of `syn/pnr_pieces.csv` is the next step and has not been run (`make pnr-ivm_chan_ingest_slice`). The floorplan of `ivm_axi_master` pairs its column tiles back to back and stops the rows 4 um inside the core edge. It was checked through the floorplan step only and not laid out. One piece of 14,000 to 35,000 cells took 44 minutes to 2 hours, with a peak of 5.5 to 15.0 GB (`ivm_vec_lane_slice`) in detail routing, as `make pnr-report` gives them |
+| Layout | `make pnr` has laid out 21 pieces at the layout preset, those of the layout table. Two are not laid out after two or more attempts each, and `make pnr-report` gives the reason and best figure of each. `ivm_chan_ingest` failed twice: detailed placement of the repair buffers at utilization 30 (DPL-0036), and at utilization 25 with density 0.50 global routing left 109 overflowed edges at the read data pins of its buffer macros (GRT-0116), so it needs a wider channel between those macros, as the macro columns of `ivm_weight_store` give (not tried on it). `ivm_weight_store` (48,543 cells with 18 `fakeram7_256x256`) had four runs. The first stopped in global placement for lack of time and the second was killed there for lack of memory. The third placed its macros in six columns with a channel on each pin side (`syn/floorplan/ivm_weight_store.tcl`) at utilization 30, where the clock tree from a corner pin reached 998 ps at WC and hold repair of the write data ran out of buffers (RSZ-0060, -204.0 ps). The fourth, with the clock pin at the middle of the south edge and utilization 50, passed global routing without overflow with 315.9 ps setup slack at WC, but the first detail routing pass reached 21.6 GB of the 23 GB machine at 60% with 8,339 violations and was stopped. `ivm_axi_master` (38,198 cells with 12 `fakeregfile_128x64`) was stopped in detail routing twice. Its first run at utilization 40 reached 14 GB in the first pass, and its second at utilization 30 and density 0.50 passed global routing with 251.1 ps setup slack at WC, but its first pass left 10,390 violations, most of them on M2, and reached 17.1 GB. The lower utilization did not reduce the violations of the first pass (6,735 in the first run). Both now have a floorplan in `syn/floorplan`. `ivm_weight_store_slice` (bank 0 of the weight store with its side RAM, 26,668 cells and 9 `fakeram7_256x256`) places its macros in two rows by column tile, cuts the rows 5 um from every macro and has clk at the middle of the west edge. It passed global routing without overflow with 682.3 ps setup slack at WC, but its first detail routing pass grows by about 1 GB a minute and was stopped three times when the available memory of the shared machine fell below 3 GB, at 11.6 GB and 20% at the most. The floorplan of `ivm_axi_master` pairs its column tiles back to back and stops the rows 4 um inside the core edge. It was checked through the floorplan step only and not laid out. One piece of 14,000 to 35,000 cells took 44 minutes to 2 hours, with a peak of 5.5 to 15.0 GB (`ivm_vec_lane_slice`) in detail routing, as `make pnr-report` gives them |
 | Full-size synthesis | `make synth` of the whole tops at the full preset was not run to the end (the hierarchical run passed 12 GB in an earlier attempt), so the full preset is timed unit by unit and by slices. `make synth-ivm_weight_engine PRESET=FULL` was stopped in ABC after 81 minutes at 5.8 GB. Its vector operation handshake is timed whole by `make synth-ivm_vop_issue_slice PRESET=FULL` (which now fails, see the row below), whose owner select, issue logic and activity logic are copies of the RTL and must follow every change to it. Paths between other units are timed only against the 800 ps port budget of each unit |
 | Vector operation handshake timing | `make synth-ivm_vop_issue_slice PRESET=FULL` fails by 349.7 ps at 538 endpoints on the RTL with reciprocity calibration (112.1 ps of slack before it). The worst path runs from `owner_q` through the owner select and the calibration copy select into the row b read address of the row file, and on through the hazard check and `accept` to the read enables of the macros. Most of its 3,013 ps is spent on two nets that the unplaced timing cannot buffer. The read address bit is driven by a `NOR2x1` into 41 pins and 182.7 fF (1,176 ps), and the read enable by an `AND2x2` into 36 macro pins and 180.0 fF (614 ps). Because the copy row has that bit at zero, the copy select (`cal_select` of `ivm_weight_engine`) reduces the bit to a two-input gate, which the timing step can only resize. The copy beat is a `VOP_WRITE` that reads no row, so its row could travel in a request field that the read address does not use, which would take the copy select off this path. That change was not made or timed. The path is also not checked in a placed design |
 | Four-state gate-level test | `make gls-test GLS_SIM=icarus` runs `zero_noise` on the weights-only netlist in Icarus from X and fails at 1,923.5 ns with `m_axi_awvalid` unknown. The mapped next-state logic of reset flops does not mask the unreset data of the queues behind them, so 239 reset flops take X in the first cycle after release, although the RTL holds them whatever the data (Ivinghoe-MIMO Formal Verification, section 5). The gate-level test therefore runs on two-state Verilator |
