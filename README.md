@@ -301,9 +301,9 @@ The figures below were measured by the tests and targets named. Those in
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
 | Gate-level test, weights-only netlist at the layout preset (479,066 cells of `make synth-ivm_top_weights PRESET=LAYOUT` on this RTL) | `zero_noise` passes in Verilator, every record word equal to the model (19.2 minutes for the test, 24.1 minutes and 7.3 GB for both checks, beside a CI run) | passes | `make gls` (`gls-test`) |
 | Reset from X in Icarus, same weights-only netlist | 17 control outputs known and the request outputs low in each of the 1,000 cycles after release, and the 42 bits of fixed `m_axi` fields (ID, size, burst, lock, cache, protection, QoS) at their values (the data outputs, which may carry X, are listed and not checked) | every control output known | `make gls` (`gls-reset`) |
-| Gate-level test, inline netlist at the layout preset (849,686 cells of `make synth-ivm_top PRESET=LAYOUT` on this RTL) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (16.1 minutes for the test, 23.5 minutes and 12.6 GB for both checks) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
-| Reset from X in Icarus, same inline netlist | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
-| Whole inline top at the layout preset, before placement | 849,749 cells, no failing endpoint, worst setup slack 366.5 ps (vector lane shift into a row file macro), 46.4 minutes and 4.5 GB | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
+| Gate-level test, inline netlist at the layout preset (849,686 cells of `make synth-ivm_top PRESET=LAYOUT` on the RTL before the slot record expiry, the abandon memory marks and the synchronous bus reset of the register bridge, not run again) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (16.1 minutes for the test, 23.5 minutes and 12.6 GB for both checks) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
+| Reset from X in Icarus, same inline netlist, not run again | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
+| Whole inline top at the layout preset, before placement, on the RTL before the same changes (not run again) | 849,749 cells, no failing endpoint, worst setup slack 366.5 ps (vector lane shift into a row file macro), 46.4 minutes and 4.5 GB | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
 | Whole weights-only top at the layout preset, before placement | 499,708 cells, no failing endpoint, worst setup slack 323.1 ps (vector lane shift into a row file macro), 26.4 minutes and 2.2 GB. The first run on this RTL failed by 91.5 ps at 4 endpoints on the path from `m_axi_bvalid` through the status line adder of the status record writer of `ivm_axi_master`, which had 65.0 ps of slack in the run before. The write response now selects one of two lines summed from registers instead of entering the adder | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
 | Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 361 s wall in `.ci/run` at a load average of about 7 | | `make formal` |
 | Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,414 lines hit before exclusions | at least 90% per file | `make coverage` |
