@@ -420,18 +420,19 @@ memory it passed with that margin (17.8 ps hold slack at BC, 89.8 minutes,
 out-of-memory killer of the shared machine at 13.0 GB and was resumed from
 that step, and its steps then took 54.0 minutes with a peak of 13.2 GB, as
 `make pnr-report` gives them. The utilization column below is the final one
-after repair. The rows of `ivm_job_seq` and `ivm_axil_cdc` were measured on
-the present RTL, with the slot record expiry and the synchronous bus reset
-of the register bridge. Their flow steps took 76.8 and 5.2 minutes with a
-peak of 7.7 and 0.9 GB beside other runs. The rows of `ivm_regs`, `ivm_load`
-and `ivm_solve_dl_slice` were measured on the RTL with reciprocity
-calibration. Their flow steps took 58.9, 45.5 and 43.1
-minutes with a peak of 7.8, 6.1 and 10.5 GB, as `make pnr-report` gives them. Each
-run was stopped once when the shared machine fell below 3 GB available
-(`ivm_regs` in global placement, `ivm_load` in detail routing) and was then
-resumed from the stopped step. The WC setup slack of `ivm_regs` fell from 1,137.2 ps to 127.3 ps, on the same path as in synthesis, from `desc_push_rsp_i` into the adder of `CNT_ERR`. The other pieces were not laid out again on that RTL. The layout of
-`ivm_vec_lane_slice` on it was stopped for lack of time at the start of
-detail routing.
+after repair. The rows of `ivm_job_seq`, `ivm_regs` and `ivm_axil_cdc` were
+measured on the present RTL, with the slot record expiry, `SLOT_TIMEOUT` and
+the synchronous bus reset of the register bridge. Their flow steps took
+76.8, 37.1 and 5.2 minutes with a peak of 7.7, 7.7 and 0.9 GB beside other
+runs. The WC setup slack of `ivm_regs` lies on the same path as in
+synthesis, from `desc_push_rsp_i` into the adder of `CNT_ERR`. The rows of
+`ivm_load` and `ivm_solve_dl_slice` were measured on the RTL with reciprocity
+calibration. Their flow steps took 45.5 and 43.1 minutes with a peak of 6.1
+and 10.5 GB, as `make pnr-report` gives them, and the run of `ivm_load` was
+stopped once in detail routing when the shared machine fell below 3 GB
+available and was then resumed from the stopped step. The other pieces were
+not laid out again on that RTL. The layout of `ivm_vec_lane_slice` on it was
+stopped for lack of time at the start of detail routing.
 `ivm_chol_set_slice` (in `syn/slices`) stands for `ivm_chol`, which has
 65,109 cells at the layout preset. It is the unit itself with its control,
 its Gram read and the downlink set of its datapath, and the uplink set,
@@ -455,7 +456,7 @@ uplink tree.
 | Piece | Macros | Cells | Area (um^2) | Utilization | Setup / hold slack, WC | Setup / hold slack, BC | Power WC / BC |
 |---|---|---|---|---|---|---|---|
 | `ivm_axil_cdc` | | 1,029 | 169 | 47% | 1,489.9 / 60.6 ps | 1,590.9 / 22.3 ps | 0.216 / 0.345 mW |
-| `ivm_regs` | | 23,596 | 3,056 | 45% | 127.3 / 77.2 ps | 982.9 / 31.1 ps | 2.36 / 3.76 mW |
+| `ivm_regs` | | 23,890 | 3,114 | 46% | 279.9 / 81.2 ps | 1,049.0 / 36.4 ps | 2.34 / 3.73 mW |
 | `ivm_job_seq` | | 23,654 | 3,391 | 42% | 429.5 / 67.3 ps | 822.2 / 29.6 ps | 8.76 / 14.0 mW |
 | `ivm_power_mgr` | | 2,994 | 349 | 45% | 436.8 / 43.4 ps | 451.0 / 31.6 ps | 0.178 / 0.280 mW |
 | `ivm_rsqrt` | | 7,352 | 910 | 40% | 954.1 / 61.8 ps | 1,350.5 / 26.6 ps | 10.5 / 17.7 mW |
@@ -501,6 +502,7 @@ The items below are open. Each is listed with its reason.
 | Estimates before the task of a slot accepted anew | a group of an abandoned slot that the ingest still remembers, whose `group_start` beat reaches the ingest before the first task of a descriptor accepted anew for that slot, is drained silently, so that group is not computed and is later muted (Interface Specification, section 5.4). Closing this needs the sequencer to tell the ingest of the new acceptance before the task is handed over |
 | Register bridge with a slow bus clock | the proofs of the bridge allow clock ratios of up to 2 between `clk` and `s_axil_aclk`. The bound of 12 `clk` plus 4 `s_axil_aclk` cycles for the ready signals after a reset (Interface Specification, section 6) assumes that `s_axil_aclk` is at most about 6 times slower than `clk`, and with a bus clock about 10 times slower a write accepted while a core reset arrives can take effect after that reset. Neither is covered by a test |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
+| Inline gate-level test on the present RTL | `make synth-ivm_top PRESET=LAYOUT` and `make gls GLS_TOP=ivm_top` were not run again after the slot record expiry, the abandon memory marks and the synchronous bus reset of the register bridge, because the inline top takes about 46 minutes to synthesize and 12.6 GB for its checks, which did not fit beside the layouts of the changed pieces. The weights-only netlist, which holds the same changed units, passes both checks on the present RTL |
 | Error cases without a port-level test | the cycle-exact cases of the Interface Specification, section 3.1 (a push into a full queue in the cycle of a take, a W1C or RC write in the cycle of a hardware update), several sources reporting in one cycle and the saturation of the 32-bit counters at 0xFFFF_FFFF are proved by `make formal` on `ivm_regs` with the descriptor queue in both builds, and the full power window on `ivm_power_mgr` (Ivinghoe-MIMO Formal Verification, section 3). The register testbench `dv/tests/regs/test_regs.py` (cases `error_log` and `counters`) places the W1C and RC writes and several sources on one core cycle at the ports of `ivm_regs`. No test does so from the top ports, and no simulation places a push into a full queue in the cycle of a take, so `test_register_errors.py` case `clears_during_events` checks at the top the bounds that follow clears during a run of events. The 32-bit limits are reached only from a state of the proof or, in `test_regs.py`, from counter values forced near the limit, because 2^32 events cannot be reached in a bounded run |
 | Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |. The register bridge carries a request's fields into the core intact only in a bounded run of 48 steps, checked on bit 0 of each field, and that every accepted request is answered is not proved, only that no request is answered twice and that the ready signals return after a bus reset (Ivinghoe-MIMO Formal Verification, section 3)
 | Coverage | Verilator 5.052 never counts the branch of an if statement in a function that ends in return, so nine clamp lines and five if arms of `ivm_chol`, `ivm_gram`, `ivm_solve_post` and `ivm_vec_lane` read 0 whatever the stimulus. They are excluded in `dv/coverage/exclusions.txt` with the test that runs each, and the weight clamp at -2048 is run by no test. The clamps of the same kind in `ivm_proj` (row shift) and `ivm_solve` (row gain) read 0 for the same reason and are not excluded. Five lines of `ivm_apply_buffer`, `ivm_apply_front` and `ivm_weight_engine`, three branch arms of `ivm_apply_buffer` and `ivm_weight_engine` and the Gram wait cover point cannot be reached by any input and are excluded with the argument. Both arms of a ternary or if whose condition is a parameter read 0, because Verilator folds it and counts it only at the initial evaluation, so 18 such arms are excluded. Verilator gives case items and the head of an else-if chain line points and no branch points, so those decisions are measured only by the line figure. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
