@@ -310,7 +310,7 @@ The figures below were measured by the tests and targets named. Those in
 | Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,642 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.5% of all toggle points | | `make coverage` |
-| CI run time on this 8-core machine | 50 minutes for the whole of `.ci/run` on a clean clone of this revision with an empty HOME: lint 36 s, elab 49 s, `make coverage` 30.7 minutes (tests 27.0 minutes, 402 passed, 2 expected failures), `make formal` 361 s and the whole mutation table 12.0 minutes with eight jobs. Two layouts ran beside it, at a load average of 7.3 when it started | about 30 minutes | `.ci/run` |
+| CI run time on this 8-core machine | 50 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last two changes (the status line select of `ivm_axi_master`, and one model of the slot record expiry in the testbench), whose affected tests and mutant rows were run on their own: lint 36 s, elab 49 s, `make coverage` 30.7 minutes (tests 27.0 minutes, 402 passed, 2 expected failures), `make formal` 361 s and the whole mutation table 12.0 minutes with eight jobs. Two layouts ran beside it, at a load average of 7.3 when it started | about 30 minutes | `.ci/run` |
 | CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 77 minutes for the whole of `.ci/run` on a clean clone of the revision before the slot record expiry, the abandon memory marks and the register bridge proof, with the tests and mutant rows of the reciprocity calibration, and an empty HOME: lint 17 s, elab 34 s, `make coverage` 42.4 minutes (tests 39.7 minutes, 349 passed, 2 expected failures), `make formal` 176 s and the whole mutation table 30.7 minutes with two jobs (170 rows: 151 killed, 18 proved equivalent, 1 waived). Other work on the six remaining cores (a layout and two syntheses) kept the load average of the machine at about 5 to 8. This revision adds 53 test cases, 5 mutant rows and the register bridge proof and was not timed on two cores | under 100 minutes | `.ci/run` |
 | Mutant rows | 175 rows: 156 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 12.0 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
