@@ -164,7 +164,7 @@ module ivm_chan_ingest_match
   slot_t [NUM_ABANDON-1:0] abandon_slot_q;
   logic  [NUM_ABANDON-1:0] abandon_live;
   logic  [NUM_ABANDON-1:0] abandon_match;
-  logic  [NUM_ABANDON-1:0] push_match;
+  logic  [NUM_ABANDON-1:0] renew_match;
   logic  [NUM_ABANDON-1:0] abandon_named;
   logic  [NUM_ABANDON-1:0] abandon_freed;
   logic  [NUM_ABANDON-1:0] abandon_kept;
@@ -173,17 +173,18 @@ module ivm_chan_ingest_match
 
   assign push_killed = abandon_i.valid && (abandon_i.slot == task_push_slot_i);
 
-  // A task handed over for a remembered slot belongs to a descriptor accepted
-  // anew, so the slot is freed for its groups
+  // The sequencer renews a slot when it gives the slot a bank, one cycle
+  // before the first task of the slot can arrive, so a remembered slot is
+  // forgotten before its groups are matched
   always_comb begin
     for (int entry = 0; entry < NUM_ABANDON; entry++) begin
       slot_t age;
       age                  = newest_slot_q - abandon_slot_q[entry];
       abandon_live[entry]  = abandon_valid_q[entry] && (32'(age) < SLOT_AGE_LIMIT);
       abandon_match[entry] = abandon_i.valid && (abandon_slot_q[entry] == abandon_i.slot);
-      push_match[entry]    = task_push_i && (abandon_slot_q[entry] == task_push_slot_i);
+      renew_match[entry]   = abandon_i.renew && (abandon_slot_q[entry] == abandon_i.slot);
       abandon_named[entry] = abandon_live[entry] && abandon_match[entry];
-      abandon_freed[entry] = abandon_live[entry] && push_match[entry] && !push_killed;
+      abandon_freed[entry] = abandon_live[entry] && renew_match[entry];
       abandon_kept[entry]  = abandon_live[entry] && !abandon_named[entry] && !abandon_freed[entry];
     end
   end
@@ -292,10 +293,10 @@ module ivm_chan_ingest_match
   assign head_dead          = head_valid_i && (dead_q[0] || head_named);
   assign head_live          = head_valid_i && !head_dead;
 
-  // A task handed over in this cycle frees its slot for a group starting now
+  // A renew in this cycle frees its slot for a group starting now
   assign arrival_named      = abandon_i.valid && (user.slot == abandon_i.slot);
   assign arrival_remembered = slot_remembered(user.slot, abandon_live, abandon_slot_q);
-  assign arrival_freed      = task_push_i && (task_push_slot_i == user.slot);
+  assign arrival_freed      = abandon_i.renew && (abandon_i.slot == user.slot);
   assign arrival_dead       = arrival_named || (arrival_remembered && !arrival_freed);
 
   // --------------------------------------------------------------------------
@@ -414,7 +415,9 @@ module ivm_chan_ingest_match
         mute_task = head_task;
         if (beat_valid_i && !user.group_start) begin
           take_beat = 1'b1;
-        end else if (beat_valid_i && arrival_dead) begin
+        end else if (beat_valid_i && head_live && arrival_dead) begin
+          // A group of an abandoned slot waits for an expected group like any
+          // other, so a descriptor of the slot accepted anew still finds it
           take_beat  = 1'b1;
           state_next = beat_last_i ? ST_IDLE : ST_DRAIN;
         end else if (beat_valid_i && head_live && arrival_equal) begin
@@ -646,6 +649,11 @@ module ivm_chan_ingest_match
         queued_slot_q[entry], abandon_live, abandon_slot_q
     ));
   end
+
+  // A renewed slot is no longer remembered
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_i.renew |=> !slot_remembered(
+      $past(abandon_i.slot), abandon_live, abandon_slot_q
+  ));
 
   // A take carried past an abandoned task leaves with the next task taken
   assert property (@(posedge clk) disable iff (!rst_n) take_task |-> push_task_o.cal.take

@@ -85,13 +85,14 @@ module ivm_job_seq
   } stream_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [SLOT_W-1:0] slot;
-    logic              fallback_valid;
-    logic              fallback_bank;
-    logic [SLOT_W-1:0] fallback_slot;
-    logic              count_known;
-    counts_t           count;
+    logic               valid;
+    logic [SLOT_W-1:0]  slot;
+    logic               fallback_valid;
+    logic               fallback_bank;
+    logic [SLOT_W-1:0]  fallback_slot;
+    logic               count_known;
+    counts_t            count;
+    logic [NUM_DIR-1:0] passed;
   } late_t;
 
   typedef logic [INFLIGHT_W-1:0] inflight_t;
@@ -338,6 +339,19 @@ module ivm_job_seq
         || (head_reject && head.desc.end_of_slot && head_same_open));
   end
 
+  // A descriptor compared with no earlier slot drops the banks of later slots
+  // that no stream has started. Those slots were accepted before it, so their
+  // numbers date from before a pause or a jump and come round only after the
+  // wrap. The bank unit keeps the banks that a stream has started.
+  logic [NUM_BANK-1:0] bank_drop;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      bank_drop[b] = !WEIGHTS_ONLY && head_go && head_accept && !last_valid_q && !head_same_open
+          && (bank_q[b].state != BANK_FREE) && slot_later(bank_q[b].slot, head.desc.slot);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Calibration binding
   // --------------------------------------------------------------------------
@@ -505,6 +519,7 @@ module ivm_job_seq
       .desc_counts_i     (head_counts),
       .abandon_i         (abandon),
       .abandon_slot_i    (abandon_slot),
+      .drop_i            (bank_drop),
       .expire_i          (expire),
       .stream_i          (stream_q),
       .late_i            (late_q),
@@ -536,6 +551,7 @@ module ivm_job_seq
   assign abandon_slot = declare ? req_slot : bank_q[passed_bank].slot;
 
   assign kill.valid   = abandon;
+  assign kill.renew   = 1'b0;
   assign kill.slot    = abandon_slot;
 
   // --------------------------------------------------------------------------
@@ -580,7 +596,10 @@ module ivm_job_seq
       open_valid_d = 1'b0;
     end
 
-    if (expire && !open_valid_d) begin
+    // An expiry forgets the last accepted slot even while it is open, because
+    // the serial order means nothing across a pause. The open slot stays open,
+    // so a further descriptor of it is still accepted.
+    if (expire && !head_commit) begin
       last_valid_d = 1'b0;
     end
   end
@@ -687,7 +706,8 @@ module ivm_job_seq
       late_job_q      <= declare;
       desc_reject_q   <= head_reject;
       abandon_q.valid <= abandon;
-      abandon_q.slot  <= abandon_slot;
+      abandon_q.renew <= !WEIGHTS_ONLY && head_alloc;
+      abandon_q.slot  <= abandon ? abandon_slot : head.desc.slot;
       take_q.valid    <= head_take;
       take_q.outcome  <= take_outcome;
       take_q.seq      <= head_seq;
@@ -767,9 +787,20 @@ module ivm_job_seq
       newest_slot_d, last_slot_d
   )) || head_commit);
 
-  // An expiry keeps the last accepted slot only while that slot is open
+  // An expiry forgets the last accepted slot, unless a descriptor is accepted
+  // in its cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !(expire && last_valid_d) || head_commit);
+
+  // An abandon and a renew never come together, and a renew names the slot
+  // given a bank
+  assert property (@(posedge clk) disable iff (!rst_n) !(abandon && head_alloc));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !abandon_o.renew || !abandon_o.valid);
+
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !(expire && last_valid_d) || (open_valid_d && (open_slot_d == last_slot_d)));
+                   !abandon_o.renew
+                   || ((bank_q[0].state == BANK_WRITING) && (bank_q[0].slot == abandon_o.slot))
+                   || ((bank_q[1].state == BANK_WRITING) && (bank_q[1].slot == abandon_o.slot)));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(open_valid_q && last_valid_q) || (open_slot_q == last_slot_q));

@@ -36,6 +36,7 @@ module ivm_job_seq_bank
     input  counts_t                                                  desc_counts_i,
     input  logic                                                     abandon_i,
     input  logic        [  SLOT_W-1:0]                               abandon_slot_i,
+    input  logic        [NUM_BANK-1:0]                               drop_i,
     input  logic                                                     expire_i,
     input  stream_t     [ NUM_DIR-1:0]                               stream_i,
     input  late_t       [NUM_LATE-1:0]                               late_i,
@@ -78,19 +79,21 @@ module ivm_job_seq_bank
   // A bank slot outside the record window counts as reached, so a stream that
   // has stopped cannot hold a bank for ever. So does the slot of a started
   // bank after an expiry, because no record is left to say which streams
-  // have reached it.
+  // have reached it, and the slot of a dropped bank.
   logic [NUM_BANK-1:0] outside;
   logic [NUM_BANK-1:0] started;
   logic [NUM_BANK-1:0] started_q;
   logic [NUM_BANK-1:0] started_d;
   logic [NUM_BANK-1:0] expired_q;
   logic [NUM_BANK-1:0] expired_d;
+  logic [NUM_BANK-1:0] drop_q;
+  logic [NUM_BANK-1:0] drop_d;
 
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
       outside[b] = newest_valid_i && slot_outside(newest_slot_i, bank_q[b].slot);
       for (int d = 0; d < NUM_DIR; d++) begin
-        unreached_o[b][d] = !outside[b] && !expired_q[b] &&
+        unreached_o[b][d] = !outside[b] && !expired_q[b] && !drop_q[b] &&
             !reached(stream_i[d].valid, stream_i[d].slot, bank_q[b].slot);
       end
     end
@@ -113,13 +116,16 @@ module ivm_job_seq_bank
   // --------------------------------------------------------------------------
 
   // Every stream holds a slot later than the one being written, so no symbol
-  // of that slot can still be served and the bank is abandoned.
+  // of that slot can still be served and the bank is abandoned. A dropped
+  // writing bank is abandoned in the same way.
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
-      passed_o[b] = (bank_q[b].state == BANK_WRITING);
+      logic both;
+      both = 1'b1;
       for (int d = 0; d < NUM_DIR; d++) begin
-        passed_o[b] &= stream_i[d].valid && slot_later(stream_i[d].slot, bank_q[b].slot);
+        both &= stream_i[d].valid && slot_later(stream_i[d].slot, bank_q[b].slot);
       end
+      passed_o[b] = (bank_q[b].state == BANK_WRITING) && (both || drop_q[b]);
     end
   end
 
@@ -248,12 +254,15 @@ module ivm_job_seq_bank
     end
   end
 
-  // Both marks fall when the bank is released
+  // Every mark falls when the bank is freed. A drop marks only a bank that no
+  // stream has started, and it holds until the bank is abandoned or released.
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
       started_d[b] = started[b] && (bank_d[b].state != BANK_FREE);
       expired_d[b] = (expired_q[b] || (expire_i && started[b]))
           && (bank_q[b].state == BANK_COMPLETE) && (bank_d[b].state == BANK_COMPLETE);
+      drop_d[b] = (drop_q[b] || (drop_i[b] && !started[b])) && (bank_q[b].state != BANK_FREE)
+          && (bank_d[b].state != BANK_FREE);
     end
   end
 
@@ -269,12 +278,14 @@ module ivm_job_seq_bank
       bank_q       <= '0;
       started_q    <= '0;
       expired_q    <= '0;
+      drop_q       <= '0;
       clear_q      <= '0;
       slot_ready_q <= 1'b0;
     end else begin
       bank_q       <= bank_d;
       started_q    <= started_d;
       expired_q    <= expired_d;
+      drop_q       <= drop_d;
       slot_ready_q <= 1'b0;
       for (int b = 0; b < NUM_BANK; b++) begin
         clear_q[b] <= alloc_i && (alloc_bank_i == 1'(b));
@@ -285,8 +296,9 @@ module ivm_job_seq_bank
     end
   end
 
+  // No stream swaps to an expired or dropped bank
   assign bank_o       = bank_q;
-  assign expired_o    = expired_q;
+  assign expired_o    = expired_q | drop_q;
   assign slot_ready_o = slot_ready_q;
 
   always_comb begin
@@ -343,6 +355,13 @@ module ivm_job_seq_bank
     // Only a started complete bank carries the expiry mark
     assert property (@(posedge clk) disable iff (!rst_n)
                      !expired_q[b] || ((bank_q[b].state == BANK_COMPLETE) && started_q[b]));
+
+    // A dropped bank was never started, and a complete one is released at once
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !drop_q[b] || (!started_q[b] && (bank_q[b].state != BANK_FREE)));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(drop_q[b] && (bank_q[b].state == BANK_COMPLETE)) || release_o[b]);
 
     // Only a writing bank has groups pending
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -71,6 +71,10 @@ module ivm_job_seq_dispatch
   assign busy_o      = task_q.valid;
   assign busy_bank_o = task_q.task_info.bank;
 
+  // A withdraw names only a slot
+  logic unused_kill;
+  assign unused_kill = kill_i.renew;
+
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------

@@ -173,11 +173,10 @@ module ivm_job_seq_stream
     join_late = fire_i && req_new && (complete_hit == '0) && (late_hit != '0);
     declare = fire_i && req_new && (complete_hit == '0) && (late_hit == '0);
 
-    // The stream has passed the slot, so its symbols carry nothing. A late
-    // slot that the other stream declared has unknown counts, so a stream
-    // joining it uses its own memory of the slot.
-    skip_hit = skipped_kept[req_dir] && ((declare && !slot_later(req_slot, skipped_slot_q[req_dir]))
-                                         || (join_late && (req_slot == skipped_slot_q[req_dir])));
+    // The stream has passed the slot, so its symbols carry nothing. A stream
+    // joining a late slot uses what it remembered when the slot was declared.
+    skip_hit = (declare && skipped_kept[req_dir] && !slot_later(req_slot, skipped_slot_q[req_dir]))
+        || (join_late && late_q[late_hit[1]].passed[req_dir]);
 
     // Only a stream that has yet to reach the late slot needs its entry. The
     // other stream's record is taken as it stands after this cycle's drop,
@@ -337,6 +336,8 @@ module ivm_job_seq_stream
         end
       end
 
+      // The stream still to reach the slot has passed it if it finished this
+      // slot or a later one on a declared count of zero
       if (late_alloc) begin
         late_d[late_index] = '{
             valid: 1'b1,
@@ -345,8 +346,11 @@ module ivm_job_seq_stream
             fallback_bank: recent_bank_q,
             fallback_slot: recent_slot_q,
             count_known: (writing_hit != '0) && bank_i[writing_hit[1]].count_known,
-            count: bank_i[writing_hit[1]].count
+            count: bank_i[writing_hit[1]].count,
+            passed: '0
         };
+        late_d[late_index].passed[!req_dir] = skipped_kept[!req_dir] &&
+            !slot_later(req_slot, skipped_slot_q[!req_dir]);
       end
     end
 

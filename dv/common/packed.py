@@ -225,6 +225,7 @@ TASK_RSP = Layout("ivm_task_rsp_t", [
 
 ABANDON = Layout("ivm_abandon_t", [
     ("valid", 1),
+    ("renew", 1),
     ("slot",  SLOT_W),
 ])
 
