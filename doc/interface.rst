@@ -158,6 +158,13 @@ asserted asynchronously and released synchronously inside the block.
      - out
      - interrupt, level, active high, synchronous to ``clk``
 
+``s_axil_aclk`` runs at no less than one sixth of the ``clk`` frequency.
+Sections 2.2 and 6 hold within that range. With a slower register clock the
+ready bound of section 6 no longer holds, and a write accepted at the bus
+edge just before a core reset of one or two ``clk`` cycles can be answered
+SLVERR and still take effect after the reset, although the core reset
+clears every register (section 6).
+
 2.2 Register port
 -----------------
 
@@ -874,9 +881,23 @@ stream).
 Otherwise it has no effect beyond its error.
 
 The slot of the last accepted descriptor is forgotten when it leaves the slot
-record window, when the slot records expire while that slot is not open
-(section 5.2), and in the weights-only build also as section 8.6 states. The
-next descriptor is then not compared with it.
+record window, when the slot records expire (section 5.2), whether or not
+that slot is open, and in the weights-only build also as section 8.6 states.
+The next descriptor is then not compared with it. An open slot stays open
+when it is forgotten, so a further descriptor of that slot is still taken as
+one of the open slot, and an accepted descriptor of any other slot closes
+it.
+
+In the inline build, a descriptor that passes the checks while no last
+accepted slot is remembered drops every writing or complete bank of a later
+slot that no stream has started. Such a slot was accepted before the
+descriptor, so its number dates from before a pause or a jump back of the
+streams (section 5.2) and comes round again only after the wrap. A dropped
+writing bank is abandoned as in section 5.3, and a dropped complete bank is
+released at once. No error is logged and no counter counts a drop. The drop
+is made in every cycle in which the descriptor passes the checks at the head
+of the queue, including the cycles in which it waits for a bank, so the
+bank that it frees can be the one that it takes.
 
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
@@ -982,9 +1003,13 @@ rule 2. Every symbol of that slot on that stream then leaves as zeros with
 ``SYMBOL_COUNT`` logged, because the stream has already passed it. This
 applies to an older slot whatever its own declared count was, and it takes
 precedence over the fallback bank of a forgotten late slot. A stream that
-joins a remembered late slot and remembers that slot in this way also leaves
-every symbol of it as zeros with ``SYMBOL_COUNT`` logged, whatever fallback
-bank the late slot has.
+joins a remembered late slot, and that remembered that slot or a later one in
+this way when the slot was declared late, has passed it as well. It also
+leaves every symbol of the slot as zeros with ``SYMBOL_COUNT`` logged,
+whatever fallback bank the late slot has. A slot that the stream comes to
+remember after the declaration does not count, because the stream can still
+be behind the late slot, as the uplink of a slot is while the downlink
+finishes the next one.
 
 Slot numbers are compared serially modulo 256. Slot ``s`` is later than slot
 ``n`` when ``(s - n) mod 256`` lies between 1 and 127, and older at every
@@ -1023,12 +1048,14 @@ The slot records also expire when both streams pause. The sequencer counts
 the core cycles since the last symbol decision of either stream, or since the
 core reset. When the count is at least a nonzero ``SLOT_TIMEOUT`` in a cycle
 without a decision, every record of the list above is dropped as by a core
-reset, except the slot of the last accepted descriptor while that slot is
-open. The open slot stays open. There is then no newest slot until the next
-symbol decision, so the next symbol of each stream begins a new slot whatever
-its number (rule 1), and the next descriptor of a slot other than the open
-one is compared with no earlier slot (section 4.1). The count then starts
-again, and a further expiry changes nothing. A decision made at most
+reset, unless a descriptor is accepted in that cycle. The open slot stays
+open. There is then no newest slot until the next symbol decision, so the
+next symbol of each stream begins a new slot whatever its number (rule 1),
+and the next descriptor is compared with no earlier slot (section 4.1). A
+descriptor of the open slot continues it, and one of any other slot closes
+it and drops the banks of later slots that no stream has started. The count
+then starts again, and a further expiry forgets only the slot of a
+descriptor accepted since. A decision made at most
 ``SLOT_TIMEOUT`` cycles after the one before therefore finds the records in
 place, and a later one finds none. No error is logged and no counter counts
 an expiry. With ``SLOT_TIMEOUT`` at 0 the records never expire, and the
@@ -1037,16 +1064,19 @@ window rules above apply alone.
 An expiry does not change the banks. A complete bank whose slot a stream
 has started is then held only while a symbol served from it is in flight
 (section 5.3), and no stream swaps to it in the meantime, so a stream that
-begins its slot again declares the slot late (rule 2). A writing or complete
-bank of a slot that no stream has started keeps its slot and state, and a
-stream that begins that slot swaps to it as usual.
+begins its slot again declares the slot late (rule 2). A bank released
+because of an expiry leaves no memory of a slot finished on a declared count
+of zero. A writing or complete bank of a slot that no stream has started
+keeps its slot and state, and a stream that begins that slot swaps to it as
+usual, unless a descriptor of an earlier slot drops it first (section 4.1).
 
 ``SLOT_TIMEOUT`` must exceed the longest gap between symbol decisions in
 operation, because a running stream would otherwise lose its records. It
 must also be below 63 slot periods less the descriptor lead, so that a pause
 of 64 or more slots has expired before the first descriptor after it arrives.
 The slot posted after such a pause, and every later slot, is then served
-from its own bank, however long the pause was. The reset value of 5,898,240
+from its own bank, however long the pause was and whether or not the last
+slot before it was left open. The reset value of 5,898,240
 cycles is 32 slot periods of 184,320 cycles (0.5 ms at 368.64 MHz).
 
 5.3 Releasing a bank
@@ -1077,7 +1107,10 @@ A bank is also held in the following two cases.
   window or expired.
 * A symbol served from it has started and has not yet completed.
 
-A bank that is still being written is never released. When a bank is
+A bank that is still being written is never released. A bank dropped by a
+descriptor that is compared with no earlier slot (section 4.1) is freed
+whatever holds it would otherwise have: a complete one is released at once,
+and a writing one is abandoned as below. When a bank is
 released, a stream pointer that still names it becomes invalid. That stream
 has already completed its declared count for the slot, and further symbols of
 the slot leave as zeros in any case.
@@ -1089,9 +1122,10 @@ and no symbol of ``s`` can be served any more. The abandonment takes effect
 as follows.
 
 * It is made in the first cycle, from one cycle after the symbol decision
-  that lets the second stream pass ``s``, in which no slot is declared late
-  and no accepted descriptor starts its dispatch. When both banks qualify
-  together, bank 0 goes first and bank 1 follows in the next such cycle.
+  that lets the second stream pass ``s`` or after the drop of the bank, in
+  which no slot is declared late and no accepted descriptor starts its
+  dispatch. When both banks qualify together, bank 0 goes first and bank 1
+  follows in the next such cycle.
 * The jobs of ``s`` still to be dispatched are dropped, its channel estimates
   are drained by the ingest without an error (section 5.4), and ``s`` is
   closed if it is the open slot.
@@ -1139,7 +1173,8 @@ while no group is expected waits until one is. One lost or merged group
 therefore mutes only the groups that were lost.
 
 The ingest remembers the last four distinct slots named by an abandon, and a
-group of any of them is drained silently, whether or not a group is expected.
+group of any of them is drained silently when it is compared with an
+expected group. Like any other group, it waits while no group is expected.
 A slot that is named again moves to the newest place, so the slot that a new
 name pushes out is the one named longest ago. A remembered slot is forgotten
 once it is 64 or more slots behind the newest slot of the ingest, or later
@@ -1175,12 +1210,14 @@ forgotten.
 An abandon drops every task of its slot that the ingest holds at that time.
 These are the tasks still queued, the task whose group is being received and
 a task handed over in the same cycle. The sequencer drops the pending jobs of
-the slot at the same time, so a task of a remembered slot that is handed over
-later belongs to a descriptor that was accepted anew after the records of
-the slot were dropped. Such a task is taken as usual, and its slot is
-forgotten from the cycle of the handover, so the groups of the slot are
-matched with its tasks and computed (section 5.1). A group of that slot whose
-``group_start`` beat is taken before that cycle is still drained silently.
+the slot at the same time. A descriptor of the slot can be accepted anew
+once the records of the slot have been dropped (section 5.2). When the
+sequencer gives the slot a bank for it, it tells the ingest in the next
+cycle, which is no later than the first task of the descriptor can be handed
+over, and the ingest forgets the slot from that cycle on. A group of the slot
+that waits because it arrived while no group was expected, even before the
+descriptor was accepted, is then matched with the slot's task and computed
+(section 5.1).
 
 The ingest has no timer. It keeps its remembered slots and its newest slot
 across a pause of any length, and across the expiry of the slot records of
@@ -1189,7 +1226,7 @@ declares late is remembered whatever its distance from the newest slot, so
 the estimates of a late slot are drained without an error while it is among
 the last four distinct slots named (section 5.2). A slot that the sequencer
 no longer holds but the ingest still remembers is forgotten by the rules
-above or by the first task of a descriptor accepted anew for it.
+above or when the sequencer gives it a bank again.
 
 A task dropped by an abandon still passes on two marks that it may carry.
 The calibration take (section 5.7) and the order start of a dropped task move
