@@ -173,9 +173,9 @@ module ivm_chan_ingest_match
 
   assign push_killed = abandon_i.valid && (abandon_i.slot == task_push_slot_i);
 
-  // The sequencer renews a slot when it gives the slot a bank, one cycle
-  // before the first task of the slot can arrive, so a remembered slot is
-  // forgotten before its groups are matched
+  // The sequencer renews a slot in the cycle after it gives the slot a bank,
+  // which is no later than the first task of the slot, so a remembered slot
+  // is forgotten before its groups are matched
   always_comb begin
     for (int entry = 0; entry < NUM_ABANDON; entry++) begin
       slot_t age;
@@ -655,6 +655,9 @@ module ivm_chan_ingest_match
       $past(abandon_i.slot), abandon_live, abandon_slot_q
   ));
 
+  // An abandon and a renew never come together
+  assert property (@(posedge clk) disable iff (!rst_n) !(abandon_i.valid && abandon_i.renew));
+
   // A take carried past an abandoned task leaves with the next task taken
   assert property (@(posedge clk) disable iff (!rst_n) take_task |-> push_task_o.cal.take
                    || write_first || !take_carry_q);
@@ -681,6 +684,16 @@ module ivm_chan_ingest_match
   cover property (@(posedge clk) disable iff (!rst_n) &abandon_valid_q);
 
   cover property (@(posedge clk) disable iff (!rst_n) abandon_valid_q != abandon_live);
+
+  // Remembered group held with no group expected, and slots renewed
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  at_start && beat_valid_i && user.group_start && arrival_dead && !head_live);
+
+  cover property (@(posedge clk) disable iff (!rst_n) abandon_freed != '0);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  at_start && beat_valid_i && user.group_start && arrival_remembered
+                  && arrival_freed && head_live);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

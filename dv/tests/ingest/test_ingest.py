@@ -36,6 +36,7 @@ SOURCES = [
 ERR_GROUP_MALFORMED = 4
 ERR_GROUP_ORDER = 5
 BUF_READ_LATENCY = 3
+BEAT_FIFO_DEPTH = 2
 
 # ----------------------------------------------------------------------------
 # Packing
@@ -162,6 +163,38 @@ class Bench:
         self.dut.abandon_i.value = packed.ABANDON.pack(valid=1, slot=slot)
         await RisingEdge(self.dut.clk)
         self.dut.abandon_i.value = 0
+
+    async def renew(self, renewed, **task):
+        """Renew a slot, with a task handed over in the same cycle when given."""
+        dut = self.dut
+        dut.abandon_i.value = packed.ABANDON.pack(renew=1, slot=renewed)
+        if task:
+            dut.task_req_i.value = packed.TASK_REQ.pack(valid=1, task_info=task)
+            await ReadOnly()
+            assert int(dut.task_rsp_o.value) & 1, "task not taken in the cycle of its renew"
+        await RisingEdge(dut.clk)
+        dut.abandon_i.value = 0
+        dut.task_req_i.value = 0
+
+    async def start_beat_with_renew(self, beats, slot):
+        """Offer a group start beat alone and renew the slot in the cycle in which
+        the matching judges it, then send the rest of the group."""
+        dut = self.dut
+        self.source_held = True
+        await RisingEdge(dut.clk)
+        data, user, last = beats[0]
+        dut.s_chan_tvalid.value = 1
+        dut.s_chan_tdata.value = data
+        dut.s_chan_tuser.value = user
+        dut.s_chan_tlast.value = last
+        await ReadOnly()
+        assert int(dut.s_chan_tready.value), "start beat not taken"
+        await RisingEdge(dut.clk)
+        dut.s_chan_tvalid.value = 0
+        # The beat reaches the matching one cycle after s_chan takes it
+        await self.renew(slot)
+        self.source_held = False
+        self.send(beats[1:])
 
     async def push_task_abandoned(self, **task):
         """Hand a task over in the cycle of the abandon of its slot."""
@@ -510,7 +543,8 @@ def outcomes(bench):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def abandoned_slots_drain(dut):
-    """Estimates of two abandoned slots drain silently, with and without a task queued."""
+    """Estimates of two abandoned slots drain silently against a task of another
+    slot, whether they arrive after the task or wait for it."""
     bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
     await bench.abandon(5)
@@ -524,19 +558,24 @@ async def abandoned_slots_drain(dut):
     assert outcomes(bench) == [(7, 0, 0)]
     assert bench.errors == []
 
-    # Nothing expected: the stream must not wait for a task
+    # Nothing expected: the groups wait, only the beat queue fills
     await bench.abandon(20)
     await ClockCycles(dut.clk, 2)
     await bench.abandon(21)
     await ClockCycles(dut.clk, 2)
     sent = len(bench.accepted_cycles)
-    groups = [single_row_group(bench, 20, 1), single_row_group(bench, 21, 0)]
-    bench.send(groups[0] + groups[1])
+    groups = [single_row_group(bench, 20, 1), single_row_group(bench, 21, 0),
+              single_row_group(bench, 21, 1)]
+    bench.send(sum(groups, []))
     await ClockCycles(dut.clk, 40)
-    assert len(bench.accepted_cycles) - sent == len(groups[0]) + len(groups[1])
+    assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
+    assert outcomes(bench) == [(7, 0, 0)]
+    assert bench.errors == []
+
     await bench.push_task(slot=22, group=0, own_mask=0b1)
     bench.send(single_row_group(bench, 22, 0))
     await ClockCycles(dut.clk, 60)
+    assert not bench.beat_queue
     assert outcomes(bench) == [(7, 0, 0), (22, 0, 0)]
     assert bench.errors == []
     assert bench.malformed == 0
@@ -643,7 +682,9 @@ async def slot_named_again(dut):
         await bench.abandon(slot)
         await ClockCycles(dut.clk, 1)
 
-    # Slot 15 named again takes no second place, so slot 10 is still kept
+    # Slot 15 named again takes no second place, so slot 10 is still kept and
+    # its groups drain silently against the task of slot 22
+    await bench.push_task(slot=22, group=0, own_mask=0b1)
     sent = len(bench.accepted_cycles)
     groups = [single_row_group(bench, 10, group) for group in range(3)]
     bench.send(sum(groups, []))
@@ -655,8 +696,7 @@ async def slot_named_again(dut):
         await bench.abandon(slot)
         await ClockCycles(dut.clk, 1)
 
-    # Slot 15 is among the last four distinct slots named (19, 18, 15, 17),
-    # so its groups drain at once with no task expected
+    # Slot 15 is among the last four distinct slots named (19, 18, 15, 17)
     sent = len(bench.accepted_cycles)
     groups = [single_row_group(bench, 15, group) for group in range(3)]
     bench.send(sum(groups, []))
@@ -664,13 +704,14 @@ async def slot_named_again(dut):
     assert len(bench.accepted_cycles) - sent == sum(len(beats) for beats in groups)
     assert bench.errors == []
 
-    # Slot 16 was forgotten, so its group is earlier than the expected one
-    await bench.push_task(slot=22, group=0, own_mask=0b1)
+    # Slots 16 and 10 were forgotten, so their groups are earlier than the
+    # expected one
     bench.send(single_row_group(bench, 16, 0))
+    bench.send(single_row_group(bench, 10, 3))
     bench.send(single_row_group(bench, 22, 0))
     await ClockCycles(dut.clk, 60)
     assert outcomes(bench) == [(22, 0, 0)]
-    assert bench.errors == [(ERR_GROUP_ORDER, 16, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 16, 0), (ERR_GROUP_ORDER, 10, 3)]
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -686,16 +727,22 @@ async def abandon_far_behind(dut):
 
     # Slot 190 is 10 behind and remembered. Slot 100 is 100 behind, becomes
     # the newest slot and forgets 190, which now lies later than it. Slot 70
-    # is 30 behind 100 and leaves the newest slot at 100.
+    # is 30 behind 100 and leaves the newest slot at 100. The order restarts
+    # at 101, and the groups of 100 and 70 drain against its task.
     for slot in (190, 100, 70):
         await bench.abandon(slot)
         await ClockCycles(dut.clk, 1)
+    await bench.push_task(slot=101, group=0, own_mask=0b1, order_start=1)
     sent = len(bench.accepted_cycles)
     groups = [single_row_group(bench, 100, 0), single_row_group(bench, 100, 1),
               single_row_group(bench, 70, 0)]
     bench.send(sum(groups, []))
     await ClockCycles(dut.clk, 40)
     assert len(bench.accepted_cycles) - sent == sum(len(beats) for beats in groups)
+    assert bench.errors == []
+    bench.send(single_row_group(bench, 101, 0))
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(200, 0, 0), (101, 0, 0)]
     assert bench.errors == []
 
     # The order restarts at 195, and the group of the forgotten slot 190 is
@@ -704,15 +751,15 @@ async def abandon_far_behind(dut):
     bench.send(single_row_group(bench, 190, 0))
     bench.send(single_row_group(bench, 195, 0))
     await ClockCycles(dut.clk, 60)
-    assert outcomes(bench) == [(200, 0, 0), (195, 0, 0)]
+    assert outcomes(bench) == [(200, 0, 0), (101, 0, 0), (195, 0, 0)]
     assert bench.errors == [(ERR_GROUP_ORDER, 190, 0)]
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def abandon_drops_held_tasks(dut):
     """An abandon drops the tasks of its slot held at that time, a task handed
-    over in the same cycle included. A later task of a remembered slot is
-    taken, and the slot's groups are then matched with it."""
+    over in the same cycle included. After a renew of the slot its tasks are
+    taken again, and its groups are matched with them."""
     bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
 
@@ -727,7 +774,7 @@ async def abandon_drops_held_tasks(dut):
     bench.send(single_row_group(bench, 40, 0))
     bench.send(single_row_group(bench, 38, 0))
     await ClockCycles(dut.clk, 40)
-    await bench.push_task(slot=40, group=0, own_mask=0b1, order_start=1)
+    await bench.renew(40, slot=40, group=0, own_mask=0b1, order_start=1)
     bench.send(single_row_group(bench, 40, 0, value=3))
     await ClockCycles(dut.clk, 40)
     assert [seen(group) for group in bench.groups] == [(38, 0, 0, 0, 0), (40, 0, 0, 1, 0)]
@@ -741,6 +788,7 @@ async def abandon_drops_held_tasks(dut):
     await ClockCycles(dut.clk, 4)
     await bench.abandon(50)
     await ClockCycles(dut.clk, 2)
+    await bench.renew(50)
     await bench.push_task(slot=50, group=0, own_mask=0b1, order_start=1)
     bench.send(single_row_group(bench, 50, 0))
     await ClockCycles(dut.clk, 40)
@@ -748,53 +796,198 @@ async def abandon_drops_held_tasks(dut):
     assert bench.errors == []
 
     # A task of slot 60 handed over in the cycle of the abandon of slot 60 is
-    # dropped. Its group drains, and a later task of slot 60 is computed.
+    # dropped. Its group drains against the task of slot 61, and a task of
+    # slot 60 after its renew is computed.
     bench.groups.clear()
     await bench.push_task_abandoned(slot=60, group=0, own_mask=0b1)
+    await bench.push_task(slot=61, group=0, own_mask=0b1)
     bench.send(single_row_group(bench, 60, 0))
+    bench.send(single_row_group(bench, 61, 0))
     await ClockCycles(dut.clk, 30)
-    await bench.push_task(slot=60, group=5, own_mask=0b1, order_start=1)
+    await bench.renew(60, slot=60, group=5, own_mask=0b1, order_start=1)
     bench.send(single_row_group(bench, 60, 5))
     await ClockCycles(dut.clk, 40)
-    assert [seen(group) for group in bench.groups] == [(60, 5, 0, 1, 0)]
+    assert [seen(group) for group in bench.groups] == [(61, 0, 0, 0, 0), (60, 5, 0, 1, 0)]
     assert bench.errors == []
     assert bench.malformed == 0
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
-async def task_frees_slot_at_once(dut):
-    """A task of a remembered slot frees the slot in the cycle of its handover,
-    so a group start of that slot judged in the same cycle is matched."""
+async def remembered_group_waits_for_renew(dut):
+    """A group of a remembered slot that arrives with no group expected waits.
+    After the renew of its slot it is matched with the slot's task and
+    computed, whether the task comes with the renew or later."""
     bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
-    await bench.abandon(70)
+    await bench.push_task(slot=5, group=0, own_mask=0b1)
+    bench.send(single_row_group(bench, 5, 0))
+    await ClockCycles(dut.clk, 30)
+    assert outcomes(bench) == [(5, 0, 0)]
+
+    # Slot 6 declared late, its estimates sent before its descriptor
+    rows = {8 + u: one_row(bench, 20 + u) for u in range(3)}
+    exponents = {8: 1, 9: -2, 10: 0}
+    beats = bench.group_beats(6, 0, 0, 0b111, exponents, rows)
+    await bench.abandon(6)
+    sent = len(bench.accepted_cycles)
+    bench.send(beats)
+    await ClockCycles(dut.clk, 400)
+    assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
+    assert outcomes(bench) == [(5, 0, 0)]
+    assert bench.errors == []
+
+    bench.reads.clear()
+    await bench.renew(6, slot=6, group=0, own_mask=0b111, order_start=1)
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(5, 0, 0), (6, 0, 0)]
+    assert bench.errors == []
+    group_exp, expected = normalize({row: (exponents[row], sum(rows[row], [])) for row in rows})
+    assert bench.groups[-1]["group_exp"] == group_exp
+    assert len(bench.reads) == 3 * bench.beats_per_row
+    for _, row, beat, components in bench.reads:
+        assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
+
+    # Slot 7 renewed well before its task, as when the task queue is full. The
+    # group still waits, and the task finds it.
+    await bench.abandon(7)
+    sent = len(bench.accepted_cycles)
+    bench.send(bench.group_beats(7, 0, 0, 0b111, exponents, rows))
+    bench.send(single_row_group(bench, 7, 1, value=6))
+    await ClockCycles(dut.clk, 20)
+    await bench.renew(7)
+    await ClockCycles(dut.clk, 20)
+    assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
+    await bench.push_task(slot=7, group=0, own_mask=0b111)
+    await bench.push_task(slot=7, group=1, own_mask=0b1)
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(5, 0, 0), (6, 0, 0), (7, 0, 0), (7, 1, 0)]
+    assert bench.errors == []
+    assert bench.malformed == 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def dead_head_holds_remembered_group(dut):
+    """A task dropped at the head is not an expected group, so a group of a
+    remembered slot keeps waiting and is matched after the renew."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    await bench.abandon(12)
+    bench.send(single_row_group(bench, 12, 0, value=7))
+    await ClockCycles(dut.clk, 10)
+
+    # Slot 11 is abandoned in the cycle in which its task reaches the head
+    await bench.push_task(slot=11, group=0, own_mask=0b1)
+    await bench.abandon(11)
+    await ClockCycles(dut.clk, 20)
+    assert outcomes(bench) == []
+
+    await bench.renew(12, slot=12, group=0, own_mask=0b1)
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(12, 0, 0)]
+    assert bench.errors == []
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def renew_with_start_beat(dut):
+    """A renew frees its slot for a group start judged in the same cycle, so
+    that group is compared with the expected group of another slot."""
+    bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
 
-    # The start beat reaches the matching one cycle after s_chan takes it,
-    # which is the cycle in which the task is handed over
-    beats = single_row_group(bench, 70, 0, value=9)
-    bench.source_held = True
-    await RisingEdge(dut.clk)
-    data, user, last = beats[0]
-    dut.s_chan_tvalid.value = 1
-    dut.s_chan_tdata.value = data
-    dut.s_chan_tuser.value = user
-    dut.s_chan_tlast.value = last
-    await ReadOnly()
-    assert int(dut.s_chan_tready.value), "start beat not taken"
-    await RisingEdge(dut.clk)
-    dut.s_chan_tvalid.value = 0
-    task = dict(slot=70, group=0, own_mask=0b1, order_start=1)
-    dut.task_req_i.value = packed.TASK_REQ.pack(valid=1, task_info=task)
-    await ReadOnly()
-    assert int(dut.task_rsp_o.value) & 1, "task not taken with the start beat"
-    await RisingEdge(dut.clk)
-    dut.task_req_i.value = 0
-    bench.source_held = False
-    bench.send(beats[1:])
+    # No group expected: the group waits for the task of its slot
+    await bench.abandon(70)
+    await ClockCycles(dut.clk, 2)
+    await bench.start_beat_with_renew(single_row_group(bench, 70, 0, value=9), 70)
+    await ClockCycles(dut.clk, 10)
+    assert outcomes(bench) == []
+    await bench.push_task(slot=70, group=0, own_mask=0b1, order_start=1)
     await ClockCycles(dut.clk, 40)
     assert outcomes(bench) == [(70, 0, 0)]
     assert bench.errors == []
+
+    # The group of slot 72 overtakes the expected group of slot 71, which is
+    # written as muted. The group then waits for its own task.
+    await bench.abandon(72)
+    await bench.push_task(slot=71, group=0, own_mask=0b1)
+    await ClockCycles(dut.clk, 2)
+    rows = {8: one_row(bench, 300), 9: one_row(bench, -41)}
+    beats = bench.group_beats(72, 0, 0, 0b11, {8: 2, 9: 3}, rows)
+    await bench.start_beat_with_renew(beats, 72)
+    await ClockCycles(dut.clk, 10)
+    assert outcomes(bench) == [(70, 0, 0), (71, 0, 1)]
+    bench.reads.clear()
+    await bench.push_task(slot=72, group=0, own_mask=0b11)
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(70, 0, 0), (71, 0, 1), (72, 0, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 71, 0)]
+    group_exp, expected = normalize({8: (2, sum(rows[8], [])), 9: (3, sum(rows[9], []))})
+    assert bench.groups[-1]["group_exp"] == group_exp
+    assert len(bench.reads) == 2 * bench.beats_per_row
+    for _, row, beat, components in bench.reads:
+        assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def renew_names_one_slot(dut):
+    """A renew of a slot that is not remembered changes nothing, and a renew of
+    a remembered slot forgets that slot alone."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    for slot in (80, 81):
+        await bench.abandon(slot)
+    await bench.renew(82)
+    await bench.push_task(slot=83, group=0, own_mask=0b1)
+    for slot in (80, 81, 83):
+        bench.send(single_row_group(bench, slot, 0))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(83, 0, 0)]
+    assert bench.errors == []
+
+    # Slot 84 renewed with 85 and 86 remembered
+    for slot in (84, 85, 86):
+        await bench.abandon(slot)
+    await bench.renew(84, slot=84, group=0, own_mask=0b1)
+    await bench.push_task(slot=87, group=0, own_mask=0b1)
+    for slot in (85, 84, 86, 87):
+        bench.send(single_row_group(bench, slot, 0))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(83, 0, 0), (84, 0, 0), (87, 0, 0)]
+    assert bench.errors == []
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def abandon_after_renew(dut):
+    """An abandon after a renew remembers the slot again and drops the tasks of
+    the slot queued since the renew."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+
+    def seen(group):
+        return (group["slot"], group["group"], group["muted"], group["order_start"],
+                group["cal"]["take"])
+
+    await bench.abandon(90)
+    await ClockCycles(dut.clk, 2)
+    await bench.renew(90, slot=90, group=0, own_mask=0b1, order_start=1, cal={"take": 1})
+    await bench.push_task(slot=90, group=1, own_mask=0b1)
+    await bench.abandon(90)
+    await bench.push_task(slot=91, group=0, own_mask=0b1)
+    for slot, group in [(90, 0), (90, 1), (91, 0)]:
+        bench.send(single_row_group(bench, slot, group))
+    await ClockCycles(dut.clk, 60)
+    assert [seen(group) for group in bench.groups] == [(91, 0, 0, 1, 1)]
+    assert bench.errors == []
+
+    # Renewed with its task and abandoned in the next cycle
+    await bench.renew(92, slot=92, group=0, own_mask=0b1)
+    await bench.abandon(92)
+    await bench.push_task(slot=93, group=0, own_mask=0b1)
+    for slot in (92, 93):
+        bench.send(single_row_group(bench, slot, 0))
+    await ClockCycles(dut.clk, 60)
+    assert [seen(group) for group in bench.groups][1:] == [(93, 0, 0, 0, 0)]
+    assert bench.errors == []
+    assert bench.malformed == 0
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
