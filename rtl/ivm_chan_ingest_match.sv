@@ -123,9 +123,10 @@ module ivm_chan_ingest_match
 
   // An abandon outside the 64 slots up to the newest one follows a pause or a
   // jump back of a stream, so it restarts the order as an order start does
+  // An expiry of the slot records clears the newest slot, as a reset does
   always_comb begin
     slot_t behind;
-    newest_valid = newest_valid_q;
+    newest_valid = newest_valid_q && !abandon_i.expire;
     newest_slot  = newest_slot_q;
     if (task_push_i && (!newest_valid || task_push_newer)) begin
       newest_valid = 1'b1;
@@ -179,13 +180,14 @@ module ivm_chan_ingest_match
   always_comb begin
     for (int entry = 0; entry < NUM_ABANDON; entry++) begin
       slot_t age;
-      age                  = newest_slot_q - abandon_slot_q[entry];
-      abandon_live[entry]  = abandon_valid_q[entry] && (32'(age) < SLOT_AGE_LIMIT);
+      age = newest_slot_q - abandon_slot_q[entry];
+      abandon_live[entry] = abandon_valid_q[entry] && (32'(age) < SLOT_AGE_LIMIT);
       abandon_match[entry] = abandon_i.valid && (abandon_slot_q[entry] == abandon_i.slot);
-      renew_match[entry]   = abandon_i.renew && (abandon_slot_q[entry] == abandon_i.slot);
+      renew_match[entry] = abandon_i.renew && (abandon_slot_q[entry] == abandon_i.slot);
       abandon_named[entry] = abandon_live[entry] && abandon_match[entry];
       abandon_freed[entry] = abandon_live[entry] && renew_match[entry];
-      abandon_kept[entry]  = abandon_live[entry] && !abandon_named[entry] && !abandon_freed[entry];
+      abandon_kept[entry]  = abandon_live[entry] && !abandon_named[entry] && !abandon_freed[entry]
+          && !abandon_i.expire;
     end
   end
 
@@ -415,9 +417,11 @@ module ivm_chan_ingest_match
         mute_task = head_task;
         if (beat_valid_i && !user.group_start) begin
           take_beat = 1'b1;
-        end else if (beat_valid_i && head_live && arrival_dead) begin
+        end else if (beat_valid_i && arrival_dead && (head_live || abandon_i.expire)) begin
           // A group of an abandoned slot waits for an expected group like any
-          // other, so a descriptor of the slot accepted anew still finds it
+          // other, so a descriptor of the slot accepted anew still finds it.
+          // One still waiting when the slot records expire dates from before
+          // the pause.
           take_beat  = 1'b1;
           state_next = beat_last_i ? ST_IDLE : ST_DRAIN;
         end else if (beat_valid_i && head_live && arrival_equal) begin
@@ -655,6 +659,10 @@ module ivm_chan_ingest_match
       $past(abandon_i.slot), abandon_live, abandon_slot_q
   ));
 
+  // An expiry leaves only a slot abandoned in its cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abandon_i.expire |=> (abandon_valid_q[NUM_ABANDON-1:1] == '0));
+
   // An abandon and a renew never come together
   assert property (@(posedge clk) disable iff (!rst_n) !(abandon_i.valid && abandon_i.renew));
 
@@ -690,6 +698,10 @@ module ivm_chan_ingest_match
                   at_start && beat_valid_i && user.group_start && arrival_dead && !head_live);
 
   cover property (@(posedge clk) disable iff (!rst_n) abandon_freed != '0);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  at_start && beat_valid_i && user.group_start && arrival_dead && !head_live
+                  && abandon_i.expire);
 
   cover property (@(posedge clk) disable iff (!rst_n)
                   at_start && beat_valid_i && user.group_start && arrival_remembered

@@ -286,6 +286,7 @@ module ivm_job_seq
   // Head decision
   // --------------------------------------------------------------------------
 
+  logic    head_unordered;
   logic    head_same_open;
   logic    head_held;
   logic    head_order_ok;
@@ -307,15 +308,20 @@ module ivm_job_seq
   assign head_counts[DIR_UL] = head.desc.num_ul_symbols;
 
   always_comb begin
-    head_same_open = open_valid_q && (head.desc.slot == open_slot_q);
-    head_order_ok  = !last_valid_q || slot_later(head.desc.slot, last_slot_q) || head_same_open;
+    // With no earlier slot to compare with, a descriptor of the open slot
+    // continues it only when its groups follow on. Otherwise it begins a new
+    // slot of that number, and a bank holding the number is dropped.
+    head_unordered = !WEIGHTS_ONLY && !last_valid_q;
+    head_same_open = open_valid_q && (head.desc.slot == open_slot_q)
+        && (!head_unordered || (head.desc.first_group > open_last_q));
+    head_order_ok = !last_valid_q || slot_later(head.desc.slot, last_slot_q) || head_same_open;
 
     // A bank can still hold the slot number only after the numbers wrap.
-    head_held      = 1'b0;
+    head_held = 1'b0;
     for (int b = 0; b < NUM_BANK; b++) begin
       head_held |= (bank_q[b].state != BANK_FREE) && (bank_q[b].slot == head.desc.slot);
     end
-    head_order_ok &= head_same_open || !head_held;
+    head_order_ok &= head_same_open || !head_held || head_unordered;
 
     head_range_ok = !head_same_open || (head.desc.first_group > open_last_q);
     head_started = (head_reached != '0);
@@ -328,7 +334,8 @@ module ivm_job_seq
     free_bank = (bank_q[0].state != BANK_FREE);
 
     head_reject = head_go && !head_accept;
-    head_commit = head_go && head_accept && load_ready && (head_same_open || free_valid);
+    head_commit = head_go && head_accept && load_ready
+        && (head_same_open || (free_valid && !head_held));
     head_alloc = head_commit && !head_same_open;
     head_bank = head_same_open ? open_bank_q : free_bank;
     head_take = head_reject || head_commit;
@@ -339,16 +346,19 @@ module ivm_job_seq
         || (head_reject && head.desc.end_of_slot && head_same_open));
   end
 
-  // A descriptor compared with no earlier slot drops the banks of later slots
-  // that no stream has started. Those slots were accepted before it, so their
-  // numbers date from before a pause or a jump and come round only after the
-  // wrap. The bank unit keeps the banks that a stream has started.
+  // A new slot compared with no earlier slot drops the banks that no stream
+  // has started, except those of the 63 slots before it, which software can
+  // have posted ahead of the streams. The others were accepted before it, so
+  // their numbers date from before a pause or a jump. The bank unit keeps the
+  // banks that a stream has started.
   logic [NUM_BANK-1:0] bank_drop;
 
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
-      bank_drop[b] = !WEIGHTS_ONLY && head_go && head_accept && !last_valid_q && !head_same_open
-          && (bank_q[b].state != BANK_FREE) && slot_later(bank_q[b].slot, head.desc.slot);
+      logic [SLOT_W-1:0] ahead;
+      ahead = head.desc.slot - bank_q[b].slot;
+      bank_drop[b] = head_unordered && head_go && head_accept && !head_same_open
+          && (bank_q[b].state != BANK_FREE) && !((ahead != '0) && (ahead < SLOT_W'(64)));
     end
   end
 
@@ -552,6 +562,7 @@ module ivm_job_seq
 
   assign kill.valid   = abandon;
   assign kill.renew   = 1'b0;
+  assign kill.expire  = 1'b0;
   assign kill.slot    = abandon_slot;
 
   // --------------------------------------------------------------------------
@@ -703,14 +714,15 @@ module ivm_job_seq
       for (int d = 0; d < NUM_DIR; d++) begin
         swap_q[d] <= swap && (req_dir == ivm_dir_e'(d));
       end
-      late_job_q      <= declare;
-      desc_reject_q   <= head_reject;
-      abandon_q.valid <= abandon;
-      abandon_q.renew <= !WEIGHTS_ONLY && head_alloc;
-      abandon_q.slot  <= abandon ? abandon_slot : head.desc.slot;
-      take_q.valid    <= head_take;
-      take_q.outcome  <= take_outcome;
-      take_q.seq      <= head_seq;
+      late_job_q       <= declare;
+      desc_reject_q    <= head_reject;
+      abandon_q.valid  <= abandon;
+      abandon_q.renew  <= !WEIGHTS_ONLY && head_alloc;
+      abandon_q.expire <= expire;
+      abandon_q.slot   <= abandon ? abandon_slot : head.desc.slot;
+      take_q.valid     <= head_take;
+      take_q.outcome   <= take_outcome;
+      take_q.seq       <= head_seq;
     end
   end
 

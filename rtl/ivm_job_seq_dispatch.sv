@@ -73,7 +73,7 @@ module ivm_job_seq_dispatch
 
   // A withdraw names only a slot
   logic unused_kill;
-  assign unused_kill = kill_i.renew;
+  assign unused_kill = kill_i.renew ^ kill_i.expire;
 
   // --------------------------------------------------------------------------
   // Assertions

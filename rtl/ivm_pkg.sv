@@ -331,11 +331,12 @@ package ivm_pkg;
   typedef struct packed {logic ready;} ivm_task_rsp_t;
 
   // Slot abandoned by a late decision, a passed bank or a dropped bank
-  // (valid), or a slot given a bank by an accepted descriptor (renew). The
-  // two never come in one cycle.
+  // (valid), or a slot given a bank by an accepted descriptor (renew), never
+  // both, and the expiry of the slot records
   typedef struct packed {
     logic              valid;
     logic              renew;
+    logic              expire;
     logic [SLOT_W-1:0] slot;
   } ivm_abandon_t;
 

@@ -224,9 +224,10 @@ TASK_RSP = Layout("ivm_task_rsp_t", [
 ])
 
 ABANDON = Layout("ivm_abandon_t", [
-    ("valid", 1),
-    ("renew", 1),
-    ("slot",  SLOT_W),
+    ("valid",  1),
+    ("renew",  1),
+    ("expire", 1),
+    ("slot",   SLOT_W),
 ])
 
 BANK_CTRL = Layout("ivm_bank_ctrl_t", [
