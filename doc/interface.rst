@@ -851,10 +851,10 @@ holds.
 * Its slot is that of the descriptor before it, and that slot has been
   closed.
 * Its slot is not the open slot but is still held by a writing or complete
-  bank. This check still applies after the slot of the last accepted
-  descriptor has been forgotten (see below), for example once a stream has
-  begun a slot 64 behind its current one, because the two checks above then
-  have no slot to compare with.
+  bank. In the weights-only build this check still applies after the slot of
+  the last accepted descriptor has been forgotten (see below), because the
+  two checks above then have no slot to compare with. In the inline build
+  such a descriptor waits instead while the bank is dropped (see below).
 * Its slot is the open slot and its ``first_group`` is not above the
   ``last_group`` of the previous descriptor of that slot.
 * Its slot has already started on either stream, or either stream has begun
@@ -884,20 +884,25 @@ The slot of the last accepted descriptor is forgotten when it leaves the slot
 record window, when the slot records expire (section 5.2), whether or not
 that slot is open, and in the weights-only build also as section 8.6 states.
 The next descriptor is then not compared with it. An open slot stays open
-when it is forgotten, so a further descriptor of that slot is still taken as
-one of the open slot, and an accepted descriptor of any other slot closes
-it.
+when it is forgotten, and an accepted descriptor of any other slot closes
+it. In the inline build a further descriptor of the open slot continues it
+only when its ``first_group`` is above the ``last_group`` of the previous
+descriptor of that slot. Otherwise it begins a new slot of the same number,
+as a descriptor of any other slot does.
 
-In the inline build, a descriptor that passes the checks while no last
-accepted slot is remembered drops every writing or complete bank of a later
-slot that no stream has started. Such a slot was accepted before the
-descriptor, so its number dates from before a pause or a jump back of the
-streams (section 5.2) and comes round again only after the wrap. A dropped
-writing bank is abandoned as in section 5.3, and a dropped complete bank is
-released at once. No error is logged and no counter counts a drop. The drop
-is made in every cycle in which the descriptor passes the checks at the head
-of the queue, including the cycles in which it waits for a bank, so the
-bank that it frees can be the one that it takes.
+In the inline build, a descriptor that begins a new slot while no last
+accepted slot is remembered drops every writing or complete bank that no
+stream has started, except a bank of one of the 63 slots before its own.
+Such a bank was accepted before the descriptor, so unless software posted
+its slot just ahead of the streams, its number dates from before a pause or
+a jump back of the streams (section 5.2). A bank of the descriptor's own
+slot number is dropped as well, and the descriptor waits at the head of the
+queue until that bank is free. A dropped writing bank is abandoned as in
+section 5.3, and a dropped complete bank is released at once. No error is
+logged and no counter counts a drop. The drop is made in every cycle in
+which the descriptor passes the checks at the head of the queue, including
+the cycles in which it waits for a bank, so the bank that it frees can be
+the one that it takes.
 
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
@@ -1052,8 +1057,9 @@ reset, unless a descriptor is accepted in that cycle. The open slot stays
 open. There is then no newest slot until the next symbol decision, so the
 next symbol of each stream begins a new slot whatever its number (rule 1),
 and the next descriptor is compared with no earlier slot (section 4.1). A
-descriptor of the open slot continues it, and one of any other slot closes
-it and drops the banks of later slots that no stream has started. The count
+descriptor that continues the open slot is added to it, and one that begins
+a new slot closes it and drops the banks that no stream has started, other
+than those of the 63 slots before its own (section 4.1). The count
 then starts again, and a further expiry forgets only the slot of a
 descriptor accepted since. A decision made at most
 ``SLOT_TIMEOUT`` cycles after the one before therefore finds the records in
@@ -1184,7 +1190,8 @@ slot. A group of a forgotten slot is compared with the expected group like
 any other.
 
 The newest slot is that of the first task, ``group_start`` beat or abandon
-after reset. It then moves to the slot of each event listed below.
+after reset or after an expiry of the slot records. It then moves to the
+slot of each event listed below.
 
 .. list-table:: Events that move the newest slot of the ingest
    :header-rows: 1
@@ -1219,12 +1226,14 @@ that waits because it arrived while no group was expected, even before the
 descriptor was accepted, is then matched with the slot's task and computed
 (section 5.1).
 
-The ingest has no timer. It keeps its remembered slots and its newest slot
-across a pause of any length, and across the expiry of the slot records of
-the sequencer. After a pause or a jump back, each slot that the sequencer
-declares late is remembered whatever its distance from the newest slot, so
-the estimates of a late slot are drained without an error while it is among
-the last four distinct slots named (section 5.2). A slot that the sequencer
+The ingest has no timer of its own. When the slot records of the sequencer
+expire (section 5.2), a group of a remembered slot that is waiting for an
+expected group is drained silently, because its estimates date from before
+the pause. The ingest then forgets every remembered slot and its newest
+slot, as a core reset does. After a pause or a jump back, each slot that the
+sequencer declares late is remembered whatever its distance from the newest
+slot, so the estimates of a late slot are drained without an error while it
+is among the last four distinct slots named (section 5.2). A slot that the sequencer
 no longer holds but the ingest still remembers is forgotten by the rules
 above or when the sequencer gives it a bank again.
 

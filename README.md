@@ -500,11 +500,11 @@ The items below are open. Each is listed with its reason.
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Slot jump of 65 to 127 slots within `SLOT_TIMEOUT` | a stream that jumps 65 to 127 slots ahead without a pause of `SLOT_TIMEOUT` cycles finds the far slot outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). At the reset value a real pause of that many slots lasts longer than `SLOT_TIMEOUT`, and the slot after it is served from its own bank (`dv/tests/top/test_top_pause.py`, cases `timeout_*`). Cases `pause_65`, `within_100` and `disabled_100` assert the late zero output of the jump |
 | Estimates before the task of a slot accepted anew | a group of an abandoned slot that the ingest still remembers, whose `group_start` beat reaches the ingest before the first task of a descriptor accepted anew for that slot, is drained silently, so that group is not computed and is later muted (Interface Specification, section 5.4). Closing this needs the sequencer to tell the ingest of the new acceptance before the task is handed over |
-| Register bridge with a slow bus clock | the proofs of the bridge allow clock ratios of up to 2 between `clk` and `s_axil_aclk`. The bound of 12 `clk` plus 4 `s_axil_aclk` cycles for the ready signals after a reset (Interface Specification, section 6) assumes that `s_axil_aclk` is at most about 6 times slower than `clk`, and with a bus clock about 10 times slower a write accepted while a core reset arrives can take effect after that reset. Neither is covered by a test |
+| Register bridge clock ratios | the proofs of the bridge allow clock ratios of up to 2 between `clk` and `s_axil_aclk`, and no test runs the register clock near the lower end of its range of the Interface Specification, section 2.1 (no less than one sixth of the `clk` frequency). Below that range the ready bound of section 6 does not hold, and a write accepted while a short core reset arrives can take effect after the reset, as section 2.1 states |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Inline gate-level test on the present RTL | `make synth-ivm_top PRESET=LAYOUT` and `make gls GLS_TOP=ivm_top` were not run again after the slot record expiry, the abandon memory marks and the synchronous bus reset of the register bridge, because the inline top takes about 46 minutes to synthesize and 12.6 GB for its checks, which did not fit beside the layouts of the changed pieces. The weights-only netlist, which holds the same changed units, passes both checks on the present RTL |
 | Error cases without a port-level test | the cycle-exact cases of the Interface Specification, section 3.1 (a push into a full queue in the cycle of a take, a W1C or RC write in the cycle of a hardware update), several sources reporting in one cycle and the saturation of the 32-bit counters at 0xFFFF_FFFF are proved by `make formal` on `ivm_regs` with the descriptor queue in both builds, and the full power window on `ivm_power_mgr` (Ivinghoe-MIMO Formal Verification, section 3). The register testbench `dv/tests/regs/test_regs.py` (cases `error_log` and `counters`) places the W1C and RC writes and several sources on one core cycle at the ports of `ivm_regs`. No test does so from the top ports, and no simulation places a push into a full queue in the cycle of a take, so `test_register_errors.py` case `clears_during_events` checks at the top the bounds that follow clears during a run of events. The 32-bit limits are reached only from a state of the proof or, in `test_regs.py`, from counter values forced near the limit, because 2^32 events cannot be reached in a bounded run |
-| Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2) |. The register bridge carries a request's fields into the core intact only in a bounded run of 48 steps, checked on bit 0 of each field, and that every accepted request is answered is not proved, only that no request is answered twice and that the ready signals return after a bus reset (Ivinghoe-MIMO Formal Verification, section 3)
+| Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2). The register bridge carries a request's fields into the core intact only in a bounded run of 48 steps, checked on bit 0 of each field, and that every accepted request is answered is not proved, only that no request is answered twice and that the ready signals return after a bus reset (Ivinghoe-MIMO Formal Verification, section 3) |
 | Coverage | Verilator 5.052 never counts the branch of an if statement in a function that ends in return, so nine clamp lines and five if arms of `ivm_chol`, `ivm_gram`, `ivm_solve_post` and `ivm_vec_lane` read 0 whatever the stimulus. They are excluded in `dv/coverage/exclusions.txt` with the test that runs each, and the weight clamp at -2048 is run by no test. The clamps of the same kind in `ivm_proj` (row shift) and `ivm_solve` (row gain) read 0 for the same reason and are not excluded. Five lines of `ivm_apply_buffer`, `ivm_apply_front` and `ivm_weight_engine`, three branch arms of `ivm_apply_buffer` and `ivm_weight_engine` and the Gram wait cover point cannot be reached by any input and are excluded with the argument. Both arms of a ternary or if whose condition is a parameter read 0, because Verilator folds it and counts it only at the initial evaluation, so 18 such arms are excluded. Verilator gives case items and the head of an else-if chain line points and no branch points, so those decisions are measured only by the line figure. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
 
 ## Tools
