@@ -854,7 +854,9 @@ holds.
   bank. In the weights-only build this check still applies after the slot of
   the last accepted descriptor has been forgotten (see below), because the
   two checks above then have no slot to compare with. In the inline build
-  such a descriptor waits instead while the bank is dropped (see below).
+  it applies then only to a bank that a stream has started, and a
+  descriptor held by any other bank waits while that bank is dropped (see
+  below).
 * Its slot is the open slot and its ``first_group`` is not above the
   ``last_group`` of the previous descriptor of that slot.
 * Its slot has already started on either stream, or either stream has begun

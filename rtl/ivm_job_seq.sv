@@ -286,23 +286,25 @@ module ivm_job_seq
   // Head decision
   // --------------------------------------------------------------------------
 
-  logic    head_unordered;
-  logic    head_same_open;
-  logic    head_held;
-  logic    head_order_ok;
-  logic    head_range_ok;
-  logic    head_started;
-  logic    head_accept;
-  logic    head_go;
-  logic    head_close;
-  logic    head_reject;
-  logic    head_commit;
-  logic    head_alloc;
-  logic    head_bank;
-  logic    free_valid;
-  logic    free_bank;
+  logic    [NUM_BANK-1:0] bank_started;
+  logic                   head_unordered;
+  logic                   head_same_open;
+  logic                   head_held;
+  logic                   head_held_started;
+  logic                   head_order_ok;
+  logic                   head_range_ok;
+  logic                   head_started;
+  logic                   head_accept;
+  logic                   head_go;
+  logic                   head_close;
+  logic                   head_reject;
+  logic                   head_commit;
+  logic                   head_alloc;
+  logic                   head_bank;
+  logic                   free_valid;
+  logic                   free_bank;
 
-  counts_t head_counts;
+  counts_t                head_counts;
 
   assign head_counts[DIR_DL] = head.desc.num_dl_symbols;
   assign head_counts[DIR_UL] = head.desc.num_ul_symbols;
@@ -318,10 +320,13 @@ module ivm_job_seq
 
     // A bank can still hold the slot number only after the numbers wrap.
     head_held = 1'b0;
+    head_held_started = 1'b0;
     for (int b = 0; b < NUM_BANK; b++) begin
       head_held |= (bank_q[b].state != BANK_FREE) && (bank_q[b].slot == head.desc.slot);
+      head_held_started |= (bank_q[b].state != BANK_FREE) && (bank_q[b].slot == head.desc.slot)
+          && bank_started[b];
     end
-    head_order_ok &= head_same_open || !head_held || head_unordered;
+    head_order_ok &= head_same_open || !head_held || (head_unordered && !head_held_started);
 
     head_range_ok = !head_same_open || (head.desc.first_group > open_last_q);
     head_started = (head_reached != '0);
@@ -546,7 +551,8 @@ module ivm_job_seq
       .release_o         (release_bank),
       .expired_o         (bank_expired),
       .unreached_o       (bank_unreached),
-      .passed_o          (bank_passed)
+      .passed_o          (bank_passed),
+      .started_o         (bank_started)
   );
 
   // --------------------------------------------------------------------------

@@ -53,7 +53,8 @@ module ivm_job_seq_bank
     output logic        [NUM_BANK-1:0]                               release_o,
     output logic        [NUM_BANK-1:0]                               expired_o,
     output logic        [NUM_BANK-1:0][ NUM_DIR-1:0]                 unreached_o,
-    output logic        [NUM_BANK-1:0]                               passed_o
+    output logic        [NUM_BANK-1:0]                               passed_o,
+    output logic        [NUM_BANK-1:0]                               started_o
 );
 
   bank_t [NUM_BANK-1:0] bank_q;
@@ -299,6 +300,7 @@ module ivm_job_seq_bank
   // No stream swaps to an expired or dropped bank
   assign bank_o       = bank_q;
   assign expired_o    = expired_q | drop_q;
+  assign started_o    = started;
   assign slot_ready_o = slot_ready_q;
 
   always_comb begin
