@@ -187,6 +187,7 @@ class SlotRecord:
     last_group: object = None
     late: bool = False
     fallback: object = None
+    passed: dict = field(default_factory=lambda: {DL: False, UL: False})
     started: dict = field(default_factory=lambda: {DL: False, UL: False})
     completed: dict = field(default_factory=lambda: {DL: 0, UL: 0})
     cal: object = None
@@ -514,10 +515,13 @@ class ControlModel:
                     progressed = True
                     continue
 
-                # A later slot closes the open slot at the head of the queue
-                if self.open_slot is not None and slot_later(slot, self.open_slot):
+                # A later slot closes the open slot at the head of the queue, and
+                # any other slot does once the last accepted slot is forgotten
+                if self.open_slot is not None and slot != self.open_slot:
                     self._close(self.slot(self.open_slot))
                     progressed = True
+                if self.previous_slot is None and not self.weights_only:
+                    progressed |= self._drop_later_banks(slot)
 
                 record = self.slot(slot)
                 if record.bank is None:
@@ -557,6 +561,40 @@ class ControlModel:
             if not progressed:
                 return
 
+    def _drop_later_banks(self, slot):
+        """A descriptor compared with no earlier slot frees every writing or
+        complete bank of a later slot that no stream has started."""
+        dropped = False
+        for index, bank in enumerate(self.banks):
+            if bank.state == FREE or not slot_later(bank.slot, slot):
+                continue
+            record = self.slot(bank.slot)
+            if record.started[DL] or record.started[UL]:
+                continue
+            if bank.state == WRITING:
+                self._abandon(record)
+                if self.open_slot == record.number:
+                    self._close(record)
+            else:
+                self._release(index)
+            dropped = True
+        return dropped
+
+    def _release(self, index):
+        bank = self.banks[index]
+        self.events.append(("release", index, bank.slot))
+        self.banks[index] = Bank(FREE, bank.slot)
+        record = self.slots.get(bank.slot)
+        if record is not None:
+            record.bank = None
+
+            # A bank released because of an expiry leaves no zero-count memory
+            if not bank.expired:
+                self._remember_zero_slot(record)
+        for stream in self.streams.values():
+            if stream.bank == index:
+                stream.bank = None
+
     def _update_banks(self):
         changed = False
         for index, bank in enumerate(self.banks):
@@ -575,15 +613,7 @@ class ControlModel:
             return changed
         for index, bank in enumerate(self.banks):
             if bank.state == COMPLETE and self._releasable(index):
-                self.events.append(("release", index, bank.slot))
-                self.banks[index] = Bank(FREE, bank.slot)
-                record = self.slots.get(bank.slot)
-                if record is not None:
-                    record.bank = None
-                    self._remember_zero_slot(record)
-                for stream in self.streams.values():
-                    if stream.bank == index:
-                        stream.bank = None
+                self._release(index)
                 changed = True
         return changed
 
@@ -706,6 +736,12 @@ class ControlModel:
                 self.late_slots.pop(0)
         fallback = self.fallback_bank()
         record.fallback = None if fallback is None else (fallback, self.banks[fallback].slot)
+
+        # Each stream that has passed the slot on a declared count of zero by now
+        for direction in DIRECTIONS:
+            zero = self.streams[direction].zero_slot
+            record.passed[direction] = zero is not None and \
+                (zero == record.number or slot_later(zero, record.number))
         self._error(ERR_LATE_JOB, record.number, 0)
         self.regs.count("CNT_LATE_JOB")
         self._abandon(record)
@@ -784,7 +820,7 @@ class ControlModel:
             record.started[direction] = True
             if record.late and slot in self.late_slots:
                 stream.bank = self._fallback_of(record)
-                stream.passed = stream.zero_slot == slot
+                stream.passed = record.passed[direction]
             else:
                 ready = self.bank_holding(slot, COMPLETE)
                 if ready is not None and self.banks[ready].expired:
@@ -863,8 +899,7 @@ class ControlModel:
             stream.started = 0
             stream.passed = False
             stream.zero_slot = None
-        if self.previous_slot != self.open_slot:
-            self.previous_slot = None
+        self.previous_slot = None
         for record in self.slots.values():
             record.late = False
             record.fallback = None
@@ -958,14 +993,15 @@ class IngestModel:
     """Matching of arriving channel groups with dispatched groups (section 5.4).
 
     ``dispatch`` appends a task in dispatch order, ``abandon`` names a slot
-    that the sequencer has declared late or abandoned, and ``arrive`` queues
-    one arriving group. A group is classified only while a group is expected,
-    as the ingest holds an arrival until then, except that a group of a
-    remembered slot is drained at once. Outcomes are "accept", "muted"
-    (malformed, or skipped by a later arrival), "drain" and "silent",
-    collected in ``outcomes``. ``remembered`` holds the last distinct slots
-    named by an abandon, the most recently named last, and ``newest`` the
-    newest slot seen in a task, an abandon or a group_start beat.
+    that the sequencer has declared late or abandoned, ``renew`` a slot that
+    the sequencer has given a bank, and ``arrive`` queues one arriving group.
+    A group is classified only while a group is expected, as the ingest holds
+    an arrival until then, a group of a remembered slot included. Outcomes
+    are "accept", "muted" (malformed, or skipped by a later arrival), "drain"
+    and "silent", collected in ``outcomes``. ``remembered`` holds the last
+    distinct slots named by an abandon, the most recently named last, and
+    ``newest`` the newest slot seen in a task, an abandon or a group_start
+    beat.
     """
 
     def __init__(self, regs=None):
@@ -991,10 +1027,6 @@ class IngestModel:
     def dispatch(self, slot, group, order_start=False):
         slot %= SLOT_MOD
         self._see(slot, restart=order_start)
-
-        # A task of a remembered slot comes from a descriptor accepted anew
-        if slot in self.remembered:
-            self.remembered.remove(slot)
         self.expected.append((slot, group))
         self.dispatched_slots.add(slot)
         self._process()
@@ -1010,6 +1042,14 @@ class IngestModel:
         self.remembered.append(slot)
         del self.remembered[:-INGEST_REMEMBERED]
         self.expected = deque(item for item in self.expected if item[0] != slot)
+        self._process()
+
+    def renew(self, slot):
+        """The sequencer has given the slot a bank, so a remembered slot is
+        forgotten before the first task of its new descriptor."""
+        slot %= SLOT_MOD
+        if slot in self.remembered:
+            self.remembered.remove(slot)
         self._process()
 
     def arrive(self, slot, group, well_formed=True):
@@ -1038,13 +1078,12 @@ class IngestModel:
             slot, group, well_formed = self.arrivals[0]
             arrival = (slot, group)
             self._see(slot)
-            if slot in self.remembered:
-                self.arrivals.popleft()
-                self.outcomes.append(GroupOutcome("silent", slot, group))
-                continue
             if not self.expected:
                 return
             self.arrivals.popleft()
+            if slot in self.remembered:
+                self.outcomes.append(GroupOutcome("silent", slot, group))
+                continue
             if slot not in self.dispatched_slots:
                 self._log(ERR_GROUP_ORDER, slot, group)
                 self.outcomes.append(GroupOutcome("drain", slot, group))

@@ -136,7 +136,7 @@ def test_open_slot_kept():
     slot = (NEAR + 100) % 256
     model.push(descriptor(slot, 0, 0, eos=False))
     model.elapse(2 * TIMEOUT)
-    assert model.open_slot == slot and model.previous_slot == slot
+    assert model.open_slot == slot and model.previous_slot is None
     model.push(descriptor(slot, 1, 1))
     written(model, slot)
     assert model.slot(slot).accepted_groups == [0, 1]

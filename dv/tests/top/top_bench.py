@@ -85,10 +85,13 @@ class TopBench:
         await self.env.write("IRQ_ENABLE", 0xF)
         self.regs.irq_enable = 0xF
         if enable:
-            await self.env.write("CTRL", 1)
-            self.advance_model()
-            self.model.set_enable(True)
-            self._forward_tasks()
+            await self.set_enable(True)
+
+    async def set_enable(self, value):
+        await self.env.write("CTRL", int(value))
+        self.advance_model()
+        self.model.set_enable(value)
+        self._forward_tasks()
 
     def core_reset_model(self):
         self.model.reset()
@@ -160,12 +163,15 @@ class TopBench:
             await self.push(self.descriptor(plan, first, last, eos=index == len(ranges) - 1))
 
     def _forward_tasks(self):
-        # Abandons go first. A task still pending after an abandon was
-        # dispatched after it, because the abandon drops the pending tasks of
-        # its slot.
+        # Abandons and renewals go first, in their order. A task still pending
+        # after an abandon was dispatched after it, because the abandon drops
+        # the pending tasks of its slot, and a slot given a bank is renewed no
+        # later than its first task is handed over.
         for event in self.model.take_events():
             if event[0] == "abandon":
                 self.ingest.abandon(event[1])
+            elif event[0] == "assign":
+                self.ingest.renew(event[2])
         while True:
             task = self.model.task_dispatched()
             if task is None:

@@ -1,0 +1,233 @@
+# ============================================================================
+# test_top_recovery.py
+# Recovery after pauses and late slots on ivm_top
+# ============================================================================
+
+import pathlib
+import sys
+
+import pytest
+
+DV = pathlib.Path(__file__).resolve().parents[2]
+if str(DV) not in sys.path:
+    sys.path.insert(0, str(DV))
+
+import cocotb  # noqa: E402
+
+from model.control import (DL, ERR_DESC_REJECT, ERR_LATE_JOB, ERR_SYMBOL_COUNT,  # noqa: E402
+                           UL, WRITING)
+from top_bench import TopBench  # noqa: E402
+
+# One expiry in the idle time, and every other gap between symbol decisions
+# well below SLOT_TIMEOUT
+SLOT_TIMEOUT = 30_000
+IDLE         = 38_000
+
+# Slot s sits just below the wrap
+FIRST_SLOT = 250
+
+
+def served_by(decision, slot):
+    assert not decision.zero and not decision.late and decision.serving_slot == slot, \
+        f"{decision} should carry the weights of slot {slot}"
+
+
+def logged(bench):
+    return [(event.code, event.slot) for event in bench.regs.log]
+
+
+async def ready_slot(bench, plan):
+    await bench.push_slot(plan)
+    await bench.send_estimates(plan)
+    await bench.wait_complete(plan.slot)
+
+
+async def served_slot(dut, seed, slot, timeout=None):
+    """Bench with GROUP_ACTIVE 1 and one symbol of each stream served from the
+    bank of ``slot``."""
+    bench = TopBench(dut, seed=seed, group_active=1)
+    await bench.start()
+    if timeout is not None:
+        await bench.set_slot_timeout(timeout)
+    await ready_slot(bench, bench.plan(slot, 1, 1))
+    for direction in (DL, UL):
+        served_by(await bench.symbol(direction, slot), slot)
+    return bench
+
+
+async def expire(bench):
+    await bench.env.core_cycles(IDLE)
+    bench.advance_model()
+    assert bench.model.newest is None and bench.model.previous_slot is None, \
+        "the model kept its records across the idle time"
+
+
+# ----------------------------------------------------------------------------
+# Pause after an open slot
+# ----------------------------------------------------------------------------
+
+async def open_slot_pause(dut, back):
+    """Slot s + 1 is left open with its estimates in, both streams pause for
+    longer than SLOT_TIMEOUT, and slots t, t + 1 and t + 2 follow, where t is
+    ``back`` slots before s + 1. The descriptor of t is compared with no
+    earlier slot and drops the writing bank of s + 1, so each slot after the
+    pause is served from its own bank."""
+    bench = await served_slot(dut, 100 + back, FIRST_SLOT, SLOT_TIMEOUT)
+    env = bench.env
+    opened = (FIRST_SLOT + 1) % 256
+    plan = bench.plan(opened, 1, 1)
+    await bench.push(bench.descriptor(plan, 0, 0))
+    bench.send_group(plan, 0)
+    await env.chan_source.wait_idle()
+    await env.core_cycles(3000)
+    record = bench.model.slot(opened)
+    assert bench.model.open_slot == opened and bench.model.banks[record.bank].state == WRITING
+
+    await expire(bench)
+    assert bench.model.open_slot == opened
+
+    first = (opened - back) % 256
+    for slot in (first, first + 1, first + 2):
+        await ready_slot(bench, bench.plan(slot, 1, 1))
+        for direction in (DL, UL):
+            served_by(await bench.symbol(direction, slot), slot % 256)
+    wrong = [event for event in logged(bench) if event[0] in (ERR_DESC_REJECT, ERR_LATE_JOB)]
+    assert not wrong, wrong
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def open_slot_pause_193(dut):
+    await open_slot_pause(dut, 63)
+
+
+@cocotb.test()
+async def open_slot_pause_253(dut):
+    await open_slot_pause(dut, 3)
+
+
+# ----------------------------------------------------------------------------
+# Estimates ahead of the task of a renewed slot
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def renewed_slot_estimates_first(dut):
+    """Slot x + 1 is declared late without a descriptor, so the ingest
+    remembers it. After an expiry its descriptor is pushed with CTRL.ENABLE
+    clear and its estimates arrive while no group is expected. The group waits
+    for the task of the slot, which the sequencer renews when it gives the
+    slot a bank, so the group is computed, the bank completes and both
+    streams are served from it."""
+    slot = 60
+    bench = await served_slot(dut, 41, slot, SLOT_TIMEOUT)
+    env = bench.env
+    renewed = slot + 1
+    for direction in (DL, UL):
+        decision = await bench.symbol(direction, renewed)
+        assert decision.serving_slot == slot, decision
+    assert renewed in bench.ingest.remembered
+    await expire(bench)
+
+    await bench.set_enable(False)
+    plan = bench.plan(renewed, 1, 1)
+    await bench.push_slot(plan)
+    assert not bench.send_group(plan, 0), "the group of the renewed slot was not held"
+    await env.core_cycles(2000)
+
+    await bench.set_enable(True)
+    kinds = [outcome.kind for outcome in bench.ingest.outcomes if outcome.slot == renewed]
+    assert kinds == ["accept"], kinds
+    await bench.wait_complete(renewed)
+    for direction in (DL, UL):
+        decision = await bench.symbol(direction, renewed)
+        assert decision.swap, decision
+        served_by(decision, renewed)
+    assert logged(bench) == [(ERR_LATE_JOB, renewed)], logged(bench)
+    await bench.check_error_registers()
+
+
+# ----------------------------------------------------------------------------
+# Late slot joined after a zero count
+# ----------------------------------------------------------------------------
+
+async def zero_count_join(dut, first):
+    """Slots s + 1 and s + 2 declare no symbols and are released as they
+    complete, so each stream remembers s + 2. A symbol of s + 1 on ``first``
+    declares it late, and the other stream, which remembered s + 2 at that
+    declaration, joins with two symbols. All three leave as zeros with
+    SYMBOL_COUNT."""
+    slot = 30
+    bench = await served_slot(dut, 50 + first, slot)
+    for zero in (slot + 1, slot + 2):
+        await ready_slot(bench, bench.plan(zero, 0, 0))
+        assert bench.model.slot(zero).bank is None, f"the model holds the bank of slot {zero}"
+
+    second = UL if first == DL else DL
+    late = slot + 1
+    decisions = [await bench.symbol(first, late)]
+    decisions += [await bench.symbol(second, late) for _ in range(2)]
+    assert decisions[0].late, decisions
+    assert all(decision.zero and decision.excess for decision in decisions), decisions
+    assert logged(bench) == [(ERR_LATE_JOB, late)] + [(ERR_SYMBOL_COUNT, late)] * 3, \
+        logged(bench)
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def zero_count_join_downlink_first(dut):
+    await zero_count_join(dut, DL)
+
+
+@cocotb.test()
+async def zero_count_join_uplink_first(dut):
+    await zero_count_join(dut, UL)
+
+
+@cocotb.test()
+async def zero_count_after_declaration(dut):
+    """The downlink declares s + 1 late before any slot was finished on a zero
+    count. Slot s + 2 then declares no symbols and is released, so the uplink
+    remembers s + 2 only after the declaration. The uplink joins s + 1 through
+    its fallback bank, the bank of s, and the next slot runs as usual."""
+    slot = 70
+    bench = await served_slot(dut, 55, slot)
+    late = slot + 1
+    decision = await bench.symbol(DL, late)
+    assert decision.late and decision.serving_slot == slot, decision
+
+    await ready_slot(bench, bench.plan(slot + 2, 0, 0))
+    assert bench.model.streams[UL].zero_slot == slot + 2
+    for _ in range(2):
+        decision = await bench.symbol(UL, late)
+        assert not decision.excess and decision.serving_slot == slot, decision
+
+    after = slot + 3
+    await ready_slot(bench, bench.plan(after, 1, 1))
+    for direction in (DL, UL):
+        served_by(await bench.symbol(direction, after), after)
+    assert logged(bench) == [(ERR_LATE_JOB, late)], logged(bench)
+    await bench.check_error_registers()
+
+
+# ----------------------------------------------------------------------------
+# pytest
+# ----------------------------------------------------------------------------
+
+CASES = ["open_slot_pause_193", "open_slot_pause_253", "renewed_slot_estimates_first",
+         "zero_count_join_downlink_first", "zero_count_join_uplink_first",
+         "zero_count_after_declaration"]
+
+KNOWN_ISSUES = {}
+
+
+def cases():
+    return [pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+            if case in KNOWN_ISSUES else case for case in CASES]
+
+
+@pytest.mark.parametrize("preset", ["layout", "full"])
+@pytest.mark.parametrize("case", cases())
+def test_top_recovery(case, preset):
+    from common import runner
+    runner.run("ivm_top", "test_top_recovery", ["ivm_top.f"], preset=preset,
+               build_name=f"vtop_{preset}", testcase=case)
