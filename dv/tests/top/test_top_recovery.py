@@ -63,30 +63,13 @@ async def expire(bench):
 
 
 # ----------------------------------------------------------------------------
-# Pause after an open slot
+# Pause after slots that no stream has started
 # ----------------------------------------------------------------------------
 
-async def open_slot_pause(dut, back):
-    """Slot s + 1 is left open with its estimates in, both streams pause for
-    longer than SLOT_TIMEOUT, and slots t, t + 1 and t + 2 follow, where t is
-    ``back`` slots before s + 1. The descriptor of t is compared with no
-    earlier slot and drops the writing bank of s + 1, so each slot after the
-    pause is served from its own bank."""
-    bench = await served_slot(dut, 100 + back, FIRST_SLOT, SLOT_TIMEOUT)
-    env = bench.env
-    opened = (FIRST_SLOT + 1) % 256
-    plan = bench.plan(opened, 1, 1)
-    await bench.push(bench.descriptor(plan, 0, 0))
-    bench.send_group(plan, 0)
-    await env.chan_source.wait_idle()
-    await env.core_cycles(3000)
-    record = bench.model.slot(opened)
-    assert bench.model.open_slot == opened and bench.model.banks[record.bank].state == WRITING
-
+async def after_pause(bench, first):
+    """Slots ``first`` to ``first`` + 2 after the pause, each served from its
+    own bank on both streams without a rejected descriptor or a late slot."""
     await expire(bench)
-    assert bench.model.open_slot == opened
-
-    first = (opened - back) % 256
     for slot in (first, first + 1, first + 2):
         await ready_slot(bench, bench.plan(slot, 1, 1))
         for direction in (DL, UL):
@@ -94,6 +77,27 @@ async def open_slot_pause(dut, back):
     wrong = [event for event in logged(bench) if event[0] in (ERR_DESC_REJECT, ERR_LATE_JOB)]
     assert not wrong, wrong
     await bench.check_error_registers()
+
+
+async def leave_open(bench, slot):
+    plan = bench.plan(slot, 1, 1)
+    await bench.push(bench.descriptor(plan, 0, 0))
+    bench.send_group(plan, 0)
+    await bench.env.chan_source.wait_idle()
+    await bench.env.core_cycles(3000)
+    record = bench.model.slot(slot)
+    assert bench.model.open_slot == slot and bench.model.banks[record.bank].state == WRITING
+
+
+async def open_slot_pause(dut, back):
+    """Slot s + 1 is left open with its estimates in, both streams pause for
+    longer than SLOT_TIMEOUT, and slots t, t + 1 and t + 2 follow, where t is
+    ``back`` slots before s + 1. The descriptor of t is compared with no
+    earlier slot and drops the writing bank of s + 1."""
+    bench = await served_slot(dut, 100 + back, FIRST_SLOT, SLOT_TIMEOUT)
+    opened = (FIRST_SLOT + 1) % 256
+    await leave_open(bench, opened)
+    await after_pause(bench, opened - back)
 
 
 @cocotb.test()
@@ -104,6 +108,32 @@ async def open_slot_pause_193(dut):
 @cocotb.test()
 async def open_slot_pause_253(dut):
     await open_slot_pause(dut, 3)
+
+
+@cocotb.test()
+async def complete_slot_pause_253(dut):
+    """Slot s + 1 is complete and no stream has started it when both streams
+    pause. The descriptor of t, 3 slots before s + 1, drops its bank, which is
+    released at once."""
+    bench = await served_slot(dut, 110, FIRST_SLOT, SLOT_TIMEOUT)
+    following = (FIRST_SLOT + 1) % 256
+    await ready_slot(bench, bench.plan(following, 1, 1))
+    await after_pause(bench, following - 3)
+
+
+@cocotb.test()
+async def two_slots_pause_193(dut):
+    """No symbol has started since reset. Slot s + 1 is complete and s + 2 is
+    left open when the records expire, so both banks are taken. The descriptor
+    of t, 63 slots before s + 1, drops both while it waits for a bank and then
+    takes one of them."""
+    bench = TopBench(dut, seed=111, group_active=1)
+    await bench.start()
+    await bench.set_slot_timeout(SLOT_TIMEOUT)
+    following = (FIRST_SLOT + 1) % 256
+    await ready_slot(bench, bench.plan(following, 1, 1))
+    await leave_open(bench, following + 1)
+    await after_pause(bench, following - 63)
 
 
 # ----------------------------------------------------------------------------
@@ -209,13 +239,40 @@ async def zero_count_after_declaration(dut):
     await bench.check_error_registers()
 
 
+@cocotb.test()
+async def expired_bank_leaves_no_zero_count(dut):
+    """Slot s declares one downlink and no uplink symbol. The downlink is
+    served from its bank, which is then held only as the fallback and is
+    released by the expiry. That release leaves the uplink no memory of s, so
+    an uplink symbol of s afterwards is late with zero output and no
+    SYMBOL_COUNT."""
+    slot = 90
+    bench = TopBench(dut, seed=57, group_active=1)
+    await bench.start()
+    await bench.set_slot_timeout(SLOT_TIMEOUT)
+    await ready_slot(bench, bench.plan(slot, 1, 0))
+    served_by(await bench.symbol(DL, slot), slot)
+    await expire(bench)
+    assert bench.model.slot(slot).bank is None and bench.model.streams[UL].zero_slot is None
+
+    decision = await bench.symbol(UL, slot)
+    assert decision.late and decision.zero and not decision.excess, decision
+    after = slot + 1
+    await ready_slot(bench, bench.plan(after, 1, 1))
+    for direction in (DL, UL):
+        served_by(await bench.symbol(direction, after), after)
+    assert logged(bench) == [(ERR_LATE_JOB, slot)], logged(bench)
+    await bench.check_error_registers()
+
+
 # ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
 
-CASES = ["open_slot_pause_193", "open_slot_pause_253", "renewed_slot_estimates_first",
+CASES = ["open_slot_pause_193", "open_slot_pause_253", "complete_slot_pause_253",
+         "two_slots_pause_193", "renewed_slot_estimates_first",
          "zero_count_join_downlink_first", "zero_count_join_uplink_first",
-         "zero_count_after_declaration"]
+         "zero_count_after_declaration", "expired_bank_leaves_no_zero_count"]
 
 KNOWN_ISSUES = {}
 
