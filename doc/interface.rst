@@ -1073,8 +1073,8 @@ An expiry does not change the banks. A complete bank whose slot a stream
 has started is then held only while a symbol served from it is in flight
 (section 5.3), and no stream swaps to it in the meantime, so a stream that
 begins its slot again declares the slot late (rule 2). A bank released
-because of an expiry leaves no memory of a slot finished on a declared count
-of zero. A writing or complete bank of a slot that no stream has started
+because of an expiry, or dropped (section 4.1), leaves no memory of a slot
+finished on a declared count of zero. A writing or complete bank of a slot that no stream has started
 keeps its slot and state, and a stream that begins that slot swaps to it as
 usual, unless a descriptor of an earlier slot drops it first (section 4.1).
 

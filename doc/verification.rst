@@ -260,8 +260,10 @@ The properties are grouped below by the rule that they show.
      - A record outside the window was written in the same cycle, the newest
        slot is the slot of a stream, and neither a stream nor a remembered
        late slot is past it. An expiry leaves no record and no newest slot
-       (``slot_expiry``), keeps the last accepted slot only while it is open,
-       and marks only a complete bank whose slot a stream has started.
+       (``slot_expiry``), forgets the last accepted slot unless a descriptor
+       is accepted in its cycle, and marks only a complete bank whose slot a
+       stream has started. A drop marks only a bank that no stream has
+       started, and a dropped complete bank is released at once.
      - ``ivm_job_seq_stream``, ``ivm_job_seq``
    * - A calibration commit binds to whole banks (section 5.7)
      - Every task into a bank carries the row, enable and count of the first
