@@ -348,6 +348,19 @@ module ivm_job_seq_env
   end
 
   // --------------------------------------------------------------------------
+  // Renew of a slot given a bank
+  // --------------------------------------------------------------------------
+
+  // The renew comes with the clear of the bank just given to its slot, and
+  // only in the inline build
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abandon.renew == (!WEIGHTS_ONLY && (bank_ctrl[0].clear || bank_ctrl[1].clear)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !abandon.renew || (bank_ctrl[0].clear && (bank_ctrl[0].slot == abandon.slot))
+                   || (bank_ctrl[1].clear && (bank_ctrl[1].slot == abandon.slot)));
+
+  // --------------------------------------------------------------------------
   // Reachability of every antecedent
   // --------------------------------------------------------------------------
 
@@ -442,6 +455,22 @@ module ivm_job_seq_env
 
     cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_stream.join_late
                     && u_dut.u_stream.skip_hit);
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_stream.late_alloc
+                    && u_dut.u_stream.late_d[u_dut.u_stream.late_index].passed[!u_dut.req_dir]);
+
+    // Banks dropped by a descriptor compared with no earlier slot, one of
+    // them while the head waits for a bank, and the renew of a slot
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_dut.passed_go && u_dut.u_bank.drop_q[u_dut.passed_bank]);
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_bank.drop_q[0]
+                    && (bank_ctrl[0].state == BANK_COMPLETE));
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    (u_dut.bank_drop != '0) && u_dut.head_accept && !u_dut.head_commit);
+
+    cover property (@(posedge clk) disable iff (!rst_n) abandon.renew);
 
     // A take withdrawn with its task reaches the next bank
     cover property (@(posedge clk) disable iff (!rst_n)

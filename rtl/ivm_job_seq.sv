@@ -791,6 +791,10 @@ module ivm_job_seq
   // in its cycle
   assert property (@(posedge clk) disable iff (!rst_n) !(expire && last_valid_d) || head_commit);
 
+  // No stream swaps to a dropped bank
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(swap && ((u_stream.complete_hit & u_bank.drop_q) != '0)));
+
   // An abandon and a renew never come together, and a renew names the slot
   // given a bank
   assert property (@(posedge clk) disable iff (!rst_n) !(abandon && head_alloc));

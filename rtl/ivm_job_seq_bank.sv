@@ -357,11 +357,39 @@ module ivm_job_seq_bank
                      !expired_q[b] || ((bank_q[b].state == BANK_COMPLETE) && started_q[b]));
 
     // A dropped bank was never started, and a complete one is released at once
+    late_fallback_unstarted :
     assert property (@(posedge clk) disable iff (!rst_n)
                      !drop_q[b] || (!started_q[b] && (bank_q[b].state != BANK_FREE)));
 
+    late_fallback_drop :
     assert property (@(posedge clk) disable iff (!rst_n)
                      !(drop_q[b] && (bank_q[b].state == BANK_COMPLETE)) || release_o[b]);
+
+    // Every hold but the one of a slot still to come is on a started bank. The
+    // invariants that rest on the fallback of a late slot carry its label.
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(recent_valid_i && (recent_bank_i == 1'(b))) || started[b]);
+
+    for (genvar d = 0; d < NUM_DIR; d++) begin : g_read
+      late_fallback_pointer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !(stream_i[d].bank_valid && (stream_i[d].bank == 1'(b))
+                         && !(stream_i[d].count_known && (stream_i[d].count == '0)))
+                       || started[b]);
+
+      late_fallback_inflight :
+      assert property (@(posedge clk) disable iff (!rst_n) (inflight_i[d][b] == '0) || started[b]);
+
+      for (genvar i = 0; i < NUM_LATE; i++) begin : g_late
+        late_fallback_started :
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         !(late_i[i].valid && late_i[i].fallback_valid
+                           && (late_i[i].fallback_bank == 1'(b))
+                           && !reached(
+            stream_i[d].valid, stream_i[d].slot, late_i[i].slot
+        ) && !(late_i[i].count_known && (late_i[i].count[d] == '0))) || started[b]);
+      end
+    end
 
     // Only a writing bank has groups pending
     assert property (@(posedge clk) disable iff (!rst_n)
