@@ -189,6 +189,7 @@ class SlotRecord:
     fallback: object = None
     started: dict = field(default_factory=lambda: {DL: False, UL: False})
     completed: dict = field(default_factory=lambda: {DL: 0, UL: 0})
+    passed: dict = field(default_factory=lambda: {DL: False, UL: False})
     cal: object = None
     cal_take: bool = False
 
@@ -199,6 +200,7 @@ class Bank:
     slot: int = 0
     forgotten: bool = False
     expired: bool = False
+    started: bool = False
     cal: Calibration = Calibration()
     serial: int = 0
 
@@ -514,10 +516,14 @@ class ControlModel:
                     progressed = True
                     continue
 
-                # A later slot closes the open slot at the head of the queue
-                if self.open_slot is not None and slot_later(slot, self.open_slot):
+                # Any other slot closes the open slot at the head of the queue
+                if self.open_slot is not None and slot != self.open_slot:
                     self._close(self.slot(self.open_slot))
                     progressed = True
+
+                if self.previous_slot is None and slot != self.open_slot \
+                        and not self.weights_only:
+                    progressed |= self._drop_later(slot)
 
                 record = self.slot(slot)
                 if record.bank is None:
@@ -557,6 +563,29 @@ class ControlModel:
             if not progressed:
                 return
 
+    def _drop_later(self, slot):
+        """A descriptor compared with no earlier slot drops the banks of later
+        slots that no stream has started (section 4.1). A writing one is
+        abandoned, a complete one released without a memory of its counts, and
+        the slot is forgotten."""
+        dropped = False
+        for index, bank in enumerate(self.banks):
+            if bank.state == FREE or bank.started or not slot_later(bank.slot, slot):
+                continue
+            record = self.slot(bank.slot)
+            if bank.state == WRITING:
+                self._abandon(record)
+                if self.open_slot == record.number:
+                    self._close(record)
+            else:
+                self.events.append(("release", index, bank.slot))
+                self.banks[index] = Bank(FREE, bank.slot)
+                record.bank = None
+            if not record.late:
+                del self.slots[record.number]
+            dropped = True
+        return dropped
+
     def _update_banks(self):
         changed = False
         for index, bank in enumerate(self.banks):
@@ -577,10 +606,12 @@ class ControlModel:
             if bank.state == COMPLETE and self._releasable(index):
                 self.events.append(("release", index, bank.slot))
                 self.banks[index] = Bank(FREE, bank.slot)
+                # A bank released after an expiry leaves no zero-count memory
                 record = self.slots.get(bank.slot)
                 if record is not None:
                     record.bank = None
-                    self._remember_zero_slot(record)
+                    if not bank.expired:
+                        self._remember_zero_slot(record)
                 for stream in self.streams.values():
                     if stream.bank == index:
                         stream.bank = None
@@ -706,6 +737,13 @@ class ControlModel:
                 self.late_slots.pop(0)
         fallback = self.fallback_bank()
         record.fallback = None if fallback is None else (fallback, self.banks[fallback].slot)
+
+        # A stream still to reach the slot has passed it if it remembers this
+        # slot or a later one as finished on a count of zero
+        for direction in DIRECTIONS:
+            zero = self.streams[direction].zero_slot
+            record.passed[direction] = not self._reached(direction, record.number) \
+                and zero is not None and not slot_later(record.number, zero)
         self._error(ERR_LATE_JOB, record.number, 0)
         self.regs.count("CNT_LATE_JOB")
         self._abandon(record)
@@ -784,13 +822,14 @@ class ControlModel:
             record.started[direction] = True
             if record.late and slot in self.late_slots:
                 stream.bank = self._fallback_of(record)
-                stream.passed = stream.zero_slot == slot
+                stream.passed = record.passed[direction]
             else:
                 ready = self.bank_holding(slot, COMPLETE)
                 if ready is not None and self.banks[ready].expired:
                     ready = None
                 if ready is not None:
                     stream.bank = ready
+                    self.banks[ready].started = True
                     decision.swap = True
                     self.regs.interrupt(IRQ_DL_SWAP if direction == DL else IRQ_UL_SWAP)
                     self.events.append(("swap", direction, ready))
@@ -863,8 +902,8 @@ class ControlModel:
             stream.started = 0
             stream.passed = False
             stream.zero_slot = None
-        if self.previous_slot != self.open_slot:
-            self.previous_slot = None
+        # The open slot stays open, but no later descriptor is ordered against it
+        self.previous_slot = None
         for record in self.slots.values():
             record.late = False
             record.fallback = None

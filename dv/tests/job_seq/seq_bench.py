@@ -79,6 +79,7 @@ class SeqBench:
         self.task_ready_rate = task_ready
         self.done_delay = done_delay
         self.held_slots = set()
+        self.ordered_abandons = True
         self.cycle = 0
         self.failures = []
         self._clear_tracking()
@@ -97,6 +98,7 @@ class SeqBench:
         self.end_requests = deque()
         self.dut_errors = []
         self.dut_abandons = []
+        self.dut_renews = []
         self.dut_pulses = {"late_job": 0, "desc_reject": 0, "slot_ready": 0,
                            "dl_swap": 0, "ul_swap": 0}
         self.model_pulses = dict(self.dut_pulses)
@@ -105,10 +107,13 @@ class SeqBench:
         self.last_clear = [0, 0]
         self.model_errors = []
         self.model_abandons = []
+        self.model_renews = []
+        self.withdrawn = set()
         self.dut_takes = []
         self.model_takes = []
         self.dut_cal_takes = 0
         self.cal_seen = []
+        self.tasks_seen = []
         self.abandoned_unseen = set()
         self.history = deque(maxlen=80)
         self.last_banks = None
@@ -384,7 +389,18 @@ class SeqBench:
             self.last_clear[bank] = clear
         if abandon["valid"]:
             self.dut_abandons.append(abandon["slot"])
-            self.abandoned_unseen.discard(abandon["slot"])
+            self._abandon_seen(abandon["slot"])
+
+        # A renew comes with the clear of the bank just given to its slot
+        cleared = [view["slot"] for view in bank_view if view["clear"]]
+        if abandon["renew"]:
+            self.dut_renews.append(abandon["slot"])
+            if abandon["valid"]:
+                self.fail(f"abandon and renew together, slot {abandon['slot']}")
+            if cleared != [abandon["slot"]]:
+                self.fail(f"renew of slot {abandon['slot']} with bank clears of slots {cleared}")
+        elif cleared:
+            self.fail(f"bank clear of slot {cleared} without a renew")
 
         # weight store side
         if self.done_drive is not None:
@@ -442,9 +458,15 @@ class SeqBench:
         self._collect_model()
         self._invariants(bank_view)
 
+    def _abandon_seen(self, slot):
+        # Tasks of the slot may still leave until the design's own abandon
+        if self.dut_abandons.count(slot) >= self.model_abandons.count(slot):
+            self.abandoned_unseen.discard(slot)
+
     def _task(self, info):
         slot, group = info["slot"], info["group"]
         self.cal_seen.append((slot, group, info["cal"]))
+        self.tasks_seen.append((slot, group, info["order_start"]))
         if slot in self.abandoned_unseen:
             self.log.info("task %d/%d between the late decision and abandon_o", slot, group)
             # A take that leaves here reaches the ingest, which passes it on
@@ -456,7 +478,7 @@ class SeqBench:
                 else:
                     self.fail(f"task slot {slot} group {group} carries a take not expected")
             return
-        if slot in self.model_abandons:
+        if slot in self.withdrawn:
             self.fail(f"task of slot {slot} group {group} dispatched after its slot was abandoned")
             return
         expected = self.model.task_dispatched()
@@ -471,6 +493,9 @@ class SeqBench:
         if expected.bank != bank:
             self.fail(f"task slot {slot} group {group} into bank {bank}, "
                       f"expected bank {expected.bank}")
+        if info["order_start"] != int(expected.order_start):
+            self.fail(f"task slot {slot} group {group} order start {info['order_start']}, "
+                      f"expected {int(expected.order_start)}")
         for name in ("own_mask", "null_mask", "dl_reg", "ul_noise"):
             if info[name] != getattr(expected, name):
                 self.fail(f"task slot {slot} group {group} {name} {info[name]:#x}, "
@@ -535,13 +560,16 @@ class SeqBench:
                 self.model_pulses["slot_ready"] += 1
             elif kind == "assign":
                 self.model_clears[event[1]] += 1
+                self.model_renews.append(event[2])
+                self.withdrawn.discard(event[2])
                 self.cal.assign(event[1])
             elif kind == "swap":
                 self.model_pulses["dl_swap" if event[1] == DL else "ul_swap"] += 1
             elif kind == "abandon":
                 self.model_abandons.append(event[1])
+                self.withdrawn.add(event[1])
                 self.cal.abandon(event[2])
-                if event[1] not in self.dut_abandons[-4:]:
+                if self.model_abandons.count(event[1]) > self.dut_abandons.count(event[1]):
                     self.abandoned_unseen.add(event[1])
             elif kind == "reject":
                 self.note(f"model rejects slot {event[1].slot} groups {event[1].first_group}.."
@@ -652,8 +680,15 @@ class SeqBench:
         if self.dut_clears != self.model_clears:
             self.fail(f"bank clears {self.dut_clears}, expected {self.model_clears}")
 
-        if self.dut_abandons != self.model_abandons:
+        # A race of a drop with a late decision can swap the order of their abandons
+        seen, expected = self.dut_abandons, self.model_abandons
+        if not self.ordered_abandons:
+            seen, expected = sorted(seen), sorted(expected)
+        if seen != expected:
             self.fail(f"abandoned slots {self.dut_abandons}, expected {self.model_abandons}")
+
+        if self.dut_renews != self.model_renews:
+            self.fail(f"renewed slots {self.dut_renews}, expected {self.model_renews}")
 
         # Take responses in push order, with the reason of every rejection
         if self.dut_takes != self.model_takes:

@@ -20,7 +20,7 @@ from common import packed  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
 from common.frames import frame_counts, frame_events, symbol_batches  # noqa: E402
 from model.control import (COMPLETE, DL, ERR_DESC_REJECT, ERR_LATE_JOB,  # noqa: E402
-                           ERR_SYMBOL_COUNT, UL, WRITING, slot_later)
+                           ERR_SYMBOL_COUNT, FREE, UL, WRITING, slot_later)
 
 LAYOUT = {"num_group": 68, "num_layer": 4}
 FULL = {"num_group": 68, "num_layer": 16}
@@ -695,8 +695,9 @@ async def expiry_keeps_unstarted_bank(dut):
 @cocotb.test()
 async def expiry_with_open_slot(dut):
     """The records expire while slot n+1 is open and its bank is being written.
-    The open slot keeps its record, so an older slot is still rejected and
-    the rest of n+1 is accepted and served."""
+    The open slot stays open, so the rest of n+1 goes into the same bank and is
+    served. The expiry forgot n+1 as the last accepted slot, so the first task
+    of the rest is an order start and a further expiry forgets n+1 again."""
     bench = await make_bench(dut)
     await bench.set_slot_timeout(TIMEOUT)
     n = 40
@@ -710,14 +711,21 @@ async def expiry_with_open_slot(dut):
     assert bench.model.slot(n).bank is None, "bank of slot n still held"
     assert bench.model.banks[bank].state == WRITING
 
-    await bench.push(desc(n - 3, 0, 1))
-    await bench.push(desc(n + 1, 4, 7, eos=True, dl=1, ul=1))
+    await bench.push(desc(n + 1, 4, 5))
     await bench.settle()
-    assert [event.code for event in bench.model.regs.log] == [ERR_DESC_REJECT]
+    assert bench.model.open_slot == n + 1 and bench.model.slot(n + 1).bank == bank
+    await bench.pause(PAUSE)
+    await bench.push(desc(n + 1, 6, 7, eos=True, dl=1, ul=1))
+    await bench.settle()
+    starts = [(group, start) for slot, group, start in bench.tasks_seen if slot == n + 1]
+    assert starts == [(0, False), (1, False), (2, False), (3, False), (4, True), (5, False),
+                      (6, True), (7, False)], starts
+    assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
     bench.release(n + 1)
     await bench.settle()
     assert bench.model.bank_states()[bank] == (COMPLETE, n + 1)
     await served_slot(bench, n + 1, push=False)
+    assert not bench.model.regs.log
     await bench.finish()
 
 
@@ -777,6 +785,210 @@ async def no_expiry(dut):
 
 
 # ----------------------------------------------------------------------------
+# Banks dropped by a descriptor compared with no earlier slot
+# ----------------------------------------------------------------------------
+
+def codes(bench):
+    return [event.code for event in bench.model.regs.log]
+
+
+async def pause_then_served(bench, slots):
+    """A pause longer than SLOT_TIMEOUT, then each slot served from its own bank."""
+    await bench.pause(PAUSE)
+    for slot in slots:
+        await served_slot(bench, slot)
+    await bench.settle()
+
+
+@cocotb.test()
+async def pause_with_open_slot(dut):
+    """Slot s+1 is left open before a pause of 193 to 253 slots. Its bank is
+    dropped by the first descriptor after the pause, which lies 3 to 63 slots
+    before it, and every slot after the pause is served from its own bank."""
+    for distance in (3, 63):
+        bench = await make_bench(dut, seed=distance)
+        await bench.set_slot_timeout(TIMEOUT)
+        s = 200
+        await served_slot(bench, s)
+        await bench.push(desc(s + 1, 0, 3))
+        await bench.settle()
+        t = s + 1 - distance
+        await pause_then_served(bench, [t, t + 1, t + 2])
+        assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+        assert bench.dut_abandons == [(s + 1) % 256], bench.dut_abandons
+        await bench.finish()
+
+
+@cocotb.test()
+async def drop_writing_bank(dut):
+    """Slot n+1 is being written, open or closed, and no stream has started it
+    when the records expire. A rejected descriptor of n-6 drops nothing. Slot
+    n-5 is then taken, and the bank of n+1 is abandoned without an error. A
+    symbol of n+1 finds no bank and is late."""
+    for open_slot in (False, True):
+        bench = await make_bench(dut, seed=11 + open_slot)
+        await bench.set_slot_timeout(TIMEOUT)
+        n = 12
+        await served_slot(bench, n)
+        bench.hold(n + 1)
+        await bench.push(desc(n + 1, 0, 3, eos=not open_slot, dl=1, ul=1))
+        await bench.settle()
+        bank = bench.model.slot(n + 1).bank
+        await bench.pause(PAUSE)
+        await bench.push(desc(n - 6, 0, 3, own=0))
+        await bench.settle()
+        assert not bench.dut_abandons and bench.model.banks[bank].state == WRITING
+        await served_slot(bench, n - 5)
+        assert bench.dut_abandons == [n + 1], bench.dut_abandons
+        assert codes(bench) == [ERR_DESC_REJECT], codes(bench)
+        assert bench.model.banks[bank].state == FREE
+        decision = (await play(bench, [(DL, n + 1)]))[0]
+        assert decision.late and decision.serving_slot == n - 5, decision
+        await bench.finish()
+
+
+@cocotb.test()
+async def drop_races_decision(dut):
+    """A downlink symbol of slot n-10 is asked for at each cycle around the
+    first descriptor after the pause, so that in one run its late decision
+    comes in the cycle after the drop of the bank of n+1 and holds back its
+    abandon. The drop is kept until the abandon is made."""
+    n = 60
+    for delay in range(10):
+        bench = await make_bench(dut, seed=20 + delay)
+        bench.ordered_abandons = False
+        await bench.set_slot_timeout(TIMEOUT)
+        await served_slot(bench, n)
+        bench.hold(n + 1)
+        await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        await bench.pause(PAUSE)
+        await bench.push(desc(n - 5, 0, 3, eos=True, dl=1, ul=1))
+        await bench.cycles(delay)
+        decision = await bench.symbol(DL, n - 10)
+        assert decision.late and decision.zero, decision
+        await bench.settle()
+        assert sorted(bench.dut_abandons) == [n - 10, n + 1], bench.dut_abandons
+        assert codes(bench) == [ERR_LATE_JOB], codes(bench)
+        await bench.finish()
+
+
+@cocotb.test()
+async def drop_complete_bank(dut):
+    """Slot n+1 is complete with counts 0 and 1, and no stream has started it
+    when the records expire. Slot n-5 then releases its bank at once, with no
+    abandon and no memory of the count of zero. Neither stream swaps to it
+    later: n+1 is late on both and served from n-5."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 77
+    await served_slot(bench, n)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=0, ul=1))
+    await bench.settle()
+    bank = bench.model.slot(n + 1).bank
+    await bench.pause(PAUSE)
+    assert bench.model.bank_states()[bank] == (COMPLETE, n + 1)
+    await bench.push(desc(n - 5, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert n + 1 not in bench.model.slots and bench.model.slot(n - 5).bank is not None
+    assert not bench.dut_abandons
+    for decision in await play(bench, [(DL, n - 5), (UL, n - 5)]):
+        assert_served(decision, n - 5)
+    decisions = await play(bench, [(DL, n + 1), (UL, n + 1)])
+    assert decisions[0].late and not decisions[1].late, decisions
+    for decision in decisions:
+        assert decision.serving_slot == n - 5 and not decision.swap, decision
+    await bench.settle()
+    assert codes(bench) == [ERR_LATE_JOB], codes(bench)
+    await bench.finish()
+
+
+@cocotb.test()
+async def started_bank_kept(dut):
+    """A downlink symbol of slot n is still in flight when the records expire,
+    and slot n+1 is being written. Slot n-5 drops the bank of n+1 and takes it,
+    and the bank of n, which a stream started, stays complete until the symbol
+    ends."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 140
+    await bench.push(desc(n, 0, 3, eos=True, dl=2, ul=1))
+    await bench.settle()
+    await play(bench, [(DL, n), (UL, n)])
+    bank_n = bench.model.slot(n).bank
+    bench.hold(n + 1)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    bank_next = bench.model.slot(n + 1).bank
+    await bench.settle()
+    decision = await bench.start_symbol(DL, n)
+    assert_served(decision, n)
+
+    await bench.pause(PAUSE)
+    await bench.push(desc(n - 5, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.bank_states()[bank_n] == (COMPLETE, n)
+    assert bench.model.slot(n - 5).bank == bank_next
+    assert bench.dut_abandons == [n + 1], bench.dut_abandons
+    bench.end_symbol(DL)
+    await bench.settle()
+    assert bench.model.banks[bank_n].state == FREE
+    for decision in await play(bench, [(DL, n - 5), (UL, n - 5)]):
+        assert_served(decision, n - 5)
+    assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+    await bench.finish()
+
+
+@cocotb.test()
+async def drop_while_head_waits(dut):
+    """Both banks hold slots that no stream has started, n+1 being written and
+    n+2 complete, when the records expire. Slot n-5 waits for a bank, drops
+    both, and takes bank 0."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 250
+    await served_slot(bench, n)
+    await bench.pause(PAUSE)
+    bench.hold(n + 1)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+    await bench.push(desc(n + 2, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert sorted(state for state, _ in bench.model.bank_states()) == [WRITING, COMPLETE]
+    await bench.pause(PAUSE)
+    await bench.push(desc(n - 5, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.model.slot(n - 5).bank == 0
+    assert bench.dut_abandons == [(n + 1) % 256], bench.dut_abandons
+    for decision in await play(bench, [(DL, n - 5), (UL, n - 5)]):
+        assert_served(decision, (n - 5) % 256)
+    assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+    await bench.finish()
+
+
+@cocotb.test()
+async def renew_after_abandon(dut):
+    """Slot x+1 is declared late and abandoned. After the records expire it is
+    posted again in two descriptors. abandon_o renews x+1 once, one cycle
+    after the bank is given to it, in the cycle of the bank clear, and the
+    second descriptor renews nothing."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    x = 33
+    await served_slot(bench, x)
+    decisions = await play(bench, [(DL, x + 1), (UL, x + 1)])
+    assert decisions[0].late
+    assert bench.dut_abandons == [x + 1] and bench.dut_renews == [x], bench.dut_renews
+    await bench.pause(PAUSE)
+    await bench.push(desc(x + 1, 0, 1))
+    await bench.push(desc(x + 1, 2, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.dut_renews == [x, x + 1], bench.dut_renews
+    await served_slot(bench, x + 1, push=False)
+    assert codes(bench) == [ERR_LATE_JOB], codes(bench)
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
 # Late slot finished on a count of zero
 # ----------------------------------------------------------------------------
 
@@ -804,6 +1016,56 @@ async def zero_count_late_slot_joined(dut):
             codes = [event.code for event in bench.model.regs.log]
             assert codes == [ERR_LATE_JOB] + [ERR_SYMBOL_COUNT] * 3, codes
             await bench.finish()
+
+
+@cocotb.test()
+async def zero_count_later_slot_joined(dut):
+    """Slots s+1 and s+2 have counts 0 and 0, and their banks are released at
+    once, so each stream remembers s+2. One stream declares s+1 late, and the
+    other joins it having passed it, so every symbol of s+1 leaves as zeros
+    with SYMBOL_COUNT, with either stream first."""
+    for first in (DL, UL):
+        bench = await make_bench(dut, seed=first)
+        s = 110
+        await served_slot(bench, s)
+        for slot in (s + 1, s + 2):
+            await bench.push(desc(slot, 0, 3, eos=True, dl=0, ul=0))
+            await bench.settle()
+            assert bench.model.slot(slot).bank is None
+        second = DL if first == UL else UL
+        decisions = await play(bench, [(first, s + 1), (second, s + 1), (second, s + 1)])
+        assert decisions[0].late and not decisions[1].late
+        for decision in decisions:
+            assert decision.zero and decision.excess, decision
+        await bench.settle()
+        assert codes(bench) == [ERR_LATE_JOB] + [ERR_SYMBOL_COUNT] * 3, codes(bench)
+        await bench.finish()
+
+
+@cocotb.test()
+async def zero_count_learned_after_declaration(dut):
+    """One stream declares s+1 late. Slot s+2 then has counts 0 and 0 and is
+    released at once, so the other stream remembers it only after the
+    declaration and can still be behind s+1. Its symbol of s+1 is served from
+    the fallback slot s, and its symbol of s+2 leaves as zeros."""
+    for first in (DL, UL):
+        bench = await make_bench(dut, seed=4 + first)
+        s = 180
+        await served_slot(bench, s)
+        second = DL if first == UL else UL
+        decision = (await play(bench, [(first, s + 1)]))[0]
+        assert decision.late and decision.serving_slot == s, decision
+        await bench.push(desc(s + 2, 0, 3, eos=True, dl=0, ul=0))
+        await bench.settle()
+        assert bench.model.slot(s + 2).bank is None
+        assert bench.model.streams[second].zero_slot == s + 2
+        decisions = await play(bench, [(second, s + 1), (second, s + 2)])
+        assert not decisions[0].late and not decisions[0].excess, decisions[0]
+        assert decisions[0].serving_slot == s, decisions[0]
+        assert decisions[1].zero and decisions[1].excess, decisions[1]
+        await bench.settle()
+        assert codes(bench) == [ERR_LATE_JOB, ERR_LATE_JOB, ERR_SYMBOL_COUNT], codes(bench)
+        await bench.finish()
 
 
 # ----------------------------------------------------------------------------
@@ -1151,7 +1413,10 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "cal_abandoned_bank_reassigned", "cal_take_withdrawn", "cal_withdrawn_without_take",
          "cal_reset_with_commit", "pause_192_expires", "pause_far_behind_expires",
          "pause_65_to_127_expires", "expiry_keeps_unstarted_bank", "expiry_with_open_slot",
-         "expiry_boundary", "no_expiry", "zero_count_late_slot_joined"]
+         "expiry_boundary", "no_expiry", "zero_count_late_slot_joined", "pause_with_open_slot",
+         "drop_writing_bank", "drop_races_decision", "drop_complete_bank", "started_bank_kept", "drop_while_head_waits",
+         "renew_after_abandon", "zero_count_later_slot_joined",
+         "zero_count_learned_after_declaration"]
 
 KNOWN_ISSUES = {}
 

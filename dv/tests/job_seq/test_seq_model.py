@@ -132,17 +132,54 @@ def test_count_restarts_at_decision():
 
 
 def test_open_slot_kept():
+    """The open slot stays open across an expiry, and its bank takes the rest
+    of it, but it is no longer the last accepted slot."""
     model = served_near_slot()
     slot = (NEAR + 100) % 256
     model.push(descriptor(slot, 0, 0, eos=False))
     model.elapse(2 * TIMEOUT)
-    assert model.open_slot == slot and model.previous_slot == slot
+    assert model.open_slot == slot and model.previous_slot is None
     model.push(descriptor(slot, 1, 1))
+    assert [task.order_start for task in model.pending_tasks] == [False, True]
     written(model, slot)
     assert model.slot(slot).accepted_groups == [0, 1]
     for direction in (DL, UL):
         assert symbol(model, direction, slot).serving_slot == slot
     assert errors(model) == []
+
+
+def test_open_slot_dropped():
+    """After the expiry an older slot is accepted. It closes the open slot and
+    drops its bank, which no stream has started, without an error."""
+    model = served_near_slot()
+    slot = (NEAR + 1) % 256
+    model.push(descriptor(slot, 0, 0, eos=False))
+    model.elapse(TIMEOUT + 1)
+    model.take_events()
+    older = (NEAR - 20) % 256
+    model.push(descriptor(older))
+    events = model.take_events()
+    assert ("abandon", slot, 1) in events, events
+    assert model.open_slot is None and slot not in model.slots
+    assert model.bank_states()[model.slot(older).bank] == (WRITING, older)
+    assert errors(model) == []
+
+
+def test_started_bank_not_dropped():
+    """A complete bank that a stream started is kept by the drop while a
+    symbol still reads it."""
+    model = make()
+    model.write_slot_timeout(TIMEOUT)
+    ready(model, NEAR, dl=2)
+    for direction in (DL, UL):
+        symbol(model, direction, NEAR)
+    model.sym_start(DL, NEAR)
+    model.elapse(TIMEOUT + 1)
+    model.push(descriptor(NEAR - 10))
+    bank = model.streams[DL].open_symbols[0][1]
+    assert model.bank_states()[bank] == (COMPLETE, NEAR)
+    model.sym_end(DL)
+    assert model.bank_states()[bank][0] == FREE
 
 
 def test_banks_after_expiry():
@@ -224,6 +261,22 @@ def test_zero_count_late_slot(first, with_earlier):
     assert decisions[0].late and all(d.zero and d.excess for d in decisions), decisions
     assert errors(model) == [(ERR_LATE_JOB, slot)] + [(ERR_SYMBOL_COUNT, slot)] * 3
     assert model.regs.err_count == 4
+
+
+@pytest.mark.parametrize("first", [DL, UL])
+def test_passed_taken_at_declaration(first):
+    """The joining stream counts as past the late slot by what it remembered
+    when the slot was declared, not by what it learns later."""
+    second = UL if first == DL else DL
+    model = make()
+    ready(model, 40)
+    for direction in (DL, UL):
+        symbol(model, direction, 40)
+    assert symbol(model, first, 41).late
+    ready(model, 42, dl=0, ul=0)
+    assert model.streams[second].zero_slot == 42
+    decision = symbol(model, second, 41)
+    assert decision.serving_slot == 40 and not decision.excess, decision
 
 
 def test_late_slot_declared_anew_has_unknown_counts():
