@@ -69,8 +69,9 @@ each group's weight sets, with their exponents, gains and flags, to memory.
   response for every descriptor, in order.
 - A 512-bit channel stream with group matching that mutes only lost groups,
   a memory of the last four abandoned slots, ordered by when each was last
-  named, whose estimates are drained silently and which forgets a slot given
-  a bank again or held across an expiry, block-exponent normalization
+  named, whose estimates are drained silently, and which forgets a slot when
+  it is given a bank again and every slot when the slot records expire,
+  block-exponent normalization
   of the own rows, a shift of its own for every neighbor row, and a
   four-group buffer.
 - A weight engine on 64 complex MAC lanes: modified Gram-Schmidt with one
