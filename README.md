@@ -303,12 +303,12 @@ The figures below were measured by the tests and targets named. Those in
 | Column clock enable duty, 4 layers, quarter of groups, full preset | 7.3% downlink, 7.7% uplink, 7.6% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
 | Column clock enable duty, same load, layout preset | 13.3% downlink, 13.5% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
-| Gate-level test, weights-only netlist at the layout preset (499,651 cells of `make synth-ivm_top_weights PRESET=LAYOUT` on this RTL) | `zero_noise` passes in Verilator, every record word equal to the model (8.3 minutes for the test, 13 minutes for both checks, beside a layout) | passes | `make gls` (`gls-test`) |
+| Gate-level test, weights-only netlist at the layout preset (496,750 cells of `make synth-ivm_top_weights PRESET=LAYOUT` on this RTL) | `zero_noise` passes in Verilator, every record word equal to the model (9.0 minutes for the test, 13.2 minutes and 7.5 GB for both checks, beside a layout and a synthesis) | passes | `make gls` (`gls-test`) |
 | Reset from X in Icarus, same weights-only netlist | 17 control outputs known and the request outputs low in each of the 1,000 cycles after release, and the 42 bits of fixed `m_axi` fields (ID, size, burst, lock, cache, protection, QoS) at their values (the data outputs, which may carry X, are listed and not checked) | every control output known | `make gls` (`gls-reset`) |
 | Gate-level test, inline netlist at the layout preset (849,686 cells of `make synth-ivm_top PRESET=LAYOUT` on the RTL before the slot record expiry, the abandon memory marks and the synchronous bus reset of the register bridge, not run again) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (16.1 minutes for the test, 23.5 minutes and 12.6 GB for both checks) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
 | Reset from X in Icarus, same inline netlist, not run again | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
-| Whole inline top at the layout preset, before placement, on the RTL before the same changes (not run again) | 849,749 cells, no failing endpoint, worst setup slack 366.5 ps (vector lane shift into a row file macro), 46.4 minutes and 4.5 GB | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
-| Whole weights-only top at the layout preset, before placement | 499,708 cells, no failing endpoint, worst setup slack 323.1 ps (vector lane shift into a row file macro), 26.4 minutes and 2.2 GB. The first run on this RTL failed by 91.5 ps at 4 endpoints on the path from `m_axi_bvalid` through the status line adder of the status record writer of `ivm_axi_master`, which had 65.0 ps of slack in the run before. The write response now selects one of two lines summed from registers instead of entering the adder | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
+| Whole inline top at the layout preset, before placement | 868,223 cells, no failing endpoint, worst setup slack 242.0 ps (vector lane shift into a row file macro), 45.8 minutes and 4.7 GB | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
+| Whole weights-only top at the layout preset, before placement | 496,750 cells, no failing endpoint, worst setup slack 264.6 ps (vector lane shift into a row file macro), 25.7 minutes and 2.8 GB | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
 | Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 361 s wall in `.ci/run` at a load average of about 7 | | `make formal` |
 | Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,414 lines hit before exclusions | at least 90% per file | `make coverage` |
 | Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,642 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
@@ -330,10 +330,12 @@ Synthesis at the slow corner (2,713 ps), with the port delays of
 `syn/constraints.sdc`, was run unit by unit with `make synth-<unit>
 PRESET=FULL`. The figure below is the worst setup slack of the unit. Every
 unit meets timing except `ivm_vop_issue_slice`, which is listed in Known
-Issues. The rows of `ivm_axil_cdc`, `ivm_regs`, `ivm_job_seq` and
-`ivm_chan_ingest` were measured on the present RTL, with the slot record
-expiry, the task marks of the abandon memory and the synchronous bus reset
-of the register bridge. The rows of `ivm_load`, `ivm_solve`,
+Issues. The rows of `ivm_job_seq` and `ivm_chan_ingest` were measured on
+the present RTL, with the drop of stale banks, the renew of a slot in the
+ingest and the expiry of its memory. The rows of `ivm_axil_cdc` and
+`ivm_regs` were measured on the RTL before those changes, with the slot
+record expiry and the synchronous bus reset of the register bridge, and
+those changes leave both units alone. The rows of `ivm_load`, `ivm_solve`,
 `ivm_axi_master`, `ivm_vec_slice` and `ivm_vop_issue_slice` were measured on
 the RTL with reciprocity calibration, whose logic those changes leave alone. Each
 of those runs took 2.3 to 30.1 minutes with a peak of 0.36 to 1.2 GB, beside
@@ -363,8 +365,8 @@ the error event count into the adder of `CNT_ERR`.
 |---|---|---|---|---|---|
 | `ivm_axil_cdc` | full | | 788 | 145.7 | 1,539.1 ps |
 | `ivm_regs` | full | | 28,123 | 3,991.0 | 466.1 ps |
-| `ivm_job_seq` | full | | 23,680 | 3,298.5 | 812.8 ps |
-| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 41,064 | 27,674.9 | 980.8 ps |
+| `ivm_job_seq` | full | | 23,596 | 3,294.7 | 812.8 ps |
+| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 40,407 | 27,618.2 | 1,015.1 ps |
 | `ivm_power_mgr` | full | | 3,203 | 422.8 | 531.9 ps |
 | `ivm_weight_store` | full | 138 `fakeram7_256x256` | 112,678 | 397,222.5 | 868.2 ps |
 | `ivm_load` | full | | 19,717 | 2,630.3 | 750.8 ps |
@@ -424,11 +426,12 @@ memory it passed with that margin (17.8 ps hold slack at BC, 89.8 minutes,
 out-of-memory killer of the shared machine at 13.0 GB and was resumed from
 that step, and its steps then took 54.0 minutes with a peak of 13.2 GB, as
 `make pnr-report` gives them. The utilization column below is the final one
-after repair. The rows of `ivm_job_seq`, `ivm_regs` and `ivm_axil_cdc` were
-measured on the present RTL, with the slot record expiry, `SLOT_TIMEOUT` and
-the synchronous bus reset of the register bridge. Their flow steps took
-76.8, 37.1 and 5.2 minutes with a peak of 7.7, 7.7 and 0.9 GB beside other
-runs. The WC setup slack of `ivm_regs` lies on the same path as in
+after repair. The row of `ivm_job_seq` was measured on the present RTL.
+Its flow steps took 44.3 minutes with a peak of 7.7 GB beside other runs.
+The rows of `ivm_regs` and `ivm_axil_cdc` were measured on the RTL with the
+slot record expiry, `SLOT_TIMEOUT` and the synchronous bus reset of the
+register bridge, which the later changes leave alone. Their flow steps took
+37.1 and 5.2 minutes with a peak of 7.7 and 0.9 GB beside other runs. The WC setup slack of `ivm_regs` lies on the same path as in
 synthesis, from `desc_push_rsp_i` into the adder of `CNT_ERR`. The rows of
 `ivm_load` and `ivm_solve_dl_slice` were measured on the RTL with reciprocity
 calibration. Their flow steps took 45.5 and 43.1 minutes with a peak of 6.1
@@ -461,7 +464,7 @@ uplink tree.
 |---|---|---|---|---|---|---|---|
 | `ivm_axil_cdc` | | 1,029 | 169 | 47% | 1,489.9 / 60.6 ps | 1,590.9 / 22.3 ps | 0.216 / 0.345 mW |
 | `ivm_regs` | | 23,890 | 3,114 | 46% | 279.9 / 81.2 ps | 1,049.0 / 36.4 ps | 2.34 / 3.73 mW |
-| `ivm_job_seq` | | 23,654 | 3,391 | 42% | 429.5 / 67.3 ps | 822.2 / 29.6 ps | 8.76 / 14.0 mW |
+| `ivm_job_seq` | | 23,722 | 3,410 | 42% | 624.5 / 58.0 ps | 825.5 / 22.8 ps | 8.58 / 13.8 mW |
 | `ivm_power_mgr` | | 2,994 | 349 | 45% | 436.8 / 43.4 ps | 451.0 / 31.6 ps | 0.178 / 0.280 mW |
 | `ivm_rsqrt` | | 7,352 | 910 | 40% | 954.1 / 61.8 ps | 1,350.5 / 26.6 ps | 10.5 / 17.7 mW |
 | `ivm_apply_front` | 9 `fakeregfile_128x64` | 8,424 | 3,663 | 42% | 414.7 / 72.9 ps | 663.3 / 13.0 ps | 20.9 / 21.9 mW |
