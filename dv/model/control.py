@@ -357,7 +357,8 @@ class ControlModel:
     ("error", ErrorEvent), ("assign", bank, slot), ("complete", bank, slot),
     ("release", bank, slot), ("abandon", slot, bank), ("swap", direction, bank),
     ("reject", descriptor), ("drop", descriptor), ("cal_take", bank, slot, binding),
-    and ("take", descriptor, outcome) for every descriptor popped, in queue order.
+    ("expire",) when the slot records expire, and ("take", descriptor, outcome)
+    for every descriptor popped, in queue order.
     ``take_events`` empties it. ``calibration`` holds the CalRegisters whose
     commits the sequencer takes, or None.
     """
@@ -457,9 +458,15 @@ class ControlModel:
             return "slot older than the previous descriptor"
         if slot == self.previous_slot and self.slot(slot).closed:
             return "slot of the previous descriptor already closed"
-        if slot != self.open_slot and self.bank_holding(slot) is not None:
-            return "slot still held by a bank"
-        if slot == self.open_slot:
+        # With no earlier slot to compare with, the inline build drops an
+        # unstarted bank of the slot instead, and a descriptor of the open slot
+        # that does not follow on begins a new slot of that number
+        restart = self._restart()
+        held = self.bank_holding(slot)
+        if slot != self.open_slot and held is not None:
+            if not restart or self._bank_started(held):
+                return "slot still held by a bank"
+        if slot == self.open_slot and not restart:
             record = self.slot(slot)
             if record.last_group is not None and desc.first_group <= record.last_group:
                 return "range not above the previous range of the slot"
@@ -468,6 +475,24 @@ class ControlModel:
             if current is not None and not slot_later(slot, current):
                 return "slot already started"
         return None
+
+    def _restart(self):
+        """True while the inline build compares the next descriptor with no
+        earlier slot."""
+        return self.previous_slot is None and not self.weights_only
+
+    def _continues_open(self, desc):
+        slot = desc.slot % SLOT_MOD
+        if slot != self.open_slot:
+            return False
+        if not self._restart():
+            return True
+        last = self.slot(slot).last_group
+        return last is None or desc.first_group > last
+
+    def _bank_started(self, index):
+        record = self.slots.get(self.banks[index].slot)
+        return record is not None and (record.started[DL] or record.started[UL])
 
     def _close(self, record, desc=None):
         if record.closed:
@@ -515,19 +540,23 @@ class ControlModel:
                     progressed = True
                     continue
 
-                # A later slot closes the open slot at the head of the queue, and
-                # any other slot does once the last accepted slot is forgotten
-                if self.open_slot is not None and slot != self.open_slot:
+                # A descriptor that begins a new slot closes the open slot at the
+                # head of the queue
+                continuing = self._continues_open(desc)
+                if self.open_slot is not None and not continuing:
                     self._close(self.slot(self.open_slot))
                     progressed = True
-                if self.previous_slot is None and not self.weights_only:
-                    progressed |= self._drop_later_banks(slot)
+                if self._restart() and not continuing:
+                    progressed |= self._drop_stale_banks(slot)
 
                 record = self.slot(slot)
                 if record.bank is None:
                     free = [index for index, bank in enumerate(self.banks) if bank.state == FREE]
                     if not free:
                         break
+
+                    # The slot begins afresh, whatever its number held before
+                    record = self.slots[slot] = SlotRecord(slot)
                     bank = self.choose_bank(free)
                     self.assignments += 1
                     take = self._take_commit(bank, slot)
@@ -561,26 +590,27 @@ class ControlModel:
             if not progressed:
                 return
 
-    def _drop_later_banks(self, slot):
-        """A descriptor compared with no earlier slot frees every writing or
-        complete bank of a later slot that no stream has started."""
+    def _drop_stale_banks(self, slot):
+        """A descriptor that begins a new slot with no earlier slot to compare
+        with frees every writing or complete bank that no stream has started,
+        except the banks of the 63 slots before its own."""
         dropped = False
         for index, bank in enumerate(self.banks):
-            if bank.state == FREE or not slot_later(bank.slot, slot):
+            if bank.state == FREE or self._bank_started(index):
+                continue
+            if 0 < (slot - bank.slot) % SLOT_MOD <= WINDOW_BEHIND:
                 continue
             record = self.slot(bank.slot)
-            if record.started[DL] or record.started[UL]:
-                continue
             if bank.state == WRITING:
                 self._abandon(record)
                 if self.open_slot == record.number:
                     self._close(record)
             else:
-                self._release(index)
+                self._release(index, remember=False)
             dropped = True
         return dropped
 
-    def _release(self, index):
+    def _release(self, index, remember=True):
         bank = self.banks[index]
         self.events.append(("release", index, bank.slot))
         self.banks[index] = Bank(FREE, bank.slot)
@@ -588,8 +618,8 @@ class ControlModel:
         if record is not None:
             record.bank = None
 
-            # A bank released because of an expiry leaves no zero-count memory
-            if not bank.expired:
+            # A bank released because of an expiry or a drop leaves no zero-count memory
+            if remember and not bank.expired:
                 self._remember_zero_slot(record)
         for stream in self.streams.values():
             if stream.bank == index:
@@ -891,6 +921,7 @@ class ControlModel:
         return expired
 
     def _expire(self):
+        self.events.append(("expire",))
         self.newest = None
         self.late_slots = []
         for stream in self.streams.values():
@@ -994,7 +1025,8 @@ class IngestModel:
 
     ``dispatch`` appends a task in dispatch order, ``abandon`` names a slot
     that the sequencer has declared late or abandoned, ``renew`` a slot that
-    the sequencer has given a bank, and ``arrive`` queues one arriving group.
+    the sequencer has given a bank, ``expire`` passes on an expiry of the slot
+    records, and ``arrive`` queues one arriving group.
     A group is classified only while a group is expected, as the ingest holds
     an arrival until then, a group of a remembered slot included. Outcomes
     are "accept", "muted" (malformed, or skipped by a later arrival), "drain"
@@ -1043,6 +1075,16 @@ class IngestModel:
         del self.remembered[:-INGEST_REMEMBERED]
         self.expected = deque(item for item in self.expected if item[0] != slot)
         self._process()
+
+    def expire(self):
+        """The slot records of the sequencer expire. A group of a remembered slot
+        that waits for an expected group is drained silently, and the ingest
+        then forgets its remembered slots and its newest slot."""
+        if self.arrivals and not self.expected and self.arrivals[0][0] in self.remembered:
+            slot, group, _ = self.arrivals.popleft()
+            self.outcomes.append(GroupOutcome("silent", slot, group))
+        self.remembered = []
+        self.newest = None
 
     def renew(self, slot):
         """The sequencer has given the slot a bank, so a remembered slot is

@@ -695,8 +695,9 @@ async def expiry_keeps_unstarted_bank(dut):
 @cocotb.test()
 async def expiry_with_open_slot(dut):
     """The records expire while slot n+1 is open and its bank is being written.
-    The open slot keeps its record, so an older slot is still rejected and
-    the rest of n+1 is accepted and served."""
+    The open slot stays open, and the rest of n+1 follows on, so it continues
+    the slot and is accepted. Slot n+1 is then the last accepted slot, an
+    older slot is rejected, and n+1 is served."""
     bench = await make_bench(dut)
     await bench.set_slot_timeout(TIMEOUT)
     n = 40
@@ -710,9 +711,10 @@ async def expiry_with_open_slot(dut):
     assert bench.model.slot(n).bank is None, "bank of slot n still held"
     assert bench.model.banks[bank].state == WRITING
 
-    await bench.push(desc(n - 3, 0, 1))
     await bench.push(desc(n + 1, 4, 7, eos=True, dl=1, ul=1))
+    await bench.push(desc(n - 3, 0, 1))
     await bench.settle()
+    assert bench.model.slot(n + 1).accepted_groups == list(range(8))
     assert [event.code for event in bench.model.regs.log] == [ERR_DESC_REJECT]
     bench.release(n + 1)
     await bench.settle()

@@ -220,9 +220,10 @@ async def late_slot_far_behind(dut):
 @cocotb.test()
 async def late_slot_far_behind_after_expiry(dut):
     """The downlink declares slot 20 late, and after the slot records expire it
-    begins slot 176, which is declared late 100 behind the newest slot of the
-    ingest. Its groups are drained without an error once slot 177 is expected,
-    and slot 177 is served afterwards."""
+    begins slot 176, 100 behind slot 20. The expiry has cleared the newest slot
+    of the ingest, so slot 176 is remembered as the first slot named. Its
+    groups are drained without an error once slot 177 is expected, and slot
+    177 is served afterwards."""
     bench = TopBench(dut, seed=29, group_active=2)
     await bench.start()
     await bench.set_slot_timeout(SLOT_TIMEOUT)

@@ -14,8 +14,8 @@ if str(DV) not in sys.path:
 
 import cocotb  # noqa: E402
 
-from model.control import (DL, ERR_DESC_REJECT, ERR_LATE_JOB, ERR_SYMBOL_COUNT,  # noqa: E402
-                           UL, WRITING)
+from model.control import (COMPLETE, DL, ERR_DESC_REJECT, ERR_GROUP_MALFORMED,  # noqa: E402
+                           ERR_GROUP_ORDER, ERR_LATE_JOB, ERR_SYMBOL_COUNT, UL, WRITING)
 from top_bench import TopBench  # noqa: E402
 
 # One expiry in the idle time, and every other gap between symbol decisions
@@ -25,6 +25,11 @@ IDLE         = 38_000
 
 # Slot s sits just below the wrap
 FIRST_SLOT = 250
+
+# A slot period of SLOT_TIMEOUT / 32, as at the reset value, so that a pause
+# of about 100 slots expires the records three times
+SLOT_CYCLES = SLOT_TIMEOUT // 32
+LONG_PAUSE  = 100 * SLOT_CYCLES
 
 
 def served_by(decision, slot):
@@ -266,13 +271,224 @@ async def expired_bank_leaves_no_zero_count(dut):
 
 
 # ----------------------------------------------------------------------------
+# Stale banks and estimates across a pause
+# ----------------------------------------------------------------------------
+
+def fresh_plan(bench, slot):
+    """Plan whose antenna and lane differ from the default plan of the same
+    number, so that weights left from before a pause cannot pass for it."""
+    slot %= 256
+    num_ant = bench.env.num_ant
+    return bench.plan(slot, 1, 1, antenna=(3 * slot + 1 + num_ant // 2) % num_ant,
+                      lane=(5 * slot + 10) % 16)
+
+
+async def served_in_turn(bench, slots):
+    """Each slot posted with its estimates, then served from its own bank."""
+    for slot in slots:
+        await ready_slot(bench, fresh_plan(bench, slot))
+        for direction in (DL, UL):
+            served_by(await bench.symbol(direction, slot), slot % 256)
+
+
+def assert_no_errors(bench, codes):
+    wrong = [str(event) for event in bench.regs.log if event.code in codes]
+    assert not wrong, wrong
+
+
+async def late_estimates_across_pause(dut, pause):
+    """Slot s + 1 is declared late with its descriptor taken and its estimates
+    not yet sent. They arrive afterwards and wait, because no group is
+    expected, until the records expire. The expiry drains them silently, so
+    the slots s + 1 + ``pause`` and the two after it, posted with their own
+    estimates, are each served from their own bank."""
+    slot = 10
+    bench = await served_slot(dut, 60 + pause % 256, slot, SLOT_TIMEOUT)
+    env = bench.env
+    late = bench.plan(slot + 1, 1, 1)
+    await bench.push_slot(late)
+    for direction in (DL, UL):
+        decision = await bench.symbol(direction, late.slot)
+        assert decision.serving_slot == slot, decision
+    assert late.slot in bench.ingest.remembered
+
+    assert not bench.send_group(late, 0), "the late group was classified with no group expected"
+    await expire(bench)
+    kinds = [outcome.kind for outcome in bench.ingest.outcomes if outcome.slot == late.slot]
+    assert kinds == ["silent"], kinds
+    await env.chan_source.wait_idle(timeout=5000)
+
+    first = late.slot + pause
+    await served_in_turn(bench, (first, first + 1, first + 2))
+    assert logged(bench) == [(ERR_LATE_JOB, late.slot)], logged(bench)
+    assert_no_errors(bench, (ERR_GROUP_ORDER, ERR_GROUP_MALFORMED, ERR_DESC_REJECT))
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def late_estimates_across_pause_200(dut):
+    await late_estimates_across_pause(dut, 200)
+
+
+@cocotb.test()
+async def late_estimates_across_pause_256(dut):
+    await late_estimates_across_pause(dut, 256)
+
+
+@cocotb.test()
+async def two_ahead_banks_pause(dut):
+    """Slot s + 1 is complete and s + 2 is posted two slots ahead when both
+    streams stop. Slot s + 2 waits behind the fallback bank of s, takes that
+    bank at the first expiry and completes, so neither bank has been started.
+    A further expiry forgets s + 2, and the descriptor of s + 101, compared with
+    no earlier slot, drops both banks. It and the two slots after it are
+    served from their own banks."""
+    slot = 10
+    bench = await served_slot(dut, 121, slot, SLOT_TIMEOUT)
+    env = bench.env
+    paused = env.cycle
+    await ready_slot(bench, bench.plan(slot + 1, 1, 1))
+    ahead = bench.plan(slot + 2, 1, 1)
+    await bench.push_slot(ahead)
+    assert bench.model.slot(ahead.slot).bank is None, "slot s + 2 did not wait for a bank"
+    assert not bench.send_group(ahead, 0)
+
+    await env.core_cycles(IDLE)
+    bench.advance_model()
+    await bench.wait_complete(ahead.slot)
+    assert bench.model.previous_slot == ahead.slot
+    await env.core_cycles(max(0, paused + LONG_PAUSE - env.cycle))
+    bench.advance_model()
+    assert bench.model.previous_slot is None, "the records did not expire again"
+    assert [state for state, _ in bench.model.bank_states()] == [COMPLETE, COMPLETE]
+
+    await served_in_turn(bench, (slot + 101, slot + 102, slot + 103))
+    assert not bench.regs.log, [str(event) for event in bench.regs.log]
+    await bench.check_error_registers()
+
+
+async def same_number_256(dut, left_open):
+    """Slot s + 1 is left open with its estimates in, or complete, and no
+    stream has started it when both streams pause for 256 slots. The new
+    descriptor of s + 1 begins a new slot of that number, so the old bank is
+    dropped, and the slot is served with its new weights."""
+    slot = 10
+    bench = await served_slot(dut, 130 + left_open, slot, SLOT_TIMEOUT)
+    old = slot + 1
+    if left_open:
+        await leave_open(bench, old)
+    else:
+        await ready_slot(bench, bench.plan(old, 1, 1))
+    await expire(bench)
+
+    await served_in_turn(bench, (old, old + 1))
+    assert not bench.regs.log, [str(event) for event in bench.regs.log]
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def same_number_open_256(dut):
+    await same_number_256(dut, True)
+
+
+@cocotb.test()
+async def same_number_complete_256(dut):
+    await same_number_256(dut, False)
+
+
+@cocotb.test()
+async def ahead_posting_kept(dut):
+    """Slots 0 and 1 are posted and complete before the streams start, and the
+    records expire. The descriptor of slot 2, compared with no earlier slot,
+    keeps both banks, which lie within the 63 slots before it, and waits for
+    a bank. The streams then start at slot 0, and each slot is served from
+    its own bank."""
+    bench = TopBench(dut, seed=141, group_active=1)
+    await bench.start()
+    await bench.set_slot_timeout(SLOT_TIMEOUT)
+    for slot in (0, 1):
+        await ready_slot(bench, bench.plan(slot, 1, 1))
+    await expire(bench)
+
+    last = bench.plan(2, 1, 1)
+    await bench.push_slot(last)
+    assert bench.model.bank_states() == [(COMPLETE, 0), (COMPLETE, 1)], \
+        bench.model.bank_states()
+    assert not bench.send_group(last, 0)
+    for slot in (0, 1):
+        for direction in (DL, UL):
+            served_by(await bench.symbol(direction, slot), slot)
+    await bench.wait_complete(last.slot)
+    for direction in (DL, UL):
+        served_by(await bench.symbol(direction, last.slot), last.slot)
+    assert not bench.regs.log, [str(event) for event in bench.regs.log]
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def open_slot_continued_across_expiry(dut):
+    """Slot 5 is left open after its group 0, and the records expire before
+    any symbol. Its descriptor of group 1 follows on, so it continues the
+    open slot and closes it, and both groups are served."""
+    bench = TopBench(dut, seed=142, group_active=2)
+    await bench.start()
+    await bench.set_slot_timeout(SLOT_TIMEOUT)
+    plan = bench.plan(5, 1, 1)
+    await bench.push(bench.descriptor(plan, 0, 0))
+    await bench.send_estimates(plan, groups=[0])
+    await expire(bench)
+    assert bench.model.open_slot == plan.slot
+
+    await bench.push(bench.descriptor(plan, 1, 1, eos=True))
+    await bench.send_estimates(plan, groups=[1])
+    await bench.wait_complete(plan.slot)
+    assert bench.model.slot(plan.slot).accepted_groups == [0, 1]
+    for direction in (DL, UL):
+        served_by(await bench.symbol(direction, plan.slot), plan.slot)
+    assert not bench.regs.log, [str(event) for event in bench.regs.log]
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def dropped_bank_leaves_no_zero_count(dut):
+    """Slot s + 1 declares no downlink and one uplink symbol, so its complete
+    bank is held for the uplink when both streams pause. After the expiry the
+    descriptor of s + 201 drops that bank. The drop leaves the downlink no
+    memory of s + 1, so a downlink symbol of s - 5, which no bank holds, is
+    late with zero output and no SYMBOL_COUNT."""
+    slot = 10
+    bench = await served_slot(dut, 143, slot, SLOT_TIMEOUT)
+    zero = bench.plan(slot + 1, 0, 1)
+    await ready_slot(bench, zero)
+    assert bench.model.slot(zero.slot).bank is not None, "the bank of s + 1 was released"
+    await expire(bench)
+
+    far = fresh_plan(bench, slot + 201)
+    await bench.push_slot(far)
+    assert bench.model.slot(zero.slot).bank is None, "the bank of s + 1 was kept"
+    assert bench.model.streams[DL].zero_slot is None
+    await bench.send_estimates(far)
+    await bench.wait_complete(far.slot)
+
+    older = slot - 5
+    decision = await bench.symbol(DL, older)
+    assert decision.late and decision.zero and not decision.excess, decision
+    assert logged(bench) == [(ERR_LATE_JOB, older)], logged(bench)
+    await bench.check_error_registers()
+
+
+# ----------------------------------------------------------------------------
 # pytest
 # ----------------------------------------------------------------------------
 
 CASES = ["open_slot_pause_193", "open_slot_pause_253", "complete_slot_pause_253",
          "two_slots_pause_193", "renewed_slot_estimates_first",
          "zero_count_join_downlink_first", "zero_count_join_uplink_first",
-         "zero_count_after_declaration", "expired_bank_leaves_no_zero_count"]
+         "zero_count_after_declaration", "expired_bank_leaves_no_zero_count",
+         "late_estimates_across_pause_200", "late_estimates_across_pause_256",
+         "two_ahead_banks_pause", "same_number_open_256", "same_number_complete_256",
+         "ahead_posting_kept", "open_slot_continued_across_expiry",
+         "dropped_bank_leaves_no_zero_count"]
 
 KNOWN_ISSUES = {}
 

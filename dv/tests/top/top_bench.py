@@ -163,15 +163,17 @@ class TopBench:
             await self.push(self.descriptor(plan, first, last, eos=index == len(ranges) - 1))
 
     def _forward_tasks(self):
-        # Abandons and renewals go first, in their order. A task still pending
-        # after an abandon was dispatched after it, because the abandon drops
-        # the pending tasks of its slot, and a slot given a bank is renewed no
-        # later than its first task is handed over.
+        # Abandons, renewals and expiries go first, in their order. A task
+        # still pending after an abandon was dispatched after it, because the
+        # abandon drops the pending tasks of its slot, and a slot given a bank
+        # is renewed no later than its first task is handed over.
         for event in self.model.take_events():
             if event[0] == "abandon":
                 self.ingest.abandon(event[1])
             elif event[0] == "assign":
                 self.ingest.renew(event[2])
+            elif event[0] == "expire":
+                self.ingest.expire()
         while True:
             task = self.model.task_dispatched()
             if task is None:

@@ -44,9 +44,11 @@ async def served_slot(dut, seed, slot):
 async def held_slot_rejected(dut):
     """Slot 163 is closed while its bank is still being written. A downlink
     symbol of slot 36, 64 behind the stream, begins a new slot and leaves the
-    last accepted slot outside the record window, so the next descriptor of
-    slot 163 passes the order checks. It is rejected only because slot 163 is
-    not open and still held by its writing bank."""
+    last accepted slot outside the record window, so the next descriptors pass
+    the order checks. A descriptor of slot 100 is then rejected only because
+    its bank, which both streams have started, still holds it. A descriptor of
+    slot 163 instead drops the bank of 163, which no stream has started, and
+    begins that slot anew in the freed bank."""
     bench = await served_slot(dut, 81, CURRENT)
     env = bench.env
 
@@ -58,27 +60,33 @@ async def held_slot_rejected(dut):
     await env.core_cycles(3000)
     record_held = bench.model.slot(HELD)
     assert record_held.closed and bench.model.banks[record_held.bank].state == WRITING
+    dropped = record_held.bank
 
     decision = await bench.symbol(DL, FAR)
     assert decision.late and decision.serving_slot == CURRENT, decision
     assert bench.model.previous_slot is None, "the model kept the last accepted slot"
 
-    # Held-slot check alone
-    late = bench.descriptor(held, 2, 2, eos=True)
-    assert bench.model.reject_reason(late) == "slot still held by a bank"
-    await bench.push(late)
+    # Held-slot check alone, with a started bank
+    served = bench.descriptor(bench.plans[CURRENT], 0, 0, eos=True)
+    assert bench.model.reject_reason(served) == "slot still held by a bank"
+    await bench.push(served)
     await env.core_cycles(100)
     first = await env.read("ERR_FIRST")
     assert first == err_first(ERR_LATE_JOB, FAR, 0), f"ERR_FIRST {first:#x}"
     assert await env.read("CNT_DESC_REJECT") == 1, "the descriptor of the held slot was taken"
 
-    # Withheld group completes the bank
-    bench.send_group(held, 1)
+    # Unstarted bank of the same number dropped
+    again = bench.descriptor(held, 2, 2, eos=True)
+    assert bench.model.reject_reason(again) is None
+    await bench.push(again)
+    record_again = bench.model.slot(HELD)
+    assert record_again.bank == dropped and record_again.accepted_groups == [2], \
+        (record_again.bank, record_again.accepted_groups)
+    bench.send_group(held, 2)
     await env.chan_source.wait_idle()
     await bench.wait_complete(HELD)
-    assert bench.model.slot(HELD).accepted_groups == [0, 1]
     events = [(event.code, event.slot, event.group) for event in bench.regs.log]
-    assert events == [(ERR_LATE_JOB, FAR, 0), (ERR_DESC_REJECT, HELD, 2)], events
+    assert events == [(ERR_LATE_JOB, FAR, 0), (ERR_DESC_REJECT, CURRENT, 0)], events
     await bench.check_error_registers()
 
 
