@@ -288,6 +288,7 @@ module ivm_job_seq
 
   logic    [NUM_BANK-1:0] bank_started;
   logic                   head_unordered;
+  logic    [  SLOT_W-1:0] head_ahead;
   logic                   head_same_open;
   logic                   head_held;
   logic                   head_held_started;
@@ -312,8 +313,11 @@ module ivm_job_seq
   always_comb begin
     // With no earlier slot to compare with, a descriptor of the open slot
     // continues it only when its groups follow on. Otherwise it begins a new
-    // slot of that number, and a bank holding the number is dropped.
-    head_unordered = !WEIGHTS_ONLY && !last_valid_q;
+    // slot of that number, and a bank holding the number is dropped. A slot
+    // 64 or more after the last accepted one follows a pause just as well.
+    head_ahead = head.desc.slot - last_slot_q;
+    head_unordered = !WEIGHTS_ONLY
+        && (!last_valid_q || ((head_ahead >= SLOT_W'(64)) && (head_ahead < SLOT_W'(128))));
     head_same_open = open_valid_q && (head.desc.slot == open_slot_q)
         && (!head_unordered || (head.desc.first_group > open_last_q));
     head_order_ok = !last_valid_q || slot_later(head.desc.slot, last_slot_q) || head_same_open;

@@ -461,7 +461,7 @@ class ControlModel:
         # With no earlier slot to compare with, the inline build drops an
         # unstarted bank of the slot instead, and a descriptor of the open slot
         # that does not follow on begins a new slot of that number
-        restart = self._restart()
+        restart = self._restart(slot)
         held = self.bank_holding(slot)
         if slot != self.open_slot and held is not None:
             if not restart or self._bank_started(held):
@@ -476,16 +476,19 @@ class ControlModel:
                 return "slot already started"
         return None
 
-    def _restart(self):
-        """True while the inline build compares the next descriptor with no
-        earlier slot."""
-        return self.previous_slot is None and not self.weights_only
+    def _restart(self, slot):
+        """True when the inline build compares a descriptor of this slot with
+        no earlier slot, or the slot lies 64 to 127 slots after the previous
+        one, which only a pause or a jump gives."""
+        if self.weights_only:
+            return False
+        return self.previous_slot is None or 64 <= (slot - self.previous_slot) % SLOT_MOD < 128
 
     def _continues_open(self, desc):
         slot = desc.slot % SLOT_MOD
         if slot != self.open_slot:
             return False
-        if not self._restart():
+        if not self._restart(slot):
             return True
         last = self.slot(slot).last_group
         return last is None or desc.first_group > last
@@ -546,7 +549,7 @@ class ControlModel:
                 if self.open_slot is not None and not continuing:
                     self._close(self.slot(self.open_slot))
                     progressed = True
-                if self._restart() and not continuing:
+                if self._restart(slot) and not continuing:
                     progressed |= self._drop_stale_banks(slot)
 
                 record = self.slot(slot)
@@ -607,6 +610,11 @@ class ControlModel:
                     self._close(record)
             else:
                 self._release(index, remember=False)
+
+            # The dropped slot is forgotten with its counts, so a stream that
+            # begins it later declares it late with unknown counts
+            if not record.late:
+                del self.slots[record.number]
             dropped = True
         return dropped
 

@@ -367,6 +367,32 @@ async def two_ahead_banks_pause(dut):
     await bench.check_error_registers()
 
 
+@cocotb.test()
+async def two_ahead_banks_one_expiry(dut):
+    """As two_ahead_banks_pause, but the descriptor of s + 101 arrives before a
+    second expiry, so s + 2, taken just after the first one, is still the last
+    accepted slot. The new slot lies 99 slots after it, which only a pause
+    gives, so it drops both banks all the same and is served from its own."""
+    slot = 10
+    bench = await served_slot(dut, 122, slot, SLOT_TIMEOUT)
+    env = bench.env
+    await ready_slot(bench, bench.plan(slot + 1, 1, 1))
+    ahead = bench.plan(slot + 2, 1, 1)
+    await bench.push_slot(ahead)
+    assert bench.model.slot(ahead.slot).bank is None, "slot s + 2 did not wait for a bank"
+    assert not bench.send_group(ahead, 0)
+
+    await env.core_cycles(IDLE)
+    bench.advance_model()
+    await bench.wait_complete(ahead.slot)
+    assert bench.model.previous_slot == ahead.slot
+    assert [state for state, _ in bench.model.bank_states()] == [COMPLETE, COMPLETE]
+
+    await served_in_turn(bench, (slot + 101, slot + 102, slot + 103))
+    assert not bench.regs.log, [str(event) for event in bench.regs.log]
+    await bench.check_error_registers()
+
+
 async def same_number_256(dut, left_open):
     """Slot s + 1 is left open with its estimates in, or complete, and no
     stream has started it when both streams pause for 256 slots. The new
@@ -486,7 +512,8 @@ CASES = ["open_slot_pause_193", "open_slot_pause_253", "complete_slot_pause_253"
          "zero_count_join_downlink_first", "zero_count_join_uplink_first",
          "zero_count_after_declaration", "expired_bank_leaves_no_zero_count",
          "late_estimates_across_pause_200", "late_estimates_across_pause_256",
-         "two_ahead_banks_pause", "same_number_open_256", "same_number_complete_256",
+         "two_ahead_banks_pause", "two_ahead_banks_one_expiry", "same_number_open_256",
+         "same_number_complete_256",
          "ahead_posting_kept", "open_slot_continued_across_expiry",
          "dropped_bank_leaves_no_zero_count"]
 
