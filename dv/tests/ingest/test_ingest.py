@@ -176,6 +176,12 @@ class Bench:
         dut.abandon_i.value = 0
         dut.task_req_i.value = 0
 
+    async def expire(self):
+        """The slot records of the sequencer expire in this cycle."""
+        self.dut.abandon_i.value = packed.ABANDON.pack(expire=1)
+        await RisingEdge(self.dut.clk)
+        self.dut.abandon_i.value = 0
+
     async def start_beat_with_renew(self, beats, slot):
         """Offer a group start beat alone and renew the slot in the cycle in which
         the matching judges it, then send the rest of the group."""
@@ -988,6 +994,92 @@ async def abandon_after_renew(dut):
     assert [seen(group) for group in bench.groups][1:] == [(93, 0, 0, 0, 0)]
     assert bench.errors == []
     assert bench.malformed == 0
+
+
+# ----------------------------------------------------------------------------
+# Expiry of the slot records
+# ----------------------------------------------------------------------------
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def expiry_drains_waiting_group(dut):
+    """A group of a remembered slot that waits with no group expected is
+    drained silently when the slot records expire. The slot is forgotten with
+    it, so its task after the pause is matched with the group sent anew."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    exponents = {8: 1, 9: -2, 10: 0}
+    await bench.abandon(12)
+    stale = bench.group_beats(12, 0, 0, 0b111, exponents,
+                              {8 + u: one_row(bench, 20 + u) for u in range(3)})
+    sent = len(bench.accepted_cycles)
+    bench.send(stale)
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
+    assert outcomes(bench) == []
+
+    await bench.expire()
+    await ClockCycles(dut.clk, 20)
+    assert len(bench.accepted_cycles) - sent == len(stale)
+    assert outcomes(bench) == []
+    assert bench.errors == []
+
+    rows = {8 + u: one_row(bench, 40 - u) for u in range(3)}
+    await bench.push_task(slot=12, group=0, own_mask=0b111, order_start=1)
+    bench.send(bench.group_beats(12, 0, 0, 0b111, exponents, rows))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(12, 0, 0)]
+    assert bench.errors == []
+    group_exp, expected = normalize({row: (exponents[row], sum(rows[row], [])) for row in rows})
+    assert bench.groups[-1]["group_exp"] == group_exp
+    assert len(bench.reads) == 3 * bench.beats_per_row
+    for _, row, beat, components in bench.reads:
+        assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def expiry_forgets_remembered(dut):
+    """Slots 20 and 21 are remembered when the slot records expire, and both
+    are forgotten. A late group of slot 20 after the pause is compared with the
+    expected group of slot 21 and logged, and slot 21 runs as usual."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    for slot in (20, 21):
+        await bench.abandon(slot)
+        await ClockCycles(dut.clk, 1)
+    await bench.expire()
+    await ClockCycles(dut.clk, 2)
+    await bench.renew(21, slot=21, group=0, own_mask=0b1, order_start=1)
+    for slot in (20, 21):
+        bench.send(single_row_group(bench, slot, 0))
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(21, 0, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 20, 0)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def expiry_clears_newest(dut):
+    """The newest slot is 100 when the slot records expire, and the expiry
+    clears it. The abandon of slot 50 then becomes the newest slot, so slot
+    30, abandoned next and 20 slots behind it, leaves 50 remembered. The
+    groups of both drain silently against the task of slot 51."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    await bench.push_task(slot=100, group=0, own_mask=0b1)
+    bench.send(single_row_group(bench, 100, 0))
+    await ClockCycles(dut.clk, 30)
+    assert outcomes(bench) == [(100, 0, 0)]
+
+    await bench.expire()
+    for slot in (50, 30):
+        await bench.abandon(slot)
+        await ClockCycles(dut.clk, 1)
+    await bench.push_task(slot=51, group=0, own_mask=0b1, order_start=1)
+    for slot in (50, 30, 51):
+        bench.send(single_row_group(bench, slot, 0))
+    await ClockCycles(dut.clk, 60)
+    assert not bench.beat_queue
+    assert outcomes(bench) == [(100, 0, 0), (51, 0, 0)]
+    assert bench.errors == []
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")

@@ -99,6 +99,8 @@ class SeqBench:
         self.dut_errors = []
         self.dut_abandons = []
         self.dut_renews = []
+        self.dut_expiries = []
+        self.model_expiries = []
         self.dut_pulses = {"late_job": 0, "desc_reject": 0, "slot_ready": 0,
                            "dl_swap": 0, "ul_swap": 0}
         self.model_pulses = dict(self.dut_pulses)
@@ -355,6 +357,7 @@ class SeqBench:
             # The idle count of the design starts from zero in the first cycle out of reset
             if running and self.model.elapse(1):
                 self.note("model records expire")
+                self.model_expiries.append(self.cycle)
             running = True
             self._sample()
 
@@ -390,6 +393,8 @@ class SeqBench:
         if abandon["valid"]:
             self.dut_abandons.append(abandon["slot"])
             self._abandon_seen(abandon["slot"])
+        if abandon["expire"]:
+            self.dut_expiries.append(self.cycle)
 
         # A renew comes with the clear of the bank just given to its slot
         cleared = [view["slot"] for view in bank_view if view["clear"]]
@@ -689,6 +694,11 @@ class SeqBench:
 
         if self.dut_renews != self.model_renews:
             self.fail(f"renewed slots {self.dut_renews}, expected {self.model_renews}")
+
+        # Each expiry reaches the ingest on abandon_o in the next cycle
+        expected = [cycle + 1 for cycle in self.model_expiries if cycle < self.cycle]
+        if self.dut_expiries != expected:
+            self.fail(f"expiries on abandon_o in cycles {self.dut_expiries}, expected {expected}")
 
         # Take responses in push order, with the reason of every rejection
         if self.dut_takes != self.model_takes:

@@ -988,6 +988,108 @@ async def renew_after_abandon(dut):
     await bench.finish()
 
 
+@cocotb.test()
+async def held_by_started_bank(dut):
+    """A downlink symbol of slot n is in flight when the records expire. A
+    descriptor of n is compared with no earlier slot, and n is held by a bank
+    that a stream started, so the descriptor is rejected. The bank is released
+    when the symbol ends, and slot n+1 runs as usual."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 150
+    await bench.push(desc(n, 0, 3, eos=True, dl=2, ul=1))
+    await bench.settle()
+    await play(bench, [(DL, n), (UL, n)])
+    bank = bench.model.slot(n).bank
+    decision = await bench.start_symbol(DL, n)
+    assert_served(decision, n)
+
+    await bench.pause(PAUSE)
+    await bench.push(desc(n, 4, 7, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert codes(bench) == [ERR_DESC_REJECT], codes(bench)
+    assert bench.model.bank_states()[bank] == (COMPLETE, n)
+    bench.end_symbol(DL)
+    await bench.settle()
+    assert bench.model.banks[bank].state == FREE
+    await served_slot(bench, n + 1)
+    assert codes(bench) == [ERR_DESC_REJECT], codes(bench)
+    await bench.finish()
+
+
+@cocotb.test()
+async def expiry_keeps_bank_posted_ahead(dut):
+    """Slot n+1 is complete and no stream has started it when the records
+    expire. The next descriptor, of slot n+1+d, lies 1 or 63 slots after it, so
+    the bank of n+1 is kept. Both streams swap to it, and n+1+d follows."""
+    for distance in (1, 63):
+        bench = await make_bench(dut, seed=30 + distance)
+        await bench.set_slot_timeout(TIMEOUT)
+        n = 170
+        await served_slot(bench, n)
+        await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        bank = bench.model.slot(n + 1).bank
+        await bench.pause(PAUSE)
+        later = n + 1 + distance
+        await bench.push(desc(later, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        assert bench.model.bank_states()[bank] == (COMPLETE, n + 1)
+        assert not bench.dut_abandons, bench.dut_abandons
+        for decision in await play(bench, [(DL, n + 1), (UL, n + 1)]):
+            assert_served(decision, n + 1)
+            assert decision.swap
+        await served_slot(bench, later, push=False)
+        assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+        await bench.finish()
+
+
+@cocotb.test()
+async def expiry_drops_bank_64_behind(dut):
+    """As in expiry_keeps_bank_posted_ahead, but slot n+1+d lies 64 or 127 slots
+    after n+1. The bank of n+1 is released at once, with no abandon, and
+    n+1+d is served from its own bank."""
+    for distance in (64, 127):
+        bench = await make_bench(dut, seed=30 + distance)
+        await bench.set_slot_timeout(TIMEOUT)
+        n = 20
+        await served_slot(bench, n)
+        await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        await bench.pause(PAUSE)
+        later = n + 1 + distance
+        await bench.push(desc(later, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        assert n + 1 not in [slot for state, slot in bench.model.bank_states() if state != FREE]
+        assert not bench.dut_abandons, bench.dut_abandons
+        await served_slot(bench, later, push=False)
+        assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+        await bench.finish()
+
+
+@cocotb.test()
+async def open_slot_begun_again(dut):
+    """Slot n+1 is left open with groups 0 to 3 when the records expire. A
+    descriptor of n+1 with groups 0 to 3 does not follow on, so it begins a
+    new slot of that number. The open bank is dropped and abandoned, the
+    descriptor waits until it is free, and n+1 is renewed and served from the
+    new bank."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 210
+    await served_slot(bench, n)
+    await bench.push(desc(n + 1, 0, 3))
+    await bench.settle()
+    await bench.pause(PAUSE)
+    await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.dut_abandons == [n + 1], bench.dut_abandons
+    assert bench.dut_renews == [n, n + 1, n + 1], bench.dut_renews
+    await served_slot(bench, n + 1, push=False)
+    assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+    await bench.finish()
+
+
 # ----------------------------------------------------------------------------
 # Late slot finished on a count of zero
 # ----------------------------------------------------------------------------
@@ -1416,7 +1518,9 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "expiry_boundary", "no_expiry", "zero_count_late_slot_joined", "pause_with_open_slot",
          "drop_writing_bank", "drop_races_decision", "drop_complete_bank", "started_bank_kept", "drop_while_head_waits",
          "renew_after_abandon", "zero_count_later_slot_joined",
-         "zero_count_learned_after_declaration"]
+         "zero_count_learned_after_declaration", "held_by_started_bank",
+         "expiry_keeps_bank_posted_ahead", "expiry_drops_bank_64_behind",
+         "open_slot_begun_again"]
 
 KNOWN_ISSUES = {}
 
