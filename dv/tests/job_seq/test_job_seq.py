@@ -399,10 +399,13 @@ async def record_window(dut):
     await bench.reset()
     await bench.enable(True)
 
-    # slot 74 drops them, so the uplink begins slot 10 again and finds no bank
+    # slot 74 drops them, so the uplink begins slot 10 again and finds no bank.
+    # Slot 74 is posted once both streams have started 10, because a slot 64
+    # after the last accepted one drops the unstarted bank of 10.
     await bench.push(desc(10, 0, 3, eos=True, dl=1, ul=2))
+    decisions = await play(bench, [(DL, 10), (UL, 10)])
     await bench.push(desc(74, 0, 3, eos=True, dl=1, ul=1))
-    decisions = await play(bench, [(DL, 10), (UL, 10), (DL, 74), (UL, 10), (UL, 74)])
+    decisions += await play(bench, [(DL, 74), (UL, 10), (UL, 74)])
     for index in (0, 1):
         assert_served(decisions[index], 10)
     assert_served(decisions[2], 74)
