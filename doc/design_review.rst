@@ -895,3 +895,83 @@ transaction model and by the proof of the job sequencer.
        (Interface Specification, section 5.7).
      - The property ``cal_take_kept`` of the job sequencer proof and the
        ingest case ``dead_task_passes_marks``.
+
+10. Pause and Renew Findings
+============================
+
+The cases below concern slots across a pause of the symbol streams, the
+memory of abandoned slots in the ingest and the counts of a late slot. Each
+was checked against the Interface Specification, sections 4.1, 5.2 and 5.4,
+and its test fails on the RTL before the fix.
+
+.. list-table:: Pause and renew findings
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - The slot left open before a pause of 193 to 253 slots was still the
+       last accepted slot after the expiry, so the first slots after the
+       pause were rejected as older and declared late.
+     - high
+     - An expiry forgets the last accepted slot even while it is open. A
+       new slot compared with no earlier slot drops the banks that no
+       stream has started, except those of the 63 slots before it
+       (section 4.1).
+     - ``test_top_recovery.py`` cases ``open_slot_pause_193``,
+       ``open_slot_pause_253``, ``complete_slot_pause_253`` and
+       ``two_slots_pause_193``. ``test_job_seq.py`` case
+       ``pause_with_open_slot``.
+   * - P2
+     - Estimates of a slot that the ingest remembered as abandoned were
+       drained when they arrived before the task of a descriptor accepted
+       anew for that slot.
+     - high
+     - The sequencer renews a slot in the cycle after it gives the slot a
+       bank, and the ingest forgets it then. A group of a remembered slot
+       waits while no group is expected (section 5.4).
+     - ``test_top_recovery.py`` case ``renewed_slot_estimates_first``.
+       ``test_ingest.py`` case ``remembered_group_waits_for_renew``.
+   * - P3
+     - A stream joining an older late slot whose bank was released on a
+       declared count of zero was served from the fallback bank.
+     - medium
+     - A late slot records, for the stream still to reach it, whether that
+       stream remembered the slot or a later one as finished on a count of
+       zero when the slot was declared (section 5.2).
+     - ``test_top_recovery.py`` cases ``zero_count_join_downlink_first``,
+       ``zero_count_join_uplink_first`` and
+       ``zero_count_after_declaration``.
+   * - P4
+     - With the groups of a remembered slot held while no group is
+       expected, the estimates of a slot declared late just before a pause
+       waited through it and muted the first slots after it.
+     - high
+     - The expiry reaches the ingest, which drains such a waiting group and
+       forgets its remembered slots and newest slot (section 5.4).
+     - ``test_top_recovery.py`` cases ``late_estimates_across_pause_200``
+       and ``late_estimates_across_pause_256``.
+   * - P5
+     - Two banks posted ahead before a pause of about 100 slots were held
+       for the streams, so the first slot after the pause was late. This
+       also happened when a descriptor taken just after the expiry was
+       still the last accepted slot.
+     - medium
+     - The drop keeps only banks of the 63 slots before the new slot, and a
+       slot 64 to 127 after the last accepted one drops as a slot compared
+       with no earlier slot does (section 4.1).
+     - ``test_top_recovery.py`` cases ``two_ahead_banks_pause`` and
+       ``two_ahead_banks_one_expiry``.
+   * - P6
+     - After a pause of 256 slots, a slot with the number of a slot left
+       open or complete before the pause was served with the old weights.
+     - medium
+     - With no earlier slot, a descriptor of the open slot continues it
+       only when its groups follow on, and a bank of the descriptor's own
+       number that no stream has started is dropped while it waits.
+     - ``test_top_recovery.py`` cases ``same_number_open_256`` and
+       ``same_number_complete_256``.
