@@ -388,7 +388,14 @@ async def two_ahead_banks_one_expiry(dut):
     assert bench.model.previous_slot == ahead.slot
     assert [state for state, _ in bench.model.bank_states()] == [COMPLETE, COMPLETE]
 
-    await served_in_turn(bench, (slot + 101, slot + 102, slot + 103))
+    # The new slot must complete well before a second expiry would forget s + 2
+    first = fresh_plan(bench, slot + 101)
+    await bench.push_slot(first)
+    await bench.send_estimates(first)
+    await bench.wait_complete(first.slot, timeout=SLOT_TIMEOUT // 3)
+    for direction in (DL, UL):
+        served_by(await bench.symbol(direction, first.slot), first.slot)
+    await served_in_turn(bench, (slot + 102, slot + 103))
     assert not bench.regs.log, [str(event) for event in bench.regs.log]
     await bench.check_error_registers()
 
