@@ -1186,8 +1186,8 @@ while no group is expected waits until one is. One lost or merged group
 therefore mutes only the groups that were lost.
 
 The ingest remembers the last four distinct slots named by an abandon, and a
-group of any of them is drained silently when it is compared with an
-expected group. Like any other group, it waits while no group is expected.
+group of any of them is drained silently, whether or not a group is
+expected.
 A slot that is named again moves to the newest place, so the slot that a new
 name pushes out is the one named longest ago. A remembered slot is forgotten
 once it is 64 or more slots behind the newest slot of the ingest, or later
@@ -1229,15 +1229,16 @@ once the records of the slot have been dropped (section 5.2). When the
 sequencer gives the slot a bank for it, it tells the ingest in the next
 cycle, which is no later than the first task of the descriptor can be handed
 over, and the ingest forgets the slot from that cycle on. A group of the slot
-that waits because it arrived while no group was expected, even before the
-descriptor was accepted, is then matched with the slot's task and computed
-(section 5.1).
+whose ``group_start`` beat is taken from then on is matched with the slot's
+tasks and computed (section 5.1). After an expiry the slot is already
+forgotten (see below), so the estimates of a slot declared late before a
+pause and posted again after it are computed even when they arrive before
+its descriptor is accepted.
 
 The ingest has no timer of its own. When the slot records of the sequencer
-expire (section 5.2), a group of a remembered slot that is waiting for an
-expected group is drained silently, because its estimates date from before
-the pause. The ingest then forgets every remembered slot and its newest
-slot, as a core reset does. After a pause or a jump back, each slot that the
+expire (section 5.2), the ingest forgets every remembered slot and its
+newest slot, as a core reset does, because the sequencer has dropped its
+records of those slots. After a pause or a jump back, each slot that the
 sequencer declares late is remembered whatever its distance from the newest
 slot, so the estimates of a late slot are drained without an error while it
 is among the last four distinct slots named (section 5.2). A slot that the sequencer

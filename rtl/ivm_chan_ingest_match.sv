@@ -417,11 +417,7 @@ module ivm_chan_ingest_match
         mute_task = head_task;
         if (beat_valid_i && !user.group_start) begin
           take_beat = 1'b1;
-        end else if (beat_valid_i && arrival_dead && (head_live || abandon_i.expire)) begin
-          // A group of an abandoned slot waits for an expected group like any
-          // other, so a descriptor of the slot accepted anew still finds it.
-          // One still waiting when the slot records expire dates from before
-          // the pause.
+        end else if (beat_valid_i && arrival_dead) begin
           take_beat  = 1'b1;
           state_next = beat_last_i ? ST_IDLE : ST_DRAIN;
         end else if (beat_valid_i && head_live && arrival_equal) begin
@@ -693,19 +689,14 @@ module ivm_chan_ingest_match
 
   cover property (@(posedge clk) disable iff (!rst_n) abandon_valid_q != abandon_live);
 
-  // Remembered group held with no group expected, and slots renewed
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  at_start && beat_valid_i && user.group_start && arrival_dead && !head_live);
-
+  // Slots renewed, and forgotten at an expiry
   cover property (@(posedge clk) disable iff (!rst_n) abandon_freed != '0);
 
   cover property (@(posedge clk) disable iff (!rst_n)
-                  at_start && beat_valid_i && user.group_start && arrival_dead && !head_live
-                  && abandon_i.expire);
-
-  cover property (@(posedge clk) disable iff (!rst_n)
                   at_start && beat_valid_i && user.group_start && arrival_remembered
-                  && arrival_freed && head_live);
+                  && arrival_freed);
+
+  cover property (@(posedge clk) disable iff (!rst_n) abandon_i.expire && (abandon_live != '0));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

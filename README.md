@@ -506,8 +506,8 @@ The items below are open. Each is listed with its reason.
 | Uplink SINR outside the stated class | 0.20 to 0.45 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Slot jump of 65 to 127 slots within `SLOT_TIMEOUT` | a stream that jumps 65 to 127 slots ahead without a pause of `SLOT_TIMEOUT` cycles finds the far slot outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). At the reset value a real pause of that many slots lasts longer than `SLOT_TIMEOUT`, and the slot after it is served from its own bank (`dv/tests/top/test_top_pause.py`, cases `timeout_*`). Cases `pause_65`, `within_100` and `disabled_100` assert the late zero output of the jump |
-| Estimates of a slot accepted anew behind another slot's group | a group of a remembered abandoned slot that is compared with an expected group of another slot is drained silently, also when a descriptor of its slot is still waiting in the queue and has not yet been given a bank (Interface Specification, section 5.4). With the estimates in slot order no group of another slot is then expected, so this needs the estimates of an earlier slot to be missing or late. Not covered by a test |
-| Banks kept across a pause by the window rule | after a pause, a bank that no stream has started is kept when its slot lies 1 to 63 slots before the first new slot posted, as a slot posted ahead of the streams is (Interface Specification, section 4.1). A bank from before the pause falls in that range when the pause, modulo 256 slots, puts it there. If both banks are such, the first slot after the pause waits for a bank and is late, and a stream that restarts at or before the kept slot is served its old weights. A descriptor of the open slot whose groups follow on continues it after a pause of any length. Not covered by a test |
+| Estimates of a slot accepted anew before its bank | a group of a remembered abandoned slot whose `group_start` beat reaches the ingest before the sequencer gives the slot a bank again is drained silently, and the group is later muted (Interface Specification, section 5.4). After an expiry of the slot records the slot is no longer remembered, so this needs a descriptor of the slot accepted anew without an expiry in between, after a stream has jumped back by 64 to 128 slots. Not covered by a test |
+| Banks kept across a pause by the window rule | after a pause, a bank that no stream has started is kept when its slot lies 1 to 63 slots before the first new slot posted, as a slot posted ahead of the streams is (Interface Specification, section 4.1). A bank from before the pause falls in that range when the pause, modulo 256 slots, puts it there. If both banks are such, the first slot after the pause waits for a bank and is late, and a stream that restarts at or before the kept slot is served its old weights. A descriptor posted before the pause that still waits at the head of the queue when the streams stop, as one does with a descriptor lead of three slots, is compared after the expiry as well, and the banks of the one or two slots just before it are kept. It then holds the queue until the streams restart, so the first slot after the pause is late and its descriptor is rejected. A descriptor of the open slot whose groups follow on continues it after a pause of any length. Only the lead-of-three case was run, by a probe outside the test suite |
 | Groups of a slot left open across a pause | when the slot left open before a pause still has dispatched groups whose estimates never came, the ingest still expects them until the first descriptor after the pause drops that bank. Estimates of the first slot after the pause that reach the ingest before that descriptor reaches the head of the queue are then compared with those groups, and are drained with `GROUP_ORDER` when their slot reads as earlier (Interface Specification, sections 4.1 and 5.4). Not covered by a test |
 | Register bridge clock ratios | the proofs of the bridge allow clock ratios of up to 2 between `clk` and `s_axil_aclk`, and no test runs the register clock near the lower end of its range of the Interface Specification, section 2.1 (no less than one sixth of the `clk` frequency). Below that range the ready bound of section 6 does not hold, and a write accepted while a short core reset arrives can take effect after the reset, as section 2.1 states |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
