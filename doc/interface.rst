@@ -895,21 +895,21 @@ as a descriptor of any other slot does.
 In the inline build, a descriptor that begins a new slot while no last
 accepted slot is remembered, or whose slot lies 64 to 127 slots after the
 last accepted slot, drops every writing or complete bank that no stream has
-started, except a bank of one of the 63 slots before its own. Software posts
-slots in order with a short lead, so a step of 64 or more follows a pause
-even when a descriptor taken just after the expiry was remembered.
-Such a bank was accepted before the descriptor, so unless software posted
-its slot just ahead of the streams, its number dates from before a pause or
-a jump back of the streams (section 5.2). A bank of the descriptor's own
+started, except a bank of one of the 63 slots before its own. Such a bank
+was accepted before the descriptor, so unless software posted its slot just
+ahead of the streams, its number dates from before a pause or a jump back of
+the streams (section 5.2). Software posts slots in order with a short lead,
+so a step of 64 or more slots follows a pause even when a descriptor taken
+just after the expiry is still remembered. A bank of the descriptor's own
 slot number is dropped as well, and the descriptor waits at the head of the
 queue until that bank is free. A dropped writing bank is abandoned as in
 section 5.3, and a dropped complete bank is released at once. No error is
 logged and no counter counts a drop. A dropped slot is forgotten with its
 symbol counts, so a stream that begins it afterwards declares it late with
-unknown counts (section 5.2). The drop is made in every cycle in
-which the descriptor passes the checks at the head of the queue, including
-the cycles in which it waits for a bank, so the bank that it frees can be
-the one that it takes.
+unknown counts (section 5.2). The drop is made in every cycle in which the
+descriptor passes the checks at the head of the queue, including the cycles
+in which it waits for a bank, so the bank that it frees can be the one that
+it takes.
 
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
