@@ -366,7 +366,7 @@ the error event count into the adder of `CNT_ERR`.
 | `ivm_axil_cdc` | full | | 788 | 145.7 | 1,539.1 ps |
 | `ivm_regs` | full | | 28,123 | 3,991.0 | 466.1 ps |
 | `ivm_job_seq` | full | | 24,293 | 3,337.4 | 812.8 ps |
-| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 40,407 | 27,618.2 | 1,015.1 ps |
+| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 40,157 | 27,615.5 | 936.4 ps |
 | `ivm_power_mgr` | full | | 3,203 | 422.8 | 531.9 ps |
 | `ivm_weight_store` | full | 138 `fakeram7_256x256` | 112,678 | 397,222.5 | 868.2 ps |
 | `ivm_load` | full | | 19,717 | 2,630.3 | 750.8 ps |
