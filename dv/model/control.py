@@ -1034,14 +1034,14 @@ class IngestModel:
     ``dispatch`` appends a task in dispatch order, ``abandon`` names a slot
     that the sequencer has declared late or abandoned, ``renew`` a slot that
     the sequencer has given a bank, ``expire`` passes on an expiry of the slot
-    records, and ``arrive`` queues one arriving group.
-    A group is classified only while a group is expected, as the ingest holds
-    an arrival until then, a group of a remembered slot included. Outcomes
+    records, and ``arrive`` queues one arriving group. A group of a
+    remembered slot is drained at once. Any other group is classified only
+    while a group is expected, as the ingest holds it until then. Outcomes
     are "accept", "muted" (malformed, or skipped by a later arrival), "drain"
     and "silent", collected in ``outcomes``. ``remembered`` holds the last
     distinct slots named by an abandon, the most recently named last, and
     ``newest`` the newest slot seen in a task, an abandon or a group_start
-    beat.
+    beat taken.
     """
 
     def __init__(self, regs=None):
@@ -1085,14 +1085,11 @@ class IngestModel:
         self._process()
 
     def expire(self):
-        """The slot records of the sequencer expire. A group of a remembered slot
-        that waits for an expected group is drained silently, and the ingest
-        then forgets its remembered slots and its newest slot."""
-        if self.arrivals and not self.expected and self.arrivals[0][0] in self.remembered:
-            slot, group, _ = self.arrivals.popleft()
-            self.outcomes.append(GroupOutcome("silent", slot, group))
+        """The slot records of the sequencer expire, and the ingest forgets its
+        remembered slots and its newest slot."""
         self.remembered = []
         self.newest = None
+        self._process()
 
     def renew(self, slot):
         """The sequencer has given the slot a bank, so a remembered slot is
@@ -1127,14 +1124,16 @@ class IngestModel:
         while self.arrivals:
             slot, group, well_formed = self.arrivals[0]
             arrival = (slot, group)
-            self._see(slot)
-            if not self.expected:
-                return
-            self.arrivals.popleft()
             if slot in self.remembered:
+                self.arrivals.popleft()
+                self._see(slot)
                 self.outcomes.append(GroupOutcome("silent", slot, group))
                 continue
+            if not self.expected:
+                return
             if slot not in self.dispatched_slots:
+                self.arrivals.popleft()
+                self._see(slot)
                 self._log(ERR_GROUP_ORDER, slot, group)
                 self.outcomes.append(GroupOutcome("drain", slot, group))
                 continue
@@ -1142,17 +1141,18 @@ class IngestModel:
                 skipped = self.expected.popleft()
                 self._log(ERR_GROUP_ORDER, *skipped)
                 self.outcomes.append(GroupOutcome("muted", *skipped))
-            if self.expected and self.expected[0] == arrival:
+            if not self.expected:
+                # every expected group was skipped; the arrival waits for the next
+                return
+            self.arrivals.popleft()
+            self._see(slot)
+            if self.expected[0] == arrival:
                 self.expected.popleft()
                 if well_formed:
                     self.outcomes.append(GroupOutcome("accept", slot, group))
                 else:
                     self._log(ERR_GROUP_MALFORMED, slot, group)
                     self.outcomes.append(GroupOutcome("muted", slot, group))
-            elif self.expected:
+            else:
                 self._log(ERR_GROUP_ORDER, slot, group)
                 self.outcomes.append(GroupOutcome("drain", slot, group))
-            else:
-                # every expected group was skipped; the arrival waits for the next
-                self.arrivals.appendleft((slot, group, well_formed))
-                return

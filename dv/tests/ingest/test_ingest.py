@@ -182,9 +182,9 @@ class Bench:
         await RisingEdge(self.dut.clk)
         self.dut.abandon_i.value = 0
 
-    async def start_beat_with_renew(self, beats, slot):
-        """Offer a group start beat alone and renew the slot in the cycle in which
-        the matching judges it, then send the rest of the group."""
+    async def start_beat_with_renew(self, beats, slot, delay=0):
+        """Offer a group start beat alone and renew the slot ``delay`` cycles
+        after the matching judges it, then send the rest of the group."""
         dut = self.dut
         self.source_held = True
         await RisingEdge(dut.clk)
@@ -198,6 +198,7 @@ class Bench:
         await RisingEdge(dut.clk)
         dut.s_chan_tvalid.value = 0
         # The beat reaches the matching one cycle after s_chan takes it
+        await ClockCycles(dut.clk, delay)
         await self.renew(slot)
         self.source_held = False
         self.send(beats[1:])
@@ -549,8 +550,8 @@ def outcomes(bench):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def abandoned_slots_drain(dut):
-    """Estimates of two abandoned slots drain silently against a task of another
-    slot, whether they arrive after the task or wait for it."""
+    """Estimates of two abandoned slots drain silently, with and without a task
+    queued."""
     bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
     await bench.abandon(5)
@@ -564,7 +565,7 @@ async def abandoned_slots_drain(dut):
     assert outcomes(bench) == [(7, 0, 0)]
     assert bench.errors == []
 
-    # Nothing expected: the groups wait, only the beat queue fills
+    # Nothing expected: the groups drain at once and never hold the stream
     await bench.abandon(20)
     await ClockCycles(dut.clk, 2)
     await bench.abandon(21)
@@ -574,7 +575,7 @@ async def abandoned_slots_drain(dut):
               single_row_group(bench, 21, 1)]
     bench.send(sum(groups, []))
     await ClockCycles(dut.clk, 40)
-    assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
+    assert len(bench.accepted_cycles) - sent == sum(len(beats) for beats in groups)
     assert outcomes(bench) == [(7, 0, 0)]
     assert bench.errors == []
 
@@ -819,10 +820,11 @@ async def abandon_drops_held_tasks(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
-async def remembered_group_waits_for_renew(dut):
-    """A group of a remembered slot that arrives with no group expected waits.
-    After the renew of its slot it is matched with the slot's task and
-    computed, whether the task comes with the renew or later."""
+async def remembered_group_before_renew(dut):
+    """A group of a remembered slot drains silently at once, also with no group
+    expected. After the renew of its slot a group sent anew is matched with
+    the slot's task and computed, whether the task comes with the renew or
+    later."""
     bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
     await bench.push_task(slot=5, group=0, own_mask=0b1)
@@ -831,19 +833,22 @@ async def remembered_group_waits_for_renew(dut):
     assert outcomes(bench) == [(5, 0, 0)]
 
     # Slot 6 declared late, its estimates sent before its descriptor
-    rows = {8 + u: one_row(bench, 20 + u) for u in range(3)}
     exponents = {8: 1, 9: -2, 10: 0}
-    beats = bench.group_beats(6, 0, 0, 0b111, exponents, rows)
+    stale = bench.group_beats(6, 0, 0, 0b111, exponents,
+                              {8 + u: one_row(bench, 20 + u) for u in range(3)})
     await bench.abandon(6)
     sent = len(bench.accepted_cycles)
-    bench.send(beats)
-    await ClockCycles(dut.clk, 400)
-    assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
+    bench.send(stale)
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == len(stale)
     assert outcomes(bench) == [(5, 0, 0)]
     assert bench.errors == []
 
+    # Task with the renew, group sent after it
     bench.reads.clear()
+    rows = {8 + u: one_row(bench, 50 - 3 * u) for u in range(3)}
     await bench.renew(6, slot=6, group=0, own_mask=0b111, order_start=1)
+    bench.send(bench.group_beats(6, 0, 0, 0b111, exponents, rows))
     await ClockCycles(dut.clk, 60)
     assert outcomes(bench) == [(5, 0, 0), (6, 0, 0)]
     assert bench.errors == []
@@ -854,49 +859,71 @@ async def remembered_group_waits_for_renew(dut):
         assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
 
     # Slot 7 renewed well before its task, as when the task queue is full. The
-    # group still waits, and the task finds it.
+    # stale group drains, the groups sent after the renew wait for the tasks.
     await bench.abandon(7)
     sent = len(bench.accepted_cycles)
+    stale = bench.group_beats(7, 0, 0, 0b111, exponents,
+                              {8 + u: one_row(bench, 30 + u) for u in range(3)})
+    bench.send(stale)
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == len(stale)
+    await bench.renew(7)
+    sent = len(bench.accepted_cycles)
+    bench.reads.clear()
     bench.send(bench.group_beats(7, 0, 0, 0b111, exponents, rows))
     bench.send(single_row_group(bench, 7, 1, value=6))
-    await ClockCycles(dut.clk, 20)
-    await bench.renew(7)
-    await ClockCycles(dut.clk, 20)
+    await ClockCycles(dut.clk, 40)
     assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
+    assert outcomes(bench) == [(5, 0, 0), (6, 0, 0)]
     await bench.push_task(slot=7, group=0, own_mask=0b111)
     await bench.push_task(slot=7, group=1, own_mask=0b1)
     await ClockCycles(dut.clk, 60)
     assert outcomes(bench) == [(5, 0, 0), (6, 0, 0), (7, 0, 0), (7, 1, 0)]
     assert bench.errors == []
     assert bench.malformed == 0
+    seven = [read for read in bench.reads if read[0] == (7, 0)]
+    assert len(seven) == 3 * bench.beats_per_row
+    for _, row, beat, components in seven:
+        assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
-async def dead_head_holds_remembered_group(dut):
-    """A task dropped at the head is not an expected group, so a group of a
-    remembered slot keeps waiting and is matched after the renew."""
+async def dead_head_expects_no_group(dut):
+    """A group of a remembered slot drains at once with no task at the head. A
+    task dropped at the head is not an expected group, so a waiting group of
+    another slot does not mute it and is matched with its own task."""
     bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
     await bench.abandon(12)
-    bench.send(single_row_group(bench, 12, 0, value=7))
-    await ClockCycles(dut.clk, 10)
+    sent = len(bench.accepted_cycles)
+    drained = single_row_group(bench, 12, 0, value=7)
+    waiting = single_row_group(bench, 13, 0, value=8)
+    bench.send(drained + waiting)
+    await ClockCycles(dut.clk, 20)
+    assert len(bench.accepted_cycles) - sent == len(drained) + min(len(waiting), BEAT_FIFO_DEPTH)
 
     # Slot 11 is abandoned in the cycle in which its task reaches the head
     await bench.push_task(slot=11, group=0, own_mask=0b1)
     await bench.abandon(11)
     await ClockCycles(dut.clk, 20)
     assert outcomes(bench) == []
-
-    await bench.renew(12, slot=12, group=0, own_mask=0b1)
-    await ClockCycles(dut.clk, 40)
-    assert outcomes(bench) == [(12, 0, 0)]
     assert bench.errors == []
+
+    await bench.push_task(slot=13, group=0, own_mask=0b1)
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(13, 0, 0)]
+    assert bench.errors == []
+    _, expected = normalize({8: (0, sum(one_row(bench, 8), []))})
+    assert len(bench.reads) == bench.beats_per_row
+    for _, row, beat, components in bench.reads:
+        assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def renew_with_start_beat(dut):
     """A renew frees its slot for a group start judged in the same cycle, so
-    that group is compared with the expected group of another slot."""
+    that group waits for its task or is compared with the expected group of
+    another slot. A renew one cycle later finds the group drained."""
     bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
 
@@ -929,6 +956,26 @@ async def renew_with_start_beat(dut):
     group_exp, expected = normalize({8: (2, sum(rows[8], [])), 9: (3, sum(rows[9], []))})
     assert bench.groups[-1]["group_exp"] == group_exp
     assert len(bench.reads) == 2 * bench.beats_per_row
+    for _, row, beat, components in bench.reads:
+        assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
+
+    # Renewed one cycle late: the group of slot 74 is drained, and its task
+    # takes the group sent again
+    await bench.abandon(74)
+    await ClockCycles(dut.clk, 2)
+    await bench.start_beat_with_renew(single_row_group(bench, 74, 0, value=5), 74, delay=1)
+    await ClockCycles(dut.clk, 10)
+    assert not bench.beat_queue
+    await bench.push_task(slot=74, group=0, own_mask=0b1)
+    await ClockCycles(dut.clk, 10)
+    assert outcomes(bench) == [(70, 0, 0), (71, 0, 1), (72, 0, 0)]
+    bench.reads.clear()
+    bench.send(single_row_group(bench, 74, 0, value=11))
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(70, 0, 0), (71, 0, 1), (72, 0, 0), (74, 0, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 71, 0)]
+    _, expected = normalize({8: (0, sum(one_row(bench, 11), []))})
+    assert len(bench.reads) == bench.beats_per_row
     for _, row, beat, components in bench.reads:
         assert components == expected[row][32 * beat:32 * (beat + 1)], f"row {row} beat {beat}"
 
@@ -1001,10 +1048,10 @@ async def abandon_after_renew(dut):
 # ----------------------------------------------------------------------------
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
-async def expiry_drains_waiting_group(dut):
-    """A group of a remembered slot that waits with no group expected is
-    drained silently when the slot records expire. The slot is forgotten with
-    it, so its task after the pause is matched with the group sent anew."""
+async def expiry_forgets_drained_slot(dut):
+    """A group of a remembered slot drains at once with no group expected.
+    After an expiry the slot is forgotten, so a group of it sent with no group
+    expected waits, and its task after the pause is matched with it."""
     bench = await setup(dut)
     await ClockCycles(dut.clk, 2)
     exponents = {8: 1, 9: -2, 10: 0}
@@ -1014,18 +1061,20 @@ async def expiry_drains_waiting_group(dut):
     sent = len(bench.accepted_cycles)
     bench.send(stale)
     await ClockCycles(dut.clk, 40)
-    assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
-    assert outcomes(bench) == []
-
-    await bench.expire()
-    await ClockCycles(dut.clk, 20)
     assert len(bench.accepted_cycles) - sent == len(stale)
     assert outcomes(bench) == []
     assert bench.errors == []
 
+    await bench.expire()
+    await ClockCycles(dut.clk, 2)
     rows = {8 + u: one_row(bench, 40 - u) for u in range(3)}
-    await bench.push_task(slot=12, group=0, own_mask=0b111, order_start=1)
+    sent = len(bench.accepted_cycles)
     bench.send(bench.group_beats(12, 0, 0, 0b111, exponents, rows))
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
+    assert outcomes(bench) == []
+
+    await bench.push_task(slot=12, group=0, own_mask=0b111, order_start=1)
     await ClockCycles(dut.clk, 60)
     assert outcomes(bench) == [(12, 0, 0)]
     assert bench.errors == []

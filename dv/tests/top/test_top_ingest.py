@@ -42,21 +42,13 @@ async def late_symbols(bench, steps):
         assert decision.late and decision.zero, decision
 
 
-async def drained_when_expected(bench, plan, after, groups=16, cycles=2000):
-    """Send groups of a remembered slot while no group is expected, so that they
-    wait, then post the slot ``after``. Each waiting group is compared with the
-    first expected group of ``after`` and drained without an error, so that
-    s_chan is free again. More groups are sent than the input of the ingest
-    can take while it holds the first."""
+async def drained_at_once(bench, plan, groups=16, cycles=2000):
+    """Send groups of a remembered slot while no group is expected. The ingest
+    must drain them at once, so that they do not hold s_chan. More groups are
+    sent than the input of the ingest can take while it holds the first."""
     for group in range(groups):
         outcomes = bench.send_group(plan, group)
-        assert not outcomes, outcomes
-    await bench.env.core_cycles(500)
-    assert not bench.env.chan_source.idle, \
-        f"the groups of slot {plan.slot} were taken while no group was expected"
-    await bench.push_slot(after)
-    kinds = [outcome.kind for outcome in bench.ingest.outcomes if outcome.slot == plan.slot]
-    assert kinds == ["silent"] * groups, kinds
+        assert [outcome.kind for outcome in outcomes] == ["silent"], outcomes
     try:
         await bench.env.chan_source.wait_idle(timeout=cycles)
     except AssertionError as error:
@@ -159,16 +151,9 @@ async def estimates_of_late_slot(dut):
     await bench.send_estimates(late, groups=range(2))
     decision = await bench.symbol(DL, 15)
     assert decision.late and decision.serving_slot == 14
-    for group in range(2, 4):
-        assert not bench.send_group(late, group)
-    await bench.env.core_cycles(200)
-
-    # the rest wait for the task of slot 16 and are drained without an error
-    after = bench.plan(16, 1, 1)
-    await bench.push_slot(after)
+    await bench.send_estimates(late, groups=range(2, 4))
     assert [o.kind for o in bench.ingest.outcomes if o.slot == 15][-2:] == ["silent", "silent"]
-    await bench.send_estimates(after)
-    await run_symbols(bench, 16)
+    await bench.env.core_cycles(200)
     await bench.check_error_registers()
 
 
@@ -181,15 +166,16 @@ async def abandon_named_again(dut):
     """Slot 40 is declared late by the downlink, forgotten by the sequencer
     after two more late slots, and declared late again by the uplink. It is
     then among the last four distinct slots named by an abandon when slots 43
-    and 44 follow, so its groups are drained without an error once slot 47 is
-    expected."""
+    and 44 follow, so a group of it is drained at once without an error."""
     bench = TopBench(dut, seed=25, group_active=2)
     await bench.start()
     slot = 40
     await late_symbols(bench, [(UL, slot - 5), (DL, slot), (DL, slot + 1), (DL, slot + 2),
                                (UL, slot), (DL, slot + 3), (DL, slot + 4)])
+    await drained_at_once(bench, bench.plan(slot, 1, 1))
+
     after = bench.plan(slot + 7, 1, 1)
-    await drained_when_expected(bench, bench.plan(slot, 1, 1), after)
+    await bench.push_slot(after)
     await bench.send_estimates(after)
     await run_symbols(bench, after.slot)
     await bench.check_error_registers()
@@ -199,8 +185,8 @@ async def abandon_named_again(dut):
 async def late_slot_far_behind(dut):
     """Slot 20 is served on both streams. The downlink then begins slot 176,
     100 behind, which is declared late while it lies 64 or more slots behind
-    the newest slot of the ingest. Its groups are drained without an error
-    once slot 177 is expected, and slot 177 is served afterwards."""
+    the newest slot of the ingest. A group of it is drained at once without an
+    error, and slot 177 is served afterwards."""
     bench = TopBench(dut, seed=26, group_active=2)
     await bench.start()
     first = bench.plan(20, 1, 1)
@@ -210,8 +196,10 @@ async def late_slot_far_behind(dut):
 
     far = bench.plan(176, 1, 1)
     await late_symbols(bench, [(DL, far.slot)])
+    await drained_at_once(bench, far)
+
     after = bench.plan(177, 1, 1)
-    await drained_when_expected(bench, far, after)
+    await bench.push_slot(after)
     await bench.send_estimates(after)
     await run_symbols(bench, after.slot)
     await bench.check_error_registers()
@@ -221,9 +209,9 @@ async def late_slot_far_behind(dut):
 async def late_slot_far_behind_after_expiry(dut):
     """The downlink declares slot 20 late, and after the slot records expire it
     begins slot 176, 100 behind slot 20. The expiry has cleared the newest slot
-    of the ingest, so slot 176 is remembered as the first slot named. Its
-    groups are drained without an error once slot 177 is expected, and slot
-    177 is served afterwards."""
+    of the ingest, so slot 176 is remembered as the first slot named. A group
+    of it is drained at once without an error, and slot 177 is served
+    afterwards."""
     bench = TopBench(dut, seed=29, group_active=2)
     await bench.start()
     await bench.set_slot_timeout(SLOT_TIMEOUT)
@@ -232,8 +220,10 @@ async def late_slot_far_behind_after_expiry(dut):
     await expire_records(bench)
     far = bench.plan(176, 1, 1)
     await late_symbols(bench, [(DL, far.slot)])
+    await drained_at_once(bench, far)
+
     after = bench.plan(177, 1, 1)
-    await drained_when_expected(bench, far, after)
+    await bench.push_slot(after)
     await bench.send_estimates(after)
     await run_symbols(bench, after.slot)
     await bench.check_error_registers()

@@ -47,10 +47,9 @@ async def ready_slot(bench, plan):
     await bench.wait_complete(plan.slot)
 
 
-async def served_slot(dut, seed, slot, timeout=None):
-    """Bench with GROUP_ACTIVE 1 and one symbol of each stream served from the
-    bank of ``slot``."""
-    bench = TopBench(dut, seed=seed, group_active=1)
+async def served_slot(dut, seed, slot, timeout=None, group_active=1):
+    """Bench with one symbol of each stream served from the bank of ``slot``."""
+    bench = TopBench(dut, seed=seed, group_active=group_active)
     await bench.start()
     if timeout is not None:
         await bench.set_slot_timeout(timeout)
@@ -148,11 +147,11 @@ async def two_slots_pause_193(dut):
 @cocotb.test()
 async def renewed_slot_estimates_first(dut):
     """Slot x + 1 is declared late without a descriptor, so the ingest
-    remembers it. After an expiry its descriptor is pushed with CTRL.ENABLE
-    clear and its estimates arrive while no group is expected. The group waits
-    for the task of the slot, which the sequencer renews when it gives the
-    slot a bank, so the group is computed, the bank completes and both
-    streams are served from it."""
+    remembers it until an expiry forgets it. Its descriptor is then pushed
+    with CTRL.ENABLE clear and its estimates arrive while no group is
+    expected. The group waits for the task of the slot, which comes with the
+    renew once the sequencer gives the slot a bank, so the group is computed,
+    the bank completes and both streams are served from it."""
     slot = 60
     bench = await served_slot(dut, 41, slot, SLOT_TIMEOUT)
     env = bench.env
@@ -298,9 +297,9 @@ def assert_no_errors(bench, codes):
 
 async def late_estimates_across_pause(dut, pause):
     """Slot s + 1 is declared late with its descriptor taken and its estimates
-    not yet sent. They arrive afterwards and wait, because no group is
-    expected, until the records expire. The expiry drains them silently, so
-    the slots s + 1 + ``pause`` and the two after it, posted with their own
+    not yet sent. They arrive afterwards and are drained silently at once,
+    because the ingest remembers the slot. The records then expire, and the
+    slots s + 1 + ``pause`` and the two after it, posted with their own
     estimates, are each served from their own bank."""
     slot = 10
     bench = await served_slot(dut, 60 + pause % 256, slot, SLOT_TIMEOUT)
@@ -312,11 +311,10 @@ async def late_estimates_across_pause(dut, pause):
         assert decision.serving_slot == slot, decision
     assert late.slot in bench.ingest.remembered
 
-    assert not bench.send_group(late, 0), "the late group was classified with no group expected"
-    await expire(bench)
-    kinds = [outcome.kind for outcome in bench.ingest.outcomes if outcome.slot == late.slot]
+    kinds = [outcome.kind for outcome in bench.send_group(late, 0)]
     assert kinds == ["silent"], kinds
-    await env.chan_source.wait_idle(timeout=5000)
+    await env.chan_source.wait_idle(timeout=2000)
+    await expire(bench)
 
     first = late.slot + pause
     await served_in_turn(bench, (first, first + 1, first + 2))
@@ -333,6 +331,48 @@ async def late_estimates_across_pause_200(dut):
 @cocotb.test()
 async def late_estimates_across_pause_256(dut):
     await late_estimates_across_pause(dut, 256)
+
+
+async def late_slots_across_pause(dut, seed, lates, groups, pause):
+    """Slots ``lates`` are posted in turn with ``groups`` groups each and their
+    estimates held back, and one symbol of each stream declares each of them
+    late. Their groups then arrive with no group expected and are drained
+    silently at once. After a pause of ``pause`` slots past the last late
+    slot, which lets the records expire, that slot and the two after it are
+    each served from their own bank."""
+    slot = 10
+    bench = await served_slot(dut, seed, slot, SLOT_TIMEOUT, group_active=groups)
+    env = bench.env
+    plans = [bench.plan(late, 1, 1) for late in lates]
+    for plan in plans:
+        await bench.push_slot(plan)
+        decisions = [await bench.symbol(direction, plan.slot) for direction in (DL, UL)]
+        assert decisions[0].late, decisions
+        assert all(decision.serving_slot == slot for decision in decisions), decisions
+        assert plan.slot in bench.ingest.remembered
+
+    for plan in plans:
+        for group in range(groups):
+            kinds = [outcome.kind for outcome in bench.send_group(plan, group)]
+            assert kinds == ["silent"], (plan.slot, group, kinds)
+    await env.chan_source.wait_idle(timeout=2000)
+    await expire(bench)
+
+    first = lates[-1] + pause
+    await served_in_turn(bench, (first, first + 1, first + 2))
+    assert logged(bench) == [(ERR_LATE_JOB, late) for late in lates], logged(bench)
+    assert_no_errors(bench, (ERR_GROUP_ORDER, ERR_GROUP_MALFORMED, ERR_DESC_REJECT))
+    await bench.check_error_registers()
+
+
+@cocotb.test()
+async def late_estimates_two_groups_pause_200(dut):
+    await late_slots_across_pause(dut, 150, (11,), 2, 200)
+
+
+@cocotb.test()
+async def late_estimates_two_slots_pause_200(dut):
+    await late_slots_across_pause(dut, 151, (11, 12), 1, 200)
 
 
 @cocotb.test()
@@ -519,6 +559,7 @@ CASES = ["open_slot_pause_193", "open_slot_pause_253", "complete_slot_pause_253"
          "zero_count_join_downlink_first", "zero_count_join_uplink_first",
          "zero_count_after_declaration", "expired_bank_leaves_no_zero_count",
          "late_estimates_across_pause_200", "late_estimates_across_pause_256",
+         "late_estimates_two_groups_pause_200", "late_estimates_two_slots_pause_200",
          "two_ahead_banks_pause", "two_ahead_banks_one_expiry", "same_number_open_256",
          "same_number_complete_256",
          "ahead_posting_kept", "open_slot_continued_across_expiry",
