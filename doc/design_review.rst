@@ -932,10 +932,12 @@ and its test fails on the RTL before the fix.
        anew for that slot.
      - high
      - The sequencer renews a slot in the cycle after it gives the slot a
-       bank, and the ingest forgets it then. A group of a remembered slot
-       waits while no group is expected (section 5.4).
+       bank, and the ingest forgets it then. An expiry of the slot records
+       reaches the ingest, which forgets every remembered slot, so estimates
+       that arrive after a pause wait for their task (section 5.4).
      - ``test_top_recovery.py`` case ``renewed_slot_estimates_first``.
-       ``test_ingest.py`` case ``remembered_group_waits_for_renew``.
+       ``test_ingest.py`` cases ``remembered_group_before_renew`` and
+       ``expiry_forgets_drained_slot``.
    * - P3
      - A stream joining an older late slot whose bank was released on a
        declared count of zero was served from the fallback bank.
@@ -947,14 +949,19 @@ and its test fails on the RTL before the fix.
        ``zero_count_join_uplink_first`` and
        ``zero_count_after_declaration``.
    * - P4
-     - With the groups of a remembered slot held while no group is
-       expected, the estimates of a slot declared late just before a pause
-       waited through it and muted the first slots after it.
+     - A first form of the P2 fix held the groups of a remembered slot
+       while no group was expected. The estimates of a slot declared late
+       just before a pause then waited through it and muted the first slots
+       after it, and a drain at the expiry reached only the first of several
+       waiting groups.
      - high
-     - The expiry reaches the ingest, which drains such a waiting group and
-       forgets its remembered slots and newest slot (section 5.4).
-     - ``test_top_recovery.py`` cases ``late_estimates_across_pause_200``
-       and ``late_estimates_across_pause_256``.
+     - The groups of a remembered slot are drained as they arrive, as
+       before, and the fix of P2 rests on the renew and the expiry alone
+       (section 5.4).
+     - ``test_top_recovery.py`` cases ``late_estimates_across_pause_200``,
+       ``late_estimates_across_pause_256``,
+       ``late_estimates_two_groups_pause_200`` and
+       ``late_estimates_two_slots_pause_200``.
    * - P5
      - Two banks posted ahead before a pause of about 100 slots were held
        for the streams, so the first slot after the pause was late. This
