@@ -308,7 +308,7 @@ The figures below were measured by the tests and targets named. Those in
 | Gate-level test, inline netlist at the layout preset (849,686 cells of `make synth-ivm_top PRESET=LAYOUT` on the RTL before the slot record expiry, the abandon memory marks and the synchronous bus reset of the register bridge, not run again) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (16.1 minutes for the test, 23.5 minutes and 12.6 GB for both checks) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
 | Reset from X in Icarus, same inline netlist, not run again | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
 | Whole inline top at the layout preset, before placement | 868,223 cells, no failing endpoint, worst setup slack 242.0 ps (vector lane shift into a row file macro), 45.8 minutes and 4.7 GB | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
-| Whole weights-only top at the layout preset, before placement | 496,750 cells, no failing endpoint, worst setup slack 264.6 ps (vector lane shift into a row file macro), 25.7 minutes and 2.8 GB | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
+| Whole weights-only top at the layout preset, before placement | 497,958 cells, no failing endpoint, worst setup slack 215.7 ps (vector lane shift into a row file macro), 31.9 minutes and 2.8 GB beside other runs | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
 | Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 361 s wall in `.ci/run` at a load average of about 7 | | `make formal` |
 | Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,414 lines hit before exclusions | at least 90% per file | `make coverage` |
 | Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,642 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
