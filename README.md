@@ -303,7 +303,7 @@ The figures below were measured by the tests and targets named. Those in
 | Column clock enable duty, 4 layers, quarter of groups, full preset | 7.3% downlink, 7.7% uplink, 7.6% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
 | Column clock enable duty, same load, layout preset | 13.3% downlink, 13.5% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
-| Gate-level test, weights-only netlist at the layout preset (496,750 cells of `make synth-ivm_top_weights PRESET=LAYOUT` on this RTL) | `zero_noise` passes in Verilator, every record word equal to the model (9.0 minutes for the test, 13.2 minutes and 7.5 GB for both checks, beside a layout and a synthesis) | passes | `make gls` (`gls-test`) |
+| Gate-level test, weights-only netlist at the layout preset (497,958 cells of `make synth-ivm_top_weights PRESET=LAYOUT` on this RTL) | `zero_noise` passes in Verilator, every record word equal to the model (12.1 minutes for the test, 18.7 minutes and 7.5 GB for both checks, beside CI, a layout and a synthesis) | passes | `make gls` (`gls-test`) |
 | Reset from X in Icarus, same weights-only netlist | 17 control outputs known and the request outputs low in each of the 1,000 cycles after release, and the 42 bits of fixed `m_axi` fields (ID, size, burst, lock, cache, protection, QoS) at their values (the data outputs, which may carry X, are listed and not checked) | every control output known | `make gls` (`gls-reset`) |
 | Gate-level test, inline netlist at the layout preset (849,686 cells of `make synth-ivm_top PRESET=LAYOUT` on the RTL before the slot record expiry, the abandon memory marks and the synchronous bus reset of the register bridge, not run again) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (16.1 minutes for the test, 23.5 minutes and 12.6 GB for both checks) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
 | Reset from X in Icarus, same inline netlist, not run again | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
