@@ -309,14 +309,14 @@ The figures below were measured by the tests and targets named. Those in
 | Reset from X in Icarus, same inline netlist, not run again | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
 | Whole inline top at the layout preset, before placement | 868,223 cells, no failing endpoint, worst setup slack 242.0 ps (vector lane shift into a row file macro), 45.8 minutes and 4.7 GB | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
 | Whole weights-only top at the layout preset, before placement | 497,958 cells, no failing endpoint, worst setup slack 215.7 ps (vector lane shift into a row file macro), 31.9 minutes and 2.8 GB beside other runs | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
-| Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 361 s wall in `.ci/run` at a load average of about 7 | | `make formal` |
-| Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,414 lines hit before exclusions | at least 90% per file | `make coverage` |
-| Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,642 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
+| Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 304 s wall in `.ci/run` beside two syntheses and a layout | | `make formal` |
+| Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,439 lines hit before exclusions | at least 90% per file | `make coverage` |
+| Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,646 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.5% of all toggle points | | `make coverage` |
-| CI run time on this 8-core machine | 50 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last two changes (the status line select of `ivm_axi_master`, and one model of the slot record expiry in the testbench), whose affected tests and mutant rows were run on their own: lint 36 s, elab 49 s, `make coverage` 30.7 minutes (tests 27.0 minutes, 402 passed, 2 expected failures), `make formal` 361 s and the whole mutation table 12.0 minutes with eight jobs. Two layouts ran beside it, at a load average of 7.3 when it started | about 30 minutes | `.ci/run` |
+| CI run time on this 8-core machine | 43 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last changes, which touch only this README: lint 19 s, elab 34 s, `make coverage` 27.7 minutes (tests 24.0 minutes, 459 passed, 2 expected failures), `make formal` 304 s and the whole mutation table 10.0 minutes with eight jobs. Two syntheses of the whole tops, a layout and a gate-level test ran beside it, at a load average of 4.8 when it started | about 30 minutes | `.ci/run` |
 | CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 77 minutes for the whole of `.ci/run` on a clean clone of the revision before the slot record expiry, the abandon memory marks and the register bridge proof, with the tests and mutant rows of the reciprocity calibration, and an empty HOME: lint 17 s, elab 34 s, `make coverage` 42.4 minutes (tests 39.7 minutes, 349 passed, 2 expected failures), `make formal` 176 s and the whole mutation table 30.7 minutes with two jobs (170 rows: 151 killed, 18 proved equivalent, 1 waived). Other work on the six remaining cores (a layout and two syntheses) kept the load average of the machine at about 5 to 8. This revision adds 53 test cases, 5 mutant rows and the register bridge proof and was not timed on two cores | under 100 minutes | `.ci/run` |
-| Mutant rows | 175 rows: 156 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 12.0 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
+| Mutant rows | 202 rows: 183 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 10.0 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
 normalized as the ingest does: channels shaped to condition numbers of about
@@ -501,7 +501,7 @@ The items below are open. Each is listed with its reason.
 | `CNT_SOLVE_SAT` after a repeated forward pass | the count includes the clipped operations of an uplink forward pass that was then repeated at the set prescale, so a nonzero count does not by itself mean that a weight depends on a clipped lane (Numerics Specification, section 7.4). A separate count of repeats needs a new register |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). The forward partial sums of an uplink row with a gain have no 18-bit bound, and a pass that clips is repeated without gains. A near-singular group without regularization saturates 5 operations, those of its repeated uplink pass included (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Repeated uplink forward pass | a group whose uplink forward pass clips a lane is solved once more without row gains, which costs 152 requests and 212 solve cycles at 16 layers. A flat line-of-sight pair of own rows (condition number 3.6, not a Rayleigh channel) clips in every group, so such a slot would take about 2,329 cycles per group. That is within the 2,400 target but above the 2,128 cycles that the one-symbol lead and lag tolerance at 13 to 16 layers needs (Interface Specification, section 7.7), so the slot can be declared late. Without repeats the margin on that tolerance is 11 cycles per group. No group of `make accuracy-tail` saturates a solve operation, so none repeats |
-| CI run time | `.ci/run` took 48.7 minutes against the aim of about half an hour, with a layout and a gate-level test beside it and a load average of up to 28.5 during the mutation table, so this release was not timed on an idle machine. The tests of `make coverage` took 23.9 minutes and the whole mutation table 19.5 minutes. The longest test calls are `test_top_null_rate.py` (548 s) and `test_engine_full[engine_full_slot]` (535 s), each a single simulation, and the longest mutant rows take 271 s (row 124) and 266 s (row 100, a proof) |
+| CI run time | `.ci/run` took 43 minutes against the aim of about half an hour, with two syntheses of the whole tops, a layout and a gate-level test beside it, so this revision was not timed on an idle machine. The tests of `make coverage` took 24.0 minutes and the whole mutation table 10.0 minutes. The longest test calls are `test_top_null_rate.py` (708 s) and `test_weights_rate.py` case `throughput_nulls` (507 s), each a single simulation, and the longest mutant rows take 282 s (row 147, a proof) and 255 s (row 174, a proof) |
 | Reciprocity calibration closure | The feature is on main with its tests, proofs, mutant rows and coverage, but the full-preset synthesis of every changed unit and the layout of the changed pieces (`ivm_regs`, `ivm_load`, `ivm_vec_lane_slice`, `ivm_solve_dl_slice`) were not all run on this RTL, so the synthesis and layout rows of those units predate it and the `ID` register stays at release 1.0 (`0x4956_0100`). The wrap of the 8-bit commit count after 256 commits and a commit written in the cycle of a bank assignment are not tested at the top level. The wait of a calibrated prescale for its row copy cannot be reached under the copy rules of the Numerics Specification, section 15, so no test drives it and an assertion checks it. A take carried past a dropped task waits for the next task, so `CAL_STATUS.PENDING` stays set until another descriptor arrives (Interface Specification, section 5.7) |
 | Uplink SINR outside the stated class | 0.20 to 0.45 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
