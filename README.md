@@ -307,7 +307,7 @@ The figures below were measured by the tests and targets named. Those in
 | Reset from X in Icarus, same weights-only netlist | 17 control outputs known and the request outputs low in each of the 1,000 cycles after release, and the 42 bits of fixed `m_axi` fields (ID, size, burst, lock, cache, protection, QoS) at their values (the data outputs, which may carry X, are listed and not checked) | every control output known | `make gls` (`gls-reset`) |
 | Gate-level test, inline netlist at the layout preset (849,686 cells of `make synth-ivm_top PRESET=LAYOUT` on the RTL before the slot record expiry, the abandon memory marks and the synchronous bus reset of the register bridge, not run again) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (16.1 minutes for the test, 23.5 minutes and 12.6 GB for both checks) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
 | Reset from X in Icarus, same inline netlist, not run again | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
-| Whole inline top at the layout preset, before placement | 868,223 cells, no failing endpoint, worst setup slack 242.0 ps (vector lane shift into a row file macro), 45.8 minutes and 4.7 GB | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
+| Whole inline top at the layout preset, before placement | 868,306 cells, no failing endpoint, worst setup slack 304.7 ps (vector lane shift into a row file macro), 62.9 minutes and 4.6 GB beside CI and a layout | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
 | Whole weights-only top at the layout preset, before placement | 497,958 cells, no failing endpoint, worst setup slack 215.7 ps (vector lane shift into a row file macro), 31.9 minutes and 2.8 GB beside other runs | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
 | Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 304 s wall in `.ci/run` beside two syntheses and a layout | | `make formal` |
 | Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,439 lines hit before exclusions | at least 90% per file | `make coverage` |
@@ -427,7 +427,7 @@ out-of-memory killer of the shared machine at 13.0 GB and was resumed from
 that step, and its steps then took 54.0 minutes with a peak of 13.2 GB, as
 `make pnr-report` gives them. The utilization column below is the final one
 after repair. The row of `ivm_job_seq` was measured on the present RTL.
-Its flow steps took 44.3 minutes with a peak of 7.7 GB beside other runs.
+Its flow steps took 59.5 minutes with a peak of 7.7 GB beside other runs.
 The rows of `ivm_regs` and `ivm_axil_cdc` were measured on the RTL with the
 slot record expiry, `SLOT_TIMEOUT` and the synchronous bus reset of the
 register bridge, which the later changes leave alone. Their flow steps took
@@ -464,7 +464,7 @@ uplink tree.
 |---|---|---|---|---|---|---|---|
 | `ivm_axil_cdc` | | 1,029 | 169 | 47% | 1,489.9 / 60.6 ps | 1,590.9 / 22.3 ps | 0.216 / 0.345 mW |
 | `ivm_regs` | | 23,890 | 3,114 | 46% | 279.9 / 81.2 ps | 1,049.0 / 36.4 ps | 2.34 / 3.73 mW |
-| `ivm_job_seq` | | 23,722 | 3,410 | 42% | 624.5 / 58.0 ps | 825.5 / 22.8 ps | 8.58 / 13.8 mW |
+| `ivm_job_seq` | | 23,169 | 3,378 | 42% | 734.9 / 67.0 ps | 824.7 / 28.2 ps | 8.86 / 14.2 mW |
 | `ivm_power_mgr` | | 2,994 | 349 | 45% | 436.8 / 43.4 ps | 451.0 / 31.6 ps | 0.178 / 0.280 mW |
 | `ivm_rsqrt` | | 7,352 | 910 | 40% | 954.1 / 61.8 ps | 1,350.5 / 26.6 ps | 10.5 / 17.7 mW |
 | `ivm_apply_front` | 9 `fakeregfile_128x64` | 8,424 | 3,663 | 42% | 414.7 / 72.9 ps | 663.3 / 13.0 ps | 20.9 / 21.9 mW |
