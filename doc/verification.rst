@@ -802,7 +802,7 @@ matching ``tvalid`` is low (Interface Specification, section 2.3). On the
 netlist synthesized with this change (851,844 cells) the reset check passes,
 with all 20 control outputs known in each of the 1,000 cycles.
 
-The netlists of this release, with the registered reset copies of the
+The netlists of the present RTL, with the registered reset copies of the
 Interface Specification, section 6, were checked as listed below.
 
 .. list-table:: Gate-level checks at this release
@@ -811,10 +811,10 @@ Interface Specification, section 6, were checked as listed below.
 
    * - Check
      - Result
-   * - ``make gls GLS_TOP=ivm_top`` on 849,686 cells
+   * - ``make gls GLS_TOP=ivm_top`` on 868,306 cells
      - ``ports_only_slot`` passes in Verilator, and the reset check passes
        with all 20 control outputs known
-   * - ``make gls`` on the weights-only netlist of 479,066 cells
+   * - ``make gls`` on the weights-only netlist of 497,958 cells
      - ``zero_noise`` passes in Verilator, and the reset check passes with
        all 17 control outputs known and every fixed ``m_axi`` field at its
        value

@@ -305,8 +305,8 @@ The figures below were measured by the tests and targets named. Those in
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
 | Gate-level test, weights-only netlist at the layout preset (497,958 cells of `make synth-ivm_top_weights PRESET=LAYOUT` on this RTL) | `zero_noise` passes in Verilator, every record word equal to the model (12.1 minutes for the test, 18.7 minutes and 7.5 GB for both checks, beside CI, a layout and a synthesis) | passes | `make gls` (`gls-test`) |
 | Reset from X in Icarus, same weights-only netlist | 17 control outputs known and the request outputs low in each of the 1,000 cycles after release, and the 42 bits of fixed `m_axi` fields (ID, size, burst, lock, cache, protection, QoS) at their values (the data outputs, which may carry X, are listed and not checked) | every control output known | `make gls` (`gls-reset`) |
-| Gate-level test, inline netlist at the layout preset (849,686 cells of `make synth-ivm_top PRESET=LAYOUT` on the RTL before the slot record expiry, the abandon memory marks and the synchronous bus reset of the register bridge, not run again) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (16.1 minutes for the test, 23.5 minutes and 12.6 GB for both checks) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
-| Reset from X in Icarus, same inline netlist, not run again | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
+| Gate-level test, inline netlist at the layout preset (868,306 cells of `make synth-ivm_top PRESET=LAYOUT` on this RTL) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (18.0 minutes for the test, 26.3 minutes and 12.9 GB for both checks, beside CI and a layout) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
+| Reset from X in Icarus, same inline netlist | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
 | Whole inline top at the layout preset, before placement | 868,306 cells, no failing endpoint, worst setup slack 304.7 ps (vector lane shift into a row file macro), 62.9 minutes and 4.6 GB beside CI and a layout | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
 | Whole weights-only top at the layout preset, before placement | 497,958 cells, no failing endpoint, worst setup slack 215.7 ps (vector lane shift into a row file macro), 31.9 minutes and 2.8 GB beside other runs | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
 | Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 304 s wall in `.ci/run` beside two syntheses and a layout | | `make formal` |
@@ -511,7 +511,6 @@ The items below are open. Each is listed with its reason.
 | Groups of a slot left open across a pause | when the slot left open before a pause still has dispatched groups whose estimates never came, the ingest still expects them until the first descriptor after the pause drops that bank. Estimates of the first slot after the pause that reach the ingest before that descriptor reaches the head of the queue are then compared with those groups, and are drained with `GROUP_ORDER` when their slot reads as earlier (Interface Specification, sections 4.1 and 5.4). Not covered by a test |
 | Register bridge clock ratios | the proofs of the bridge allow clock ratios of up to 2 between `clk` and `s_axil_aclk`, and no test runs the register clock near the lower end of its range of the Interface Specification, section 2.1 (no less than one sixth of the `clk` frequency). Below that range the ready bound of section 6 does not hold, and a write accepted while a short core reset arrives can take effect after the reset, as section 2.1 states |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
-| Inline gate-level test on the present RTL | `make synth-ivm_top PRESET=LAYOUT` and `make gls GLS_TOP=ivm_top` were not run again after the slot record expiry, the abandon memory marks and the synchronous bus reset of the register bridge, because the inline top takes about 46 minutes to synthesize and 12.6 GB for its checks, which did not fit beside the layouts of the changed pieces. The weights-only netlist, which holds the same changed units, passes both checks on the present RTL |
 | Error cases without a port-level test | the cycle-exact cases of the Interface Specification, section 3.1 (a push into a full queue in the cycle of a take, a W1C or RC write in the cycle of a hardware update), several sources reporting in one cycle and the saturation of the 32-bit counters at 0xFFFF_FFFF are proved by `make formal` on `ivm_regs` with the descriptor queue in both builds, and the full power window on `ivm_power_mgr` (Ivinghoe-MIMO Formal Verification, section 3). The register testbench `dv/tests/regs/test_regs.py` (cases `error_log` and `counters`) places the W1C and RC writes and several sources on one core cycle at the ports of `ivm_regs`. No test does so from the top ports, and no simulation places a push into a full queue in the cycle of a take, so `test_register_errors.py` case `clears_during_events` checks at the top the bounds that follow clears during a run of events. The 32-bit limits are reached only from a state of the proof or, in `test_regs.py`, from counter values forced near the limit, because 2^32 events cannot be reached in a bounded run |
 | Formal proof | the two queue-order checks of the intake and the bound of each gain sum run in simulation only, and the 24-bit carry of the sums is a bounded run of 8 steps. The sequencer proof assumes that the apply loader asks for one symbol at a time (Ivinghoe-MIMO Formal Verification, section 2). The register bridge carries a request's fields into the core intact only in a bounded run of 48 steps, checked on bit 0 of each field, and that every accepted request is answered is not proved, only that no request is answered twice and that the ready signals return after a bus reset (Ivinghoe-MIMO Formal Verification, section 3) |
 | Coverage | Verilator 5.052 never counts the branch of an if statement in a function that ends in return, so nine clamp lines and five if arms of `ivm_chol`, `ivm_gram`, `ivm_solve_post` and `ivm_vec_lane` read 0 whatever the stimulus. They are excluded in `dv/coverage/exclusions.txt` with the test that runs each, and the weight clamp at -2048 is run by no test. The clamps of the same kind in `ivm_proj` (row shift) and `ivm_solve` (row gain) read 0 for the same reason and are not excluded. Five lines of `ivm_apply_buffer`, `ivm_apply_front` and `ivm_weight_engine`, three branch arms of `ivm_apply_buffer` and `ivm_weight_engine` and the Gram wait cover point cannot be reached by any input and are excluded with the argument. Both arms of a ternary or if whose condition is a parameter read 0, because Verilator folds it and counts it only at the initial evaluation, so 18 such arms are excluded. Verilator gives case items and the head of an else-if chain line points and no branch points, so those decisions are measured only by the line figure. The plain statements of `always_comb` blocks are not counted, because Verilator counts them only at the first evaluation |
