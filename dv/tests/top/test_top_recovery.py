@@ -567,14 +567,28 @@ CASES = ["open_slot_pause_193", "open_slot_pause_253", "complete_slot_pause_253"
 
 KNOWN_ISSUES = {}
 
+# The full preset runs the inputs of the three repaired defects in make test.
+# The other cases run at the full preset in make test-long, because each
+# takes several minutes there and the control logic is the same at both
+# presets.
+FULL_IN_CI = {"open_slot_pause_193", "renewed_slot_estimates_first",
+              "zero_count_join_downlink_first", "zero_count_join_uplink_first"}
+
 
 def cases():
-    return [pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
-            if case in KNOWN_ISSUES else case for case in CASES]
+    params = []
+    for preset in ("layout", "full"):
+        for case in CASES:
+            marks = []
+            if case in KNOWN_ISSUES:
+                marks.append(pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+            if preset == "full" and case not in FULL_IN_CI:
+                marks.append(pytest.mark.long)
+            params.append(pytest.param(case, preset, marks=marks, id=f"{case}-{preset}"))
+    return params
 
 
-@pytest.mark.parametrize("preset", ["layout", "full"])
-@pytest.mark.parametrize("case", cases())
+@pytest.mark.parametrize(("case", "preset"), cases())
 def test_top_recovery(case, preset):
     from common import runner
     runner.run("ivm_top", "test_top_recovery", ["ivm_top.f"], preset=preset,
