@@ -420,12 +420,9 @@ data pins of its buffer macros. It is the unit itself with components 0 to
 channel (`syn/floorplan`). It is repaired with a 40 ps hold margin, because
 the routed clock tree reaches the macro clock pins about 32 ps after the
 launching registers and the write data into the entry RAMs failed hold at
-BC by 11.7 ps without it. On the RTL before the task marks of the abandon
-memory it passed with that margin (17.8 ps hold slack at BC, 89.8 minutes,
-12.9 GB). On the present RTL its run was killed in detail routing by the
-out-of-memory killer of the shared machine at 13.0 GB and was resumed from
-that step, and its steps then took 54.0 minutes with a peak of 13.2 GB, as
-`make pnr-report` gives them. The utilization column below is the final one
+BC by 11.7 ps without it. On the present RTL it passed with that margin in
+one run, whose steps took 54.0 minutes with a peak of 12.4 GB beside other
+runs, as `make pnr-report` gives them. The utilization column below is the final one
 after repair. The row of `ivm_job_seq` was measured on the present RTL.
 Its flow steps took 59.5 minutes with a peak of 7.7 GB beside other runs.
 The rows of `ivm_regs` and `ivm_axil_cdc` were measured on the RTL with the
@@ -477,7 +474,7 @@ uplink tree.
 | `ivm_apply_issue` | | 5,766 | 752 | 31% | 460.3 / 102.2 ps | 685.7 / 45.6 ps | 1.35 / 2.14 mW |
 | `ivm_chol_set_slice` (slice of `ivm_chol`) | | 32,882 | 4,400 | 41% | 335.8 / 46.3 ps | 701.4 / 19.0 ps | 22.2 / 37.2 mW |
 | `ivm_solve_dl_slice` (slice of `ivm_solve`) | | 35,085 | 4,518 | 41% | 191.5 / 20.2 ps | 1,021.0 / 16.3 ps | 26.5 / 44.3 mW |
-| `ivm_chan_ingest_slice` (slice of `ivm_chan_ingest`) | 4 `fakeram7_64x256` | 32,066 | 10,766 | 42% | 636.5 / 84.6 ps | 1,185.5 / 23.8 ps | 14.3 / 20.1 mW |
+| `ivm_chan_ingest_slice` (slice of `ivm_chan_ingest`) | 4 `fakeram7_64x256` | 32,218 | 10,772 | 42% | 511.0 / 90.9 ps | 1,142.1 / 16.9 ps | 14.4 / 20.2 mW |
 | `ivm_proj` | 1 `fakeregfile_128x64` | 13,882 | 2,196 | 32% | 34.7 / 49.3 ps | 894.5 / 7.5 ps | 5.47 / 7.57 mW |
 | `ivm_vec_lane_slice` (slice of `ivm_vec_engine`) | 18 `fakeregfile_128x64` | 30,621 | 8,694 | 27% | 222.3 / 64.1 ps | 1,034.4 / 29.5 ps | 39.7 / 40.6 mW |
 | `ivm_apply_row_slice` (slice of `ivm_apply_column`) | | 25,678 | 3,365 | 41% | 627.7 / 86.8 ps | 1,701.4 / 41.0 ps | 5.91 / 9.74 mW |
