@@ -315,7 +315,7 @@ The figures below were measured by the tests and targets named. Those in
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.5% of all toggle points | | `make coverage` |
 | CI run time on this 8-core machine | 43 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last changes, which touch only this README: lint 19 s, elab 34 s, `make coverage` 27.7 minutes (tests 24.0 minutes, 459 passed, 2 expected failures), `make formal` 304 s and the whole mutation table 10.0 minutes with eight jobs. Two syntheses of the whole tops, a layout and a gate-level test ran beside it, at a load average of 4.8 when it started | about 30 minutes | `.ci/run` |
-| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 77 minutes for the whole of `.ci/run` on a clean clone of the revision before the slot record expiry, the abandon memory marks and the register bridge proof, with the tests and mutant rows of the reciprocity calibration, and an empty HOME: lint 17 s, elab 34 s, `make coverage` 42.4 minutes (tests 39.7 minutes, 349 passed, 2 expected failures), `make formal` 176 s and the whole mutation table 30.7 minutes with two jobs (170 rows: 151 killed, 18 proved equivalent, 1 waived). Other work on the six remaining cores (a layout and two syntheses) kept the load average of the machine at about 5 to 8. This revision adds 53 test cases, 5 mutant rows and the register bridge proof and was not timed on two cores | under 100 minutes | `.ci/run` |
+| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 109 minutes for the whole of `.ci/run` on a clean clone of the revision before the full-preset pause cases left `make test`, with an empty HOME: lint 18 s, elab 35 s, `make coverage` 69.0 minutes (tests 65.2 minutes, 459 passed, 2 expected failures), `make formal` 315 s and the whole mutation table 34.4 minutes with two jobs (202 rows: 183 killed, 18 proved equivalent, 1 waived). A layout and a gate-level test ran on the other six cores. The 16 full-preset cases of `test_top_recovery.py` that then left `make test` took 1,727 s of simulation in that run. The present revision was not timed on two cores | under 100 minutes | `.ci/run` |
 | Mutant rows | 202 rows: 183 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 10.0 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
