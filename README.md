@@ -498,7 +498,7 @@ The items below are open. Each is listed with its reason.
 | `CNT_SOLVE_SAT` after a repeated forward pass | the count includes the clipped operations of an uplink forward pass that was then repeated at the set prescale, so a nonzero count does not by itself mean that a weight depends on a clipped lane (Numerics Specification, section 7.4). A separate count of repeats needs a new register |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). The forward partial sums of an uplink row with a gain have no 18-bit bound, and a pass that clips is repeated without gains. A near-singular group without regularization saturates 5 operations, those of its repeated uplink pass included (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Repeated uplink forward pass | a group whose uplink forward pass clips a lane is solved once more without row gains, which costs 152 requests and 212 solve cycles at 16 layers. A flat line-of-sight pair of own rows (condition number 3.6, not a Rayleigh channel) clips in every group, so such a slot would take about 2,329 cycles per group. That is within the 2,400 target but above the 2,128 cycles that the one-symbol lead and lag tolerance at 13 to 16 layers needs (Interface Specification, section 7.7), so the slot can be declared late. Without repeats the margin on that tolerance is 11 cycles per group. No group of `make accuracy-tail` saturates a solve operation, so none repeats |
-| CI run time | `.ci/run` took 43 minutes against the aim of about half an hour, with two syntheses of the whole tops, a layout and a gate-level test beside it, so this revision was not timed on an idle machine. The tests of `make coverage` took 24.0 minutes and the whole mutation table 10.0 minutes. The longest test calls are `test_top_null_rate.py` (708 s) and `test_weights_rate.py` case `throughput_nulls` (507 s), each a single simulation, and the longest mutant rows take 282 s (row 147, a proof) and 255 s (row 174, a proof) |
+| CI run time | `.ci/run` took 43 minutes against the aim of about half an hour, with two syntheses of the whole tops, a layout and a gate-level test beside it, so this revision was not timed on an idle machine. The tests of `make coverage` took 24.0 minutes and the whole mutation table 10.0 minutes. The longest test calls are `test_top_null_rate.py` (708 s) and `test_weights_rate.py` case `throughput_nulls` (507 s), each a single simulation, and the longest mutant rows take 282 s (row 147, a proof) and 255 s (row 174, a proof). On two cores `.ci/run` took 109 minutes against the target of under 100 minutes, on the revision before 16 full-preset pause cases (1,727 s of simulation in that run) left `make test`. The present revision was not timed on two cores |
 | Reciprocity calibration closure | The feature is on main with its tests, proofs, mutant rows and coverage, but the full-preset synthesis of every changed unit and the layout of the changed pieces (`ivm_regs`, `ivm_load`, `ivm_vec_lane_slice`, `ivm_solve_dl_slice`) were not all run on this RTL, so the synthesis and layout rows of those units predate it and the `ID` register stays at release 1.0 (`0x4956_0100`). The wrap of the 8-bit commit count after 256 commits and a commit written in the cycle of a bank assignment are not tested at the top level. The wait of a calibrated prescale for its row copy cannot be reached under the copy rules of the Numerics Specification, section 15, so no test drives it and an assertion checks it. A take carried past a dropped task waits for the next task, so `CAL_STATUS.PENDING` stays set until another descriptor arrives (Interface Specification, section 5.7) |
 | Uplink SINR outside the stated class | 0.20 to 0.45 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
