@@ -309,14 +309,14 @@ The figures below were measured by the tests and targets named. Those in
 | Reset from X in Icarus, same inline netlist | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
 | Whole inline top at the layout preset, before placement | 868,306 cells, no failing endpoint, worst setup slack 304.7 ps (vector lane shift into a row file macro), 62.9 minutes and 4.6 GB beside CI and a layout | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
 | Whole weights-only top at the layout preset, before placement | 497,958 cells, no failing endpoint, worst setup slack 215.7 ps (vector lane shift into a row file macro), 31.9 minutes and 2.8 GB beside other runs | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
-| Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 304 s wall in `.ci/run` beside two syntheses and a layout | | `make formal` |
+| Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 302 s wall in `.ci/run` beside a two-core CI run | | `make formal` |
 | Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,439 lines hit before exclusions | at least 90% per file | `make coverage` |
 | Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,646 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.5% of all toggle points | | `make coverage` |
-| CI run time on this 8-core machine | 43 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last changes, which touch only this README: lint 19 s, elab 34 s, `make coverage` 27.7 minutes (tests 24.0 minutes, 459 passed, 2 expected failures), `make formal` 304 s and the whole mutation table 10.0 minutes with eight jobs. Two syntheses of the whole tops, a layout and a gate-level test ran beside it, at a load average of 4.8 when it started | about 30 minutes | `.ci/run` |
+| CI run time on this 8-core machine | 42 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last changes, which touch only this README: lint 21 s, elab 41 s, `make coverage` 26.3 minutes (tests 22.3 minutes, 443 passed, 2 expected failures), `make formal` 302 s and the whole mutation table 9.5 minutes with eight jobs. A two-core CI run ran beside it on two of the cores, at a load average of 3.7 when it started | about 30 minutes | `.ci/run` |
 | CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 109 minutes for the whole of `.ci/run` on a clean clone of the revision before the full-preset pause cases left `make test`, with an empty HOME: lint 18 s, elab 35 s, `make coverage` 69.0 minutes (tests 65.2 minutes, 459 passed, 2 expected failures), `make formal` 315 s and the whole mutation table 34.4 minutes with two jobs (202 rows: 183 killed, 18 proved equivalent, 1 waived). A layout and a gate-level test ran on the other six cores. The 16 full-preset cases of `test_top_recovery.py` that then left `make test` took 1,727 s of simulation in that run. The present revision was not timed on two cores | under 100 minutes | `.ci/run` |
-| Mutant rows | 202 rows: 183 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 10.0 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
+| Mutant rows | 202 rows: 183 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 9.5 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
 normalized as the ingest does: channels shaped to condition numbers of about
@@ -498,7 +498,7 @@ The items below are open. Each is listed with its reason.
 | `CNT_SOLVE_SAT` after a repeated forward pass | the count includes the clipped operations of an uplink forward pass that was then repeated at the set prescale, so a nonzero count does not by itself mean that a weight depends on a clipped lane (Numerics Specification, section 7.4). A separate count of repeats needs a new register |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). The forward partial sums of an uplink row with a gain have no 18-bit bound, and a pass that clips is repeated without gains. A near-singular group without regularization saturates 5 operations, those of its repeated uplink pass included (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Repeated uplink forward pass | a group whose uplink forward pass clips a lane is solved once more without row gains, which costs 152 requests and 212 solve cycles at 16 layers. A flat line-of-sight pair of own rows (condition number 3.6, not a Rayleigh channel) clips in every group, so such a slot would take about 2,329 cycles per group. That is within the 2,400 target but above the 2,128 cycles that the one-symbol lead and lag tolerance at 13 to 16 layers needs (Interface Specification, section 7.7), so the slot can be declared late. Without repeats the margin on that tolerance is 11 cycles per group. No group of `make accuracy-tail` saturates a solve operation, so none repeats |
-| CI run time | `.ci/run` took 43 minutes against the aim of about half an hour, with two syntheses of the whole tops, a layout and a gate-level test beside it, so this revision was not timed on an idle machine. The tests of `make coverage` took 24.0 minutes and the whole mutation table 10.0 minutes. The longest test calls are `test_top_null_rate.py` (708 s) and `test_weights_rate.py` case `throughput_nulls` (507 s), each a single simulation, and the longest mutant rows take 282 s (row 147, a proof) and 255 s (row 174, a proof). On two cores `.ci/run` took 109 minutes against the target of under 100 minutes, on the revision before 16 full-preset pause cases (1,727 s of simulation in that run) left `make test`. The present revision was not timed on two cores |
+| CI run time | `.ci/run` took 42 minutes against the aim of about half an hour, with a two-core CI run beside it, so this revision was not timed on an idle machine. The tests of `make coverage` took 22.3 minutes and the whole mutation table 9.5 minutes. The longest test calls are `test_top_null_rate.py` (718 s) and `test_weights_rate.py` case `throughput_nulls` (488 s), each a single simulation, and the longest mutant rows take 150 s (row 124) and 149 s (row 16, a proof). On two cores `.ci/run` took 109 minutes against the target of under 100 minutes, on the revision before 16 full-preset pause cases (1,727 s of simulation in that run) left `make test`. The present revision was not timed on two cores |
 | Reciprocity calibration closure | The feature is on main with its tests, proofs, mutant rows and coverage, but the full-preset synthesis of every changed unit and the layout of the changed pieces (`ivm_regs`, `ivm_load`, `ivm_vec_lane_slice`, `ivm_solve_dl_slice`) were not all run on this RTL, so the synthesis and layout rows of those units predate it and the `ID` register stays at release 1.0 (`0x4956_0100`). The wrap of the 8-bit commit count after 256 commits and a commit written in the cycle of a bank assignment are not tested at the top level. The wait of a calibrated prescale for its row copy cannot be reached under the copy rules of the Numerics Specification, section 15, so no test drives it and an assertion checks it. A take carried past a dropped task waits for the next task, so `CAL_STATUS.PENDING` stays set until another descriptor arrives (Interface Specification, section 5.7) |
 | Uplink SINR outside the stated class | 0.20 to 0.45 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
