@@ -290,9 +290,12 @@ async def served_in_turn(bench, slots):
             served_by(await bench.symbol(direction, slot), slot % 256)
 
 
-def assert_no_errors(bench, codes):
-    wrong = [str(event) for event in bench.regs.log if event.code in codes]
+async def check_errors(bench, codes=None):
+    """No error of ``codes``, or none at all when ``codes`` is None, in the
+    model's log, and the error registers equal to the model."""
+    wrong = [str(event) for event in bench.regs.log if codes is None or event.code in codes]
     assert not wrong, wrong
+    await bench.check_error_registers()
 
 
 async def late_estimates_across_pause(dut, pause):
@@ -319,8 +322,7 @@ async def late_estimates_across_pause(dut, pause):
     first = late.slot + pause
     await served_in_turn(bench, (first, first + 1, first + 2))
     assert logged(bench) == [(ERR_LATE_JOB, late.slot)], logged(bench)
-    assert_no_errors(bench, (ERR_GROUP_ORDER, ERR_GROUP_MALFORMED, ERR_DESC_REJECT))
-    await bench.check_error_registers()
+    await check_errors(bench, (ERR_GROUP_ORDER, ERR_GROUP_MALFORMED, ERR_DESC_REJECT))
 
 
 @cocotb.test()
@@ -361,8 +363,7 @@ async def late_slots_across_pause(dut, seed, lates, groups, pause):
     first = lates[-1] + pause
     await served_in_turn(bench, (first, first + 1, first + 2))
     assert logged(bench) == [(ERR_LATE_JOB, late) for late in lates], logged(bench)
-    assert_no_errors(bench, (ERR_GROUP_ORDER, ERR_GROUP_MALFORMED, ERR_DESC_REJECT))
-    await bench.check_error_registers()
+    await check_errors(bench, (ERR_GROUP_ORDER, ERR_GROUP_MALFORMED, ERR_DESC_REJECT))
 
 
 @cocotb.test()
@@ -403,8 +404,7 @@ async def two_ahead_banks_pause(dut):
     assert [state for state, _ in bench.model.bank_states()] == [COMPLETE, COMPLETE]
 
     await served_in_turn(bench, (slot + 101, slot + 102, slot + 103))
-    assert not bench.regs.log, [str(event) for event in bench.regs.log]
-    await bench.check_error_registers()
+    await check_errors(bench)
 
 
 @cocotb.test()
@@ -436,8 +436,7 @@ async def two_ahead_banks_one_expiry(dut):
     for direction in (DL, UL):
         served_by(await bench.symbol(direction, first.slot), first.slot)
     await served_in_turn(bench, (slot + 102, slot + 103))
-    assert not bench.regs.log, [str(event) for event in bench.regs.log]
-    await bench.check_error_registers()
+    await check_errors(bench)
 
 
 async def same_number_256(dut, left_open):
@@ -455,8 +454,7 @@ async def same_number_256(dut, left_open):
     await expire(bench)
 
     await served_in_turn(bench, (old, old + 1))
-    assert not bench.regs.log, [str(event) for event in bench.regs.log]
-    await bench.check_error_registers()
+    await check_errors(bench)
 
 
 @cocotb.test()
@@ -494,8 +492,7 @@ async def ahead_posting_kept(dut):
     await bench.wait_complete(last.slot)
     for direction in (DL, UL):
         served_by(await bench.symbol(direction, last.slot), last.slot)
-    assert not bench.regs.log, [str(event) for event in bench.regs.log]
-    await bench.check_error_registers()
+    await check_errors(bench)
 
 
 @cocotb.test()
@@ -518,8 +515,7 @@ async def open_slot_continued_across_expiry(dut):
     assert bench.model.slot(plan.slot).accepted_groups == [0, 1]
     for direction in (DL, UL):
         served_by(await bench.symbol(direction, plan.slot), plan.slot)
-    assert not bench.regs.log, [str(event) for event in bench.regs.log]
-    await bench.check_error_registers()
+    await check_errors(bench)
 
 
 @cocotb.test()
