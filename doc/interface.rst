@@ -875,19 +875,28 @@ both the last accepted ones, so a rejected descriptor never moves the slot or
 group order. The checks are made when a descriptor reaches the head of the
 queue, and again in every cycle in which it waits there for a bank. A symbol
 decision (section 5.2) that is pending holds the head for that cycle, so the
-descriptor is checked against the stream slots that the decision leaves. A
-rejected end-of-slot descriptor closes the open slot only when it names that
-slot. Its symbol counts still go to its slot wherever that slot is held with
-unknown counts (in a bank, as a late slot or as the current slot of a
-stream).
+descriptor is checked against the stream slots that the decision leaves. The
+start of a pause (section 5.2) holds the head for its cycle. A rejected
+end-of-slot descriptor closes the open slot only when it names that slot. Its
+symbol counts still go to its slot wherever that slot is held with unknown
+counts (in a bank, as a late slot or as the current slot of a stream).
 Otherwise it has no effect beyond its error.
+
+In the inline build, a descriptor that was in the queue, the head included,
+at the start of a pause (section 5.2) is discarded when it reaches the head
+of the queue, whether or not ``CTRL.ENABLE`` is set, and without the checks
+above. It is neither accepted nor rejected. It closes no slot, its symbol
+counts go nowhere, no error is logged and no counter counts it. Its slot is
+named to the ingest as an abandoned slot (section 5.4), so that channel
+estimates sent for it are drained. The descriptors pushed after the start of
+the pause are taken as usual once the discarded ones have left.
 
 The slot of the last accepted descriptor is forgotten when it leaves the slot
 record window, when the slot records expire (section 5.2), whether or not
 that slot is open, and in the weights-only build also as section 8.6 states.
 The next descriptor is then not compared with it. An open slot stays open
-when it is forgotten, and an accepted descriptor of any other slot closes
-it. In the inline build a further descriptor of the open slot continues it
+when it is forgotten, unless the start of a pause closes it (section 5.2),
+and an accepted descriptor of any other slot closes it. In the inline build a further descriptor of the open slot continues it
 only when its ``first_group`` is above the ``last_group`` of the previous
 descriptor of that slot. Otherwise it begins a new slot of the same number,
 as a descriptor of any other slot does.
@@ -897,10 +906,12 @@ accepted slot is remembered, or whose slot lies 64 to 127 slots after the
 last accepted slot, drops every writing or complete bank that no stream has
 started, except a bank of one of the 63 slots before its own. Such a bank
 was accepted before the descriptor, so unless software posted its slot just
-ahead of the streams, its number dates from before a pause or a jump back of
-the streams (section 5.2). Software posts slots in order with a short lead,
-so a step of 64 or more slots follows a pause even when a descriptor taken
-just after the expiry is still remembered. A bank of the descriptor's own
+ahead of the streams, its number dates from before a jump back of the
+streams, or its slot was posted during a pause and never carried (section
+5.2). The banks posted before a pause are already dropped at its start.
+Software posts slots in order with a short lead, so a step of 64 or more
+slots follows a pause even when a descriptor accepted during the pause is
+still remembered. A bank of the descriptor's own
 slot number is dropped as well, and the descriptor waits at the head of the
 queue until that bank is free. A dropped writing bank is abandoned as in
 section 5.3, and a dropped complete bank is released at once. No error is
@@ -1060,37 +1071,59 @@ The slot records also expire when both streams pause. The sequencer counts
 the core cycles since the last symbol decision of either stream, or since the
 core reset. When the count is at least a nonzero ``SLOT_TIMEOUT`` in a cycle
 without a decision, every record of the list above is dropped as by a core
-reset, unless a descriptor is accepted in that cycle. The open slot stays
-open. There is then no newest slot until the next symbol decision, so the
-next symbol of each stream begins a new slot whatever its number (rule 1),
-and the next descriptor is compared with no earlier slot (section 4.1). A
-descriptor that continues the open slot is added to it, and one that begins
-a new slot closes it and drops the banks that no stream has started, other
-than those of the 63 slots before its own (section 4.1). The count
-then starts again, and a further expiry forgets only the slot of a
-descriptor accepted since. A decision made at most
-``SLOT_TIMEOUT`` cycles after the one before therefore finds the records in
-place, and a later one finds none. No error is logged and no counter counts
-an expiry. With ``SLOT_TIMEOUT`` at 0 the records never expire, and the
-window rules above apply alone.
+reset, unless a descriptor is accepted in that cycle. There is then no newest slot until the next symbol decision, so the next
+symbol of each stream begins a new slot whatever its number (rule 1), and
+the next descriptor is compared with no earlier slot (section 4.1). The
+count then starts again, and a further expiry forgets only the slot of a
+descriptor accepted since. A decision made at most ``SLOT_TIMEOUT`` cycles
+after the one before therefore finds the records in place, and a later one
+finds none. No error is logged and no counter counts an expiry. With
+``SLOT_TIMEOUT`` at 0 the records never expire, and the window rules above
+apply alone.
 
-An expiry does not change the banks. A complete bank whose slot a stream
-has started is then held only while a symbol served from it is in flight
+The first expiry after a symbol decision is the start of a pause. No
+descriptor is taken from the queue in its cycle. Slot numbers cannot tell a
+pause of 256 + k slots from one of k, so the start of a pause also ends
+everything that software posted before it and that no stream has started.
+
+* Every writing or complete bank that no stream has started is dropped, as
+  by a descriptor compared with no earlier slot (section 4.1): a writing one
+  is abandoned (section 5.3) and a complete one is released at once.
+* The open slot is closed.
+* Every descriptor in the queue is discarded when it reaches the head of the
+  queue, and its slot is named to the ingest (section 4.1).
+
+A slot posted before the start of a pause is therefore never served after
+it, whether it had a bank, was open or was still queued. An expiry with no
+symbol decision since the one before, or since the core reset, ends nothing,
+so slots posted during a pause, or after the core reset before the streams
+first start, wait for the streams. After such an expiry a descriptor that
+continues the open slot is added to it, and one that begins a new slot
+closes it and drops the banks that no stream has started, other than those
+of the 63 slots before its own (section 4.1).
+
+An expiry changes no bank that a stream has started. A complete bank whose
+slot a stream has started is then held only while a symbol served from it is
+in flight
 (section 5.3), and no stream swaps to it in the meantime, so a stream that
 begins its slot again declares the slot late (rule 2). A bank released
 because of an expiry, or dropped (section 4.1), leaves no memory of a slot
-finished on a declared count of zero. A writing or complete bank of a slot that no stream has started
-keeps its slot and state, and a stream that begins that slot swaps to it as
-usual, unless a descriptor of an earlier slot drops it first (section 4.1).
+finished on a declared count of zero. After an expiry that does not start a
+pause, a writing or complete bank of a slot that no stream has started keeps
+its slot and state, and a stream that begins that slot swaps to it as usual,
+unless a descriptor of an earlier slot drops it first (section 4.1).
 
 ``SLOT_TIMEOUT`` must exceed the longest gap between symbol decisions in
-operation, because a running stream would otherwise lose its records. It
-must also be below 63 slot periods less the descriptor lead, so that a pause
-of 64 or more slots has expired before the first descriptor after it arrives.
-The slot posted after such a pause, and every later slot, is then served
-from its own bank, however long the pause was and whether or not the last
-slot before it was left open. The reset value of 5,898,240
-cycles is 32 slot periods of 184,320 cycles (0.5 ms at 368.64 MHz).
+operation, because a running stream would otherwise lose its records and the
+slots posted ahead of it. It must also be below 63 slot periods less the
+descriptor lead, so that a pause of 64 or more slots has expired before the
+first descriptor after it arrives, and at least the descriptor lead, so that
+the first slot after a pause of more than twice ``SLOT_TIMEOUT`` is posted
+after the start of that pause. A slot posted after the start of a pause, and
+every later slot, is then served from its own bank, however long the pause
+was and whether or not the last slot before it was left open. The reset
+value of 5,898,240 cycles is 32 slot periods of 184,320 cycles (0.5 ms at
+368.64 MHz).
 
 5.3 Releasing a bank
 --------------------
@@ -1121,9 +1154,10 @@ A bank is also held in the following two cases.
 * A symbol served from it has started and has not yet completed.
 
 A bank that is still being written is never released. A bank dropped by a
-descriptor that is compared with no earlier slot (section 4.1) is freed
-whatever holds it would otherwise have: a complete one is released at once,
-and a writing one is abandoned as below. When a bank is
+descriptor that is compared with no earlier slot (section 4.1), or at the
+start of a pause (section 5.2), is freed whatever holds it would otherwise
+have: a complete one is released at once, and a writing one is abandoned as
+below. When a bank is
 released, a stream pointer that still names it becomes invalid. That stream
 has already completed its declared count for the slot, and further symbols of
 the slot leave as zeros in any case.
@@ -1136,8 +1170,8 @@ as follows.
 
 * It is made in the first cycle, from one cycle after the symbol decision
   that lets the second stream pass ``s`` or after the drop of the bank, in
-  which no slot is declared late and no accepted descriptor starts its
-  dispatch. When both banks qualify together, bank 0 goes first and bank 1
+  which no slot is declared late, no accepted descriptor starts its dispatch
+  and no descriptor is discarded (section 4.1). When both banks qualify together, bank 0 goes first and bank 1
   follows in the next such cycle.
 * The jobs of ``s`` still to be dispatched are dropped, its channel estimates
   are drained by the ingest without an error (section 5.4), and ``s`` is
@@ -1179,7 +1213,8 @@ next expected group.
   later than the expected group even when no group of its slot has been
   dispatched yet.
 * Of a remembered abandoned slot (see below): the group is drained
-  silently.
+  silently. A discarded descriptor (section 4.1) names its slot as an
+  abandon does.
 
 A slot is later than another by serial comparison modulo 256. A group arriving
 while no group is expected waits until one is. One lost or merged group
@@ -1225,25 +1260,46 @@ An abandon drops every task of its slot that the ingest holds at that time.
 These are the tasks still queued, the task whose group is being received and
 a task handed over in the same cycle. The sequencer drops the pending jobs of
 the slot at the same time. A descriptor of the slot can be accepted anew
-once the records of the slot have been dropped (section 5.2). When the
-sequencer gives the slot a bank for it, it tells the ingest in the next
-cycle, which is no later than the first task of the descriptor can be handed
-over, and the ingest forgets the slot from that cycle on. A group of the slot
-whose ``group_start`` beat is taken from then on is matched with the slot's
-tasks and computed (section 5.1). After an expiry the slot is already
-forgotten (see below), so the estimates of a slot declared late before a
-pause and posted again after it are computed even when they arrive before
-its descriptor is accepted.
+once the sequencer holds no record that starts the slot: no stream has
+started the slot or a later one (section 5.2), and a dropped bank leaves no
+record at all. The ingest forgets a remembered slot in the following two
+cases, from the cycle after the event on.
+
+* A descriptor of the slot is pushed while neither stream has started that
+  slot or a later one. Software sends the estimates of a descriptor after
+  its push, so they are matched with the slot's tasks and computed (section
+  5.1), whether the descriptor waits in the queue or at its head for a bank
+  or is accepted at once. Estimates of the slot that arrive before the push
+  are still drained. A slot that a stream starts after the push is declared
+  late and named again (section 5.2), and an abandon and a push of the same
+  slot in the same cycle leave it remembered. A push refused with
+  ``QUEUE_FULL`` forgets nothing.
+* The sequencer gives the slot a bank. This follows a drop of a bank of the
+  same slot number by the descriptor itself (section 4.1), and it is no
+  later than the first task of the descriptor can be handed over.
+
+A group of the slot whose ``group_start`` beat is taken from then on is
+matched with the slot's tasks like any other. After an expiry the slot is
+already forgotten (see below), so the estimates of a slot declared late
+before a pause and posted again after it are computed even when they arrive
+before its descriptor is pushed.
 
 The ingest has no timer of its own. When the slot records of the sequencer
 expire (section 5.2), the ingest forgets every remembered slot and its
 newest slot, as a core reset does, because the sequencer has dropped its
-records of those slots. After a pause or a jump back, each slot that the
+records of those slots. The slots that the start of a pause abandons or
+discards are named after its expiry, so they are remembered until the next
+expiry: estimates sent for them before the pause are drained, and a pause
+of more than twice ``SLOT_TIMEOUT`` forgets them before it ends. The names
+follow the expiry within about two cycles per queued descriptor. A
+descriptor pushed in that time for a slot that one of them names is
+forgotten at its push and named again after it, so it stays remembered
+until the sequencer gives it a bank. After a pause or a jump back, each slot that the
 sequencer declares late is remembered whatever its distance from the newest
 slot, so the estimates of a late slot are drained without an error while it
-is among the last four distinct slots named (section 5.2). A slot that the sequencer
-no longer holds but the ingest still remembers is forgotten by the rules
-above or when the sequencer gives it a bank again.
+is among the last four distinct slots named (section 5.2). A slot that the
+sequencer no longer holds but the ingest still remembers is forgotten by the
+rules above.
 
 A task dropped by an abandon still passes on two marks that it may carry.
 The calibration take (section 5.7) and the order start of a dropped task move

@@ -166,6 +166,7 @@ module ivm_chan_ingest_match
   logic  [NUM_ABANDON-1:0] abandon_live;
   logic  [NUM_ABANDON-1:0] abandon_match;
   logic  [NUM_ABANDON-1:0] renew_match;
+  logic  [NUM_ABANDON-1:0] forget_match;
   logic  [NUM_ABANDON-1:0] abandon_named;
   logic  [NUM_ABANDON-1:0] abandon_freed;
   logic  [NUM_ABANDON-1:0] abandon_kept;
@@ -176,7 +177,10 @@ module ivm_chan_ingest_match
 
   // The sequencer renews a slot in the cycle after it gives the slot a bank,
   // which is no later than the first task of the slot, so a remembered slot
-  // is forgotten before its groups are matched
+  // is forgotten before its groups are matched. It also names a slot that it
+  // can accept anew in the cycle after a descriptor of it is pushed, which is
+  // before software sends the estimates of that descriptor. An abandon of the
+  // slot in the same cycle keeps it remembered.
   always_comb begin
     for (int entry = 0; entry < NUM_ABANDON; entry++) begin
       slot_t age;
@@ -184,8 +188,9 @@ module ivm_chan_ingest_match
       abandon_live[entry] = abandon_valid_q[entry] && (32'(age) < SLOT_AGE_LIMIT);
       abandon_match[entry] = abandon_i.valid && (abandon_slot_q[entry] == abandon_i.slot);
       renew_match[entry] = abandon_i.renew && (abandon_slot_q[entry] == abandon_i.slot);
+      forget_match[entry] = abandon_i.forget && (abandon_slot_q[entry] == abandon_i.forget_slot);
       abandon_named[entry] = abandon_live[entry] && abandon_match[entry];
-      abandon_freed[entry] = abandon_live[entry] && renew_match[entry];
+      abandon_freed[entry] = abandon_live[entry] && (renew_match[entry] || forget_match[entry]);
       abandon_kept[entry]  = abandon_live[entry] && !abandon_named[entry] && !abandon_freed[entry]
           && !abandon_i.expire;
     end
@@ -291,15 +296,16 @@ module ivm_chan_ingest_match
   logic arrival_freed;
   logic arrival_dead;
 
-  assign head_named         = abandon_i.valid && (head_i.slot == abandon_i.slot);
-  assign head_dead          = head_valid_i && (dead_q[0] || head_named);
-  assign head_live          = head_valid_i && !head_dead;
+  assign head_named = abandon_i.valid && (head_i.slot == abandon_i.slot);
+  assign head_dead = head_valid_i && (dead_q[0] || head_named);
+  assign head_live = head_valid_i && !head_dead;
 
-  // A renew in this cycle frees its slot for a group starting now
-  assign arrival_named      = abandon_i.valid && (user.slot == abandon_i.slot);
+  // A renew or forget in this cycle frees its slot for a group starting now
+  assign arrival_named = abandon_i.valid && (user.slot == abandon_i.slot);
   assign arrival_remembered = slot_remembered(user.slot, abandon_live, abandon_slot_q);
-  assign arrival_freed      = abandon_i.renew && (abandon_i.slot == user.slot);
-  assign arrival_dead       = arrival_named || (arrival_remembered && !arrival_freed);
+  assign arrival_freed      = (abandon_i.renew && (abandon_i.slot == user.slot))
+      || (abandon_i.forget && (abandon_i.forget_slot == user.slot));
+  assign arrival_dead = arrival_named || (arrival_remembered && !arrival_freed);
 
   // --------------------------------------------------------------------------
   // Carried marks
@@ -655,6 +661,14 @@ module ivm_chan_ingest_match
       $past(abandon_i.slot), abandon_live, abandon_slot_q
   ));
 
+  // Nor is a forgotten one, unless an abandon named it in the same cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abandon_i.forget && !(abandon_i.valid
+                                         && (abandon_i.slot == abandon_i.forget_slot))
+                   |=> !slot_remembered(
+      $past(abandon_i.forget_slot), abandon_live, abandon_slot_q
+  ));
+
   // An expiry leaves only a slot abandoned in its cycle
   assert property (@(posedge clk) disable iff (!rst_n)
                    abandon_i.expire |=> (abandon_valid_q[NUM_ABANDON-1:1] == '0));
@@ -689,8 +703,10 @@ module ivm_chan_ingest_match
 
   cover property (@(posedge clk) disable iff (!rst_n) abandon_valid_q != abandon_live);
 
-  // Slots renewed, and forgotten at an expiry
+  // Slots renewed, forgotten on a push, and forgotten at an expiry
   cover property (@(posedge clk) disable iff (!rst_n) abandon_freed != '0);
+
+  cover property (@(posedge clk) disable iff (!rst_n) (abandon_live & forget_match) != '0);
 
   cover property (@(posedge clk) disable iff (!rst_n)
                   at_start && beat_valid_i && user.group_start && arrival_remembered

@@ -270,6 +270,25 @@ module ivm_job_seq
 
   assign expire = expire_q && !req_fire;
 
+  // The first expiry after a symbol decision starts a pause. It ends what
+  // was posted before the pause and no stream has started: the banks, the
+  // open slot and the queued descriptors. Slot numbers cannot tell a pause
+  // of 256 + k slots from one of k, so nothing of it is kept for after.
+  logic fresh_q;
+  logic purge;
+
+  assign purge = expire && fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= 1'b0;
+    end else if (req_fire) begin
+      fresh_q <= 1'b1;
+    end else if (expire) begin
+      fresh_q <= 1'b0;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stream positions
   // --------------------------------------------------------------------------
@@ -301,6 +320,9 @@ module ivm_job_seq
   logic                   head_reject;
   logic                   head_commit;
   logic                   head_alloc;
+  logic                   head_pause;
+  logic                   head_stale;
+  logic                   head_discard;
   logic                   head_bank;
   logic                   free_valid;
   logic                   free_bank;
@@ -336,8 +358,12 @@ module ivm_job_seq
     head_started = (head_reached != '0);
     head_accept = !head_fault && head_order_ok && head_range_ok && !head_started;
 
-    // Symbol decisions change the stream slots, so the head waits for them.
-    head_go = head.valid && ctrl_i.enable && !req_q.valid && err_room;
+    // Symbol decisions change the stream slots, so the head waits for them,
+    // and for the start of a pause. A descriptor queued at the start of a
+    // pause is discarded unchecked, whether or not the block is enabled.
+    head_pause = expire_q && fresh_q;
+    head_discard = head.valid && head_stale && !req_q.valid && !head_pause;
+    head_go = head.valid && !head_stale && ctrl_i.enable && !req_q.valid && err_room && !head_pause;
 
     free_valid = (bank_q[0].state == BANK_FREE) || (bank_q[1].state == BANK_FREE);
     free_bank = (bank_q[0].state != BANK_FREE);
@@ -347,7 +373,7 @@ module ivm_job_seq
         && (head_same_open || (free_valid && !head_held));
     head_alloc = head_commit && !head_same_open;
     head_bank = head_same_open ? open_bank_q : free_bank;
-    head_take = head_reject || head_commit;
+    head_take = head_reject || head_commit || head_discard;
 
     // A later slot closes the open slot even while it waits for a bank, so the
     // open bank can complete in the meantime.
@@ -358,16 +384,33 @@ module ivm_job_seq
   // A new slot compared with no earlier slot drops the banks that no stream
   // has started, except those of the 63 slots before it, which software can
   // have posted ahead of the streams. The others were accepted before it, so
-  // their numbers date from before a pause or a jump. The bank unit keeps the
-  // banks that a stream has started.
+  // their numbers date from before a jump of the streams or were never
+  // carried. The start of a pause drops every such bank. The bank unit keeps
+  // the banks that a stream has started.
   logic [NUM_BANK-1:0] bank_drop;
 
   always_comb begin
     for (int b = 0; b < NUM_BANK; b++) begin
       logic [SLOT_W-1:0] ahead;
       ahead = head.desc.slot - bank_q[b].slot;
-      bank_drop[b] = head_unordered && head_go && head_accept && !head_same_open
-          && (bank_q[b].state != BANK_FREE) && !((ahead != '0) && (ahead < SLOT_W'(64)));
+      bank_drop[b] = purge || (head_unordered && head_go && head_accept && !head_same_open
+          && (bank_q[b].state != BANK_FREE) && !((ahead != '0) && (ahead < SLOT_W'(64))));
+    end
+  end
+
+  // Descriptors queued at the start of a pause, the head included. No
+  // descriptor is taken in that cycle, so the level counts them exactly.
+  logic [DESC_LEVEL_W-1:0] stale_q;
+
+  assign head_stale = (stale_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else if (purge) begin
+      stale_q <= desc_push_rsp_o.level;
+    end else if (head_discard) begin
+      stale_q <= stale_q - 1'b1;
     end
   end
 
@@ -536,7 +579,7 @@ module ivm_job_seq
       .late_end_i        (head_reject && head.desc.end_of_slot),
       .desc_slot_i       (head.desc.slot),
       .desc_counts_i     (head_counts),
-      .abandon_i         (abandon),
+      .abandon_i         (abandon && !head_discard),
       .abandon_slot_i    (abandon_slot),
       .drop_i            (bank_drop),
       .expire_i          (expire),
@@ -564,16 +607,20 @@ module ivm_job_seq
   // --------------------------------------------------------------------------
 
   // A late slot and a descriptor going to dispatch go first, and a passed
-  // bank waits for them, so a withdrawn task never meets a new one.
-  assign passed_go    = !declare && !head_commit && (bank_passed != '0);
-  assign passed_bank  = !bank_passed[0];
-  assign abandon      = declare || passed_go;
-  assign abandon_slot = declare ? req_slot : bank_q[passed_bank].slot;
+  // bank waits for them, so a withdrawn task never meets a new one. A
+  // discarded descriptor names its slot, so that its estimates are drained.
+  assign passed_go = !declare && !head_commit && !head_discard && (bank_passed != '0);
+  assign passed_bank = !bank_passed[0];
+  assign abandon = declare || head_discard || passed_go;
+  assign abandon_slot = declare ? req_slot : (head_discard ? head.desc.slot :
+      bank_q[passed_bank].slot);
 
-  assign kill.valid   = abandon;
-  assign kill.renew   = 1'b0;
-  assign kill.expire  = 1'b0;
-  assign kill.slot    = abandon_slot;
+  assign kill.valid = abandon;
+  assign kill.renew = 1'b0;
+  assign kill.expire = 1'b0;
+  assign kill.slot = abandon_slot;
+  assign kill.forget = 1'b0;
+  assign kill.forget_slot = '0;
 
   // --------------------------------------------------------------------------
   // Open slot and last accepted slot
@@ -618,10 +665,14 @@ module ivm_job_seq
     end
 
     // An expiry forgets the last accepted slot even while it is open, because
-    // the serial order means nothing across a pause. The open slot stays open,
-    // so a further descriptor of it is still accepted.
+    // the serial order means nothing across a pause. The start of a pause
+    // closes the open slot, whose bank it drops. A later expiry leaves it
+    // open, so a further descriptor of it is still accepted.
     if (expire && !head_commit) begin
       last_valid_d = 1'b0;
+    end
+    if (purge) begin
+      open_valid_d = 1'b0;
     end
   end
 
@@ -694,7 +745,9 @@ module ivm_job_seq
   ivm_take_e take_outcome;
 
   always_comb begin
-    if (head_fault) begin
+    if (head_discard) begin
+      take_outcome = TAKE_DISCARDED;
+    end else if (head_fault) begin
       take_outcome = TAKE_FIELD;
     end else if (!head_order_ok) begin
       take_outcome = TAKE_SLOT_ORDER;
@@ -704,6 +757,18 @@ module ivm_job_seq
       take_outcome = TAKE_STARTED;
     end else begin
       take_outcome = TAKE_ACCEPTED;
+    end
+  end
+
+  // A pushed descriptor of a slot that neither stream has reached can be
+  // accepted anew, so the ingest stops draining the estimates of that slot
+  // that software sends after the push.
+  logic push_fresh;
+
+  always_comb begin
+    push_fresh = !WEIGHTS_ONLY && desc_push_i.valid && desc_push_rsp_o.ready;
+    for (int d = 0; d < NUM_DIR; d++) begin
+      push_fresh &= !reached(stream_q[d].valid, stream_q[d].slot, desc_push_i.desc.slot);
     end
   end
 
@@ -730,9 +795,13 @@ module ivm_job_seq
       abandon_q.renew  <= !WEIGHTS_ONLY && head_alloc;
       abandon_q.expire <= expire;
       abandon_q.slot   <= abandon ? abandon_slot : head.desc.slot;
-      take_q.valid     <= head_take;
-      take_q.outcome   <= take_outcome;
-      take_q.seq       <= head_seq;
+      abandon_q.forget <= push_fresh;
+      if (push_fresh) begin
+        abandon_q.forget_slot <= desc_push_i.desc.slot;
+      end
+      take_q.valid   <= head_take;
+      take_q.outcome <= take_outcome;
+      take_q.seq     <= head_seq;
     end
   end
 
@@ -810,8 +879,24 @@ module ivm_job_seq
   )) || head_commit);
 
   // An expiry forgets the last accepted slot, unless a descriptor is accepted
-  // in its cycle
+  // in its cycle, and no descriptor is taken at the start of a pause
   assert property (@(posedge clk) disable iff (!rst_n) !(expire && last_valid_d) || head_commit);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !purge || !head_take);
+
+  // The start of a pause leaves no open slot, and the descriptors queued at
+  // it are discarded before any other is taken. A discard leaves a dropped
+  // bank of its slot to be abandoned in its own turn.
+  assert property (@(posedge clk) disable iff (!rst_n) !purge || !open_valid_d);
+
+  assert property (@(posedge clk) disable iff (!rst_n) stale_q <= desc_push_rsp_o.level);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(head_stale && head.valid) || !(head_commit || head_reject));
+
+  // A discarded descriptor names its slot in an abandon
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !head_discard || (abandon && (abandon_slot == head.desc.slot)));
 
   // No stream swaps to a dropped bank
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -878,8 +963,10 @@ module ivm_job_seq
 
   // Each descriptor taken from the head gets exactly one outcome
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (head_take == (head_commit || head_reject)) && !(head_commit && head_reject)
-                   && (!head_take || head.valid));
+                   (head_take == (head_commit || head_reject || head_discard))
+                   && ($countones(
+      {head_commit, head_reject, head_discard}
+  ) <= 1) && (!head_take || head.valid));
 
   // A late slot raises its error
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -73,7 +73,7 @@ module ivm_job_seq_dispatch
 
   // A withdraw names only a slot
   logic unused_kill;
-  assign unused_kill = kill_i.renew ^ kill_i.expire;
+  assign unused_kill = ^{kill_i.renew, kill_i.expire, kill_i.forget, kill_i.forget_slot};
 
   // --------------------------------------------------------------------------
   // Assertions

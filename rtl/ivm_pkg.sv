@@ -233,7 +233,8 @@ package ivm_pkg;
     TAKE_FIELD       = 3'd1,
     TAKE_SLOT_ORDER  = 3'd2,
     TAKE_GROUP_ORDER = 3'd3,
-    TAKE_STARTED     = 3'd4
+    TAKE_STARTED     = 3'd4,
+    TAKE_DISCARDED   = 3'd5
   } ivm_take_e;
 
   // One response per popped descriptor, in queue order, with the push count
@@ -330,10 +331,14 @@ package ivm_pkg;
 
   typedef struct packed {logic ready;} ivm_task_rsp_t;
 
-  // Slot abandoned by a late decision, a passed bank or a dropped bank
-  // (valid), or a slot given a bank by an accepted descriptor (renew), never
-  // both, and the expiry of the slot records
+  // Slot abandoned by a late decision, a passed or dropped bank or a
+  // discarded descriptor (valid), or a slot given a bank by an accepted
+  // descriptor (renew), never both, and the expiry of the slot records. A
+  // slot that the sequencer can accept anew, named by a descriptor pushed in
+  // the cycle before (forget), comes beside them.
   typedef struct packed {
+    logic              forget;
+    logic [SLOT_W-1:0] forget_slot;
     logic              valid;
     logic              renew;
     logic              expire;

@@ -176,6 +176,7 @@ TAKE_FIELD       = 1
 TAKE_SLOT_ORDER  = 2
 TAKE_GROUP_ORDER = 3
 TAKE_STARTED     = 4
+TAKE_DISCARDED   = 5
 
 DESC_TAKE = Layout("ivm_desc_take_t", [
     ("valid",   1),
@@ -224,6 +225,8 @@ TASK_RSP = Layout("ivm_task_rsp_t", [
 ])
 
 ABANDON = Layout("ivm_abandon_t", [
+    ("forget",      1),
+    ("forget_slot", SLOT_W),
     ("valid",  1),
     ("renew",  1),
     ("expire", 1),
