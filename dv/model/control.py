@@ -71,6 +71,7 @@ TAKE_FIELD       = 1
 TAKE_SLOT_ORDER  = 2
 TAKE_GROUP_ORDER = 3
 TAKE_STARTED     = 4
+TAKE_DISCARDED   = 5
 
 TAKE_OF_REASON = {
     "first group above last group": TAKE_FIELD,
@@ -357,8 +358,10 @@ class ControlModel:
     ("error", ErrorEvent), ("assign", bank, slot), ("complete", bank, slot),
     ("release", bank, slot), ("abandon", slot, bank), ("swap", direction, bank),
     ("reject", descriptor), ("drop", descriptor), ("cal_take", bank, slot, binding),
-    ("expire",) when the slot records expire, and ("take", descriptor, outcome)
-    for every descriptor popped, in queue order.
+    ("expire",) when the slot records expire, ("forget", slot) when a push lets
+    the ingest forget a remembered slot, and ("take", descriptor, outcome) for
+    every descriptor popped, in queue order. A descriptor discarded after the
+    start of a pause is named to the ingest by ("abandon", slot, None).
     ``take_events`` empties it. ``calibration`` holds the CalRegisters whose
     commits the sequencer takes, or None.
     """
@@ -390,6 +393,8 @@ class ControlModel:
         # Slot record expiry
         self.slot_timeout = SLOT_TIMEOUT_RESET
         self.idle_cycles = 0
+        self.decided = False
+        self.discarding = 0
 
         # Commit binding in force
         self.cal = Calibration()
@@ -433,6 +438,12 @@ class ControlModel:
         if len(self.queue) >= QUEUE_DEPTH:
             self._error(ERR_QUEUE_FULL, descriptor.slot, descriptor.first_group)
             return False
+
+        # A slot that no stream has reached is posted afresh, so the ingest
+        # stops draining its estimates
+        slot = descriptor.slot % SLOT_MOD
+        if not any(self._reached(direction, slot) for direction in DIRECTIONS):
+            self.events.append(("forget", slot))
         self.queue.append(descriptor)
         self.settle()
         return True
@@ -533,7 +544,7 @@ class ControlModel:
     def settle(self):
         """Take descriptors from the queue until it is empty or the head waits for a bank."""
         while True:
-            progressed = False
+            progressed = self._discard()
             while self.enable and self.queue:
                 desc = self.queue[0]
                 reason = self.reject_reason(desc)
@@ -549,12 +560,20 @@ class ControlModel:
                 if self.open_slot is not None and not continuing:
                     self._close(self.slot(self.open_slot))
                     progressed = True
+
+                # A bank free before a drop is taken in the cycle of the drop,
+                # unless a bank of the descriptor's own number is being dropped
+                free_before = [index for index, bank in enumerate(self.banks)
+                               if bank.state == FREE]
+                held_before = self.bank_holding(slot) is not None
                 if self._restart(slot) and not continuing:
                     progressed |= self._drop_stale_banks(slot)
 
                 record = self.slot(slot)
                 if record.bank is None:
                     free = [index for index, bank in enumerate(self.banks) if bank.state == FREE]
+                    if free_before and not held_before:
+                        free = free_before
                     if not free:
                         break
 
@@ -593,15 +612,29 @@ class ControlModel:
             if not progressed:
                 return
 
-    def _drop_stale_banks(self, slot):
+    def _discard(self):
+        """Descriptors queued at the start of a pause leave the head unchecked,
+        whatever CTRL.ENABLE, and name their slots to the ingest."""
+        discarded = False
+        while self.discarding and self.queue:
+            desc = self.queue.popleft()
+            self.discarding -= 1
+            self.events.append(("take", desc, TAKE_DISCARDED))
+            self.events.append(("abandon", desc.slot % SLOT_MOD, None))
+            discarded = True
+        self.discarding = min(self.discarding, len(self.queue))
+        return discarded
+
+    def _drop_stale_banks(self, slot=None):
         """A descriptor that begins a new slot with no earlier slot to compare
         with frees every writing or complete bank that no stream has started,
-        except the banks of the 63 slots before its own."""
+        except the banks of the 63 slots before its own. The start of a pause
+        (``slot`` None) frees all of them."""
         dropped = False
         for index, bank in enumerate(self.banks):
             if bank.state == FREE or self._bank_started(index):
                 continue
-            if 0 < (slot - bank.slot) % SLOT_MOD <= WINDOW_BEHIND:
+            if slot is not None and 0 < (slot - bank.slot) % SLOT_MOD <= WINDOW_BEHIND:
                 continue
             record = self.slot(bank.slot)
             if bank.state == WRITING:
@@ -845,6 +878,7 @@ class ControlModel:
         """A symbol starts on one stream. Returns the Decision."""
         slot %= SLOT_MOD
         self.idle_cycles = 0
+        self.decided = True
         stream = self.streams[direction]
         decision = Decision(direction, slot)
         far = stream.slot is not None and far_behind(slot, stream.slot)
@@ -916,8 +950,8 @@ class ControlModel:
         """Core cycles pass. Each time the count since the last symbol decision
         reaches a nonzero SLOT_TIMEOUT, the slot records expire and the count
         starts again. A decision in the cycle of the expiry still finds the
-        records. The weights-only build keeps its records. Returns True when
-        the records expired."""
+        records. No descriptor is taken at the start of a pause, the first
+        expiry after a decision. The weights-only build keeps its records. Returns True when the records expired."""
         self.idle_cycles += cycles
         if self.weights_only or self.slot_timeout == 0:
             return False
@@ -930,6 +964,8 @@ class ControlModel:
 
     def _expire(self):
         self.events.append(("expire",))
+        pause = self.decided
+        self.decided = False
         self.newest = None
         self.late_slots = []
         for stream in self.streams.values():
@@ -951,6 +987,16 @@ class ControlModel:
                     and (record.started[DL] or record.started[UL]):
                 bank.forgotten = True
                 bank.expired = True
+
+        # The first expiry after a decision starts a pause. What software
+        # posted before it and no stream has started is ended, and the slots
+        # that it abandons or discards are named after the expiry.
+        if pause:
+            if self.open_slot is not None:
+                self._close(self.slot(self.open_slot))
+            self.discarding = len(self.queue)
+            self._discard()
+            self._drop_stale_banks()
 
         # Only the records of slots still held by a bank, and of the open slot, stay
         self.settle()
@@ -1033,8 +1079,9 @@ class IngestModel:
 
     ``dispatch`` appends a task in dispatch order, ``abandon`` names a slot
     that the sequencer has declared late or abandoned, ``renew`` a slot that
-    the sequencer has given a bank, ``expire`` passes on an expiry of the slot
-    records, and ``arrive`` queues one arriving group. A group of a
+    the sequencer has given a bank, ``forget`` a slot whose descriptor was
+    pushed before either stream reached it, ``expire`` passes on an expiry of
+    the slot records, and ``arrive`` queues one arriving group. A group of a
     remembered slot is drained at once. Any other group is classified only
     while a group is expected, as the ingest holds it until then. Outcomes
     are "accept", "muted" (malformed, or skipped by a later arrival), "drain"
@@ -1098,6 +1145,11 @@ class IngestModel:
         if slot in self.remembered:
             self.remembered.remove(slot)
         self._process()
+
+    def forget(self, slot):
+        """A descriptor of the slot has been pushed before either stream reached
+        it, so its estimates sent from now on are matched with its tasks."""
+        self.renew(slot)
 
     def arrive(self, slot, group, well_formed=True):
         """Queue one arriving group. Returns the outcomes it caused so far."""

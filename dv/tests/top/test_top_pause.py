@@ -273,10 +273,11 @@ async def disabled_255(dut):
 
 @cocotb.test()
 async def expiry_open_slot(dut):
-    """The first descriptor of a slot 100 ahead is accepted before the expiry
-    and the second after it. The slot stays open across the expiry, so the
-    second descriptor is accepted and the slot is served from its own bank,
-    which the window no longer releases at once."""
+    """The first descriptor of a slot 100 ahead is accepted with its estimates
+    before the expiry, and the second after it. The expiry starts a pause,
+    which abandons the writing bank of the slot and closes it. The second
+    descriptor therefore begins a new slot of the same number, and the slot
+    is served from its new bank with only group 1 computed."""
     bench = await served_start(dut, 100, SLOT_TIMEOUT, group_active=2)
     env = bench.env
     far = (FIRST_SLOT + 100) % 256
@@ -285,12 +286,14 @@ async def expiry_open_slot(dut):
     await bench.send_estimates(plan, groups=[0])
     await env.core_cycles(IDLE_LONG)
     bench.advance_model()
-    assert bench.model.open_slot == far and bench.model.newest is None
+    assert bench.model.open_slot is None and bench.model.newest is None
+    assert bench.model.slot(far).bank is None
+    await bench.check_banks()
 
     await bench.push(bench.descriptor(plan, 1, 1, eos=True))
     await bench.send_estimates(plan, groups=[1])
     await bench.wait_complete(far)
-    assert bench.model.slot(far).accepted_groups == [0, 1]
+    assert bench.model.slot(far).accepted_groups == [1]
     for direction in (DL, UL):
         served_by(await bench.symbol(direction, far), far)
 

@@ -15,7 +15,8 @@ if str(DV) not in sys.path:
 import cocotb  # noqa: E402
 
 from model.control import (COMPLETE, DL, ERR_DESC_REJECT, ERR_GROUP_MALFORMED,  # noqa: E402
-                           ERR_GROUP_ORDER, ERR_LATE_JOB, ERR_SYMBOL_COUNT, UL, WRITING)
+                           ERR_GROUP_ORDER, ERR_LATE_JOB, ERR_SYMBOL_COUNT, FREE, UL,
+                           WRITING)
 from top_bench import TopBench  # noqa: E402
 
 # One expiry in the idle time, and every other gap between symbol decisions
@@ -30,6 +31,11 @@ FIRST_SLOT = 250
 # of about 100 slots expires the records three times
 SLOT_CYCLES = SLOT_TIMEOUT // 32
 LONG_PAUSE  = 100 * SLOT_CYCLES
+
+# Estimates sent ahead of their descriptor, and the descriptor ahead of the
+# symbols of its slot
+ESTIMATES_AHEAD  = 2_000
+DESCRIPTOR_AHEAD = 20_000
 
 
 def served_by(decision, slot):
@@ -64,6 +70,7 @@ async def expire(bench):
     bench.advance_model()
     assert bench.model.newest is None and bench.model.previous_slot is None, \
         "the model kept its records across the idle time"
+    await bench.check_banks()
 
 
 # ----------------------------------------------------------------------------
@@ -96,8 +103,8 @@ async def leave_open(bench, slot):
 async def open_slot_pause(dut, back):
     """Slot s + 1 is left open with its estimates in, both streams pause for
     longer than SLOT_TIMEOUT, and slots t, t + 1 and t + 2 follow, where t is
-    ``back`` slots before s + 1. The descriptor of t is compared with no
-    earlier slot and drops the writing bank of s + 1."""
+    ``back`` slots before s + 1. The start of the pause abandons the writing
+    bank of s + 1 and closes the slot."""
     bench = await served_slot(dut, 100 + back, FIRST_SLOT, SLOT_TIMEOUT)
     opened = (FIRST_SLOT + 1) % 256
     await leave_open(bench, opened)
@@ -117,8 +124,8 @@ async def open_slot_pause_253(dut):
 @cocotb.test()
 async def complete_slot_pause_253(dut):
     """Slot s + 1 is complete and no stream has started it when both streams
-    pause. The descriptor of t, 3 slots before s + 1, drops its bank, which is
-    released at once."""
+    pause. The start of the pause releases its bank at once, and t, 3 slots
+    before s + 1, follows."""
     bench = await served_slot(dut, 110, FIRST_SLOT, SLOT_TIMEOUT)
     following = (FIRST_SLOT + 1) % 256
     await ready_slot(bench, bench.plan(following, 1, 1))
@@ -138,6 +145,204 @@ async def two_slots_pause_193(dut):
     await ready_slot(bench, bench.plan(following, 1, 1))
     await leave_open(bench, following + 1)
     await after_pause(bench, following - 63)
+
+
+# ----------------------------------------------------------------------------
+# Slots posted before the start of a pause
+# ----------------------------------------------------------------------------
+
+async def post(bench, plan):
+    """Descriptor, then estimates, of one slot. A slot given a bank is waited
+    for until it completes, and the estimates of one that waits for a bank
+    are held by the ingest until its group is expected."""
+    await bench.push_slot(plan)
+    if bench.model.slot(plan.slot).bank is None:
+        for group in range(bench.group_active):
+            assert not bench.send_group(plan, group), f"the group of slot {plan.slot} was not held"
+        return
+    await bench.send_estimates(plan)
+    await bench.wait_complete(plan.slot)
+
+
+async def served_pair(bench, slot):
+    """One symbol of each stream served from the bank of ``slot``. Returns the
+    cycle in which the uplink symbol was sent."""
+    await bench.settle_banks()
+    served_by(await bench.symbol(DL, slot), slot % 256)
+    sent = bench.env.cycle
+    served_by(await bench.symbol(UL, slot), slot % 256)
+    return sent
+
+
+async def idle_until(bench, cycle):
+    await bench.env.core_cycles(max(0, cycle - bench.env.cycle))
+    bench.advance_model()
+
+
+def resumed(bench, paused):
+    """The streams resume after a pause of more than twice SLOT_TIMEOUT."""
+    assert bench.env.cycle - paused > 2 * SLOT_TIMEOUT, \
+        f"the pause lasted only {bench.env.cycle - paused} cycles"
+
+
+async def posted_ahead_pause(dut, seed, lead, pause):
+    """Slot s and the ``lead`` slots after it are posted. Slot s + 1 completes
+    in the other bank, and the later ones wait in the queue with their
+    estimates held. One symbol of each stream serves s, and both streams then
+    pause for ``pause`` slot periods. The start of the pause releases the
+    bank of s + 1 and discards the queued descriptors, whose estimates are
+    drained silently. Slots t = s + ``pause``, t + 1 and t + 2 are posted with
+    the same lead, and each is served from its own bank without an error."""
+    slot = FIRST_SLOT
+    bench = TopBench(dut, seed=seed, group_active=1)
+    env = bench.env
+    await bench.start()
+    await bench.set_slot_timeout(SLOT_TIMEOUT)
+    for ahead in range(lead + 1):
+        await post(bench, bench.plan(slot + ahead, 1, 1))
+    paused = await served_pair(bench, slot)
+
+    # Start of the pause
+    await idle_until(bench, paused + SLOT_TIMEOUT + SLOT_CYCLES)
+    queued = {(slot + ahead) % 256 for ahead in range(2, lead + 1)}
+    kinds = [outcome.kind for outcome in bench.ingest.outcomes if outcome.slot in queued]
+    assert kinds == ["silent"] * len(queued), kinds
+    assert [state for state, _ in bench.model.bank_states()] == [FREE, FREE]
+    await env.chan_source.wait_idle(timeout=2000)
+    await bench.check_banks()
+
+    first = slot + pause
+    await idle_until(bench, paused + (pause - lead) * SLOT_CYCLES)
+    for offset in range(3):
+        await post(bench, fresh_plan(bench, first + offset))
+    await idle_until(bench, paused + pause * SLOT_CYCLES)
+    resumed(bench, paused)
+    for offset in range(3):
+        await served_pair(bench, first + offset)
+    await check_errors(bench)
+
+
+@cocotb.test()
+async def posted_ahead_pause_68(dut):
+    await posted_ahead_pause(dut, 151, 3, 68)
+
+
+@cocotb.test()
+async def posted_ahead_pause_250(dut):
+    await posted_ahead_pause(dut, 152, 3, 250)
+
+
+@cocotb.test()
+async def posted_ahead_pause_260(dut):
+    """A pause of 256 + 4 slots, so t is 4 slots after s."""
+    await posted_ahead_pause(dut, 153, 2, 260)
+
+
+async def open_without_estimates(dut, seed):
+    """Slot s served, then one descriptor of slot n = s + 1 without end_of_slot,
+    whose group is dispatched but whose estimates are never sent. The start
+    of the pause abandons the writing bank of n and closes the slot, and the
+    ingest remembers n. Returns the bench and the cycle in which the uplink
+    symbol of s was sent."""
+    bench = TopBench(dut, seed=seed, group_active=1)
+    await bench.start()
+    await bench.set_slot_timeout(SLOT_TIMEOUT)
+    await post(bench, bench.plan(FIRST_SLOT, 1, 1))
+    paused = await served_pair(bench, FIRST_SLOT)
+    opened = bench.plan(FIRST_SLOT + 1, 1, 1)
+    await bench.push(bench.descriptor(opened, 0, 0))
+    assert bench.model.open_slot == opened.slot and bench.model.slot(opened.slot).bank is not None
+
+    await idle_until(bench, paused + SLOT_TIMEOUT + SLOT_CYCLES)
+    assert bench.model.open_slot is None and opened.slot in bench.ingest.remembered
+    assert [state for state, _ in bench.model.bank_states()] == [FREE, FREE]
+    await bench.check_banks()
+    return bench, paused
+
+
+async def estimates_first_pause(dut, seed, pause):
+    """Slot n is left open without estimates, and the streams resume at
+    t = n + ``pause``, 3 to 63 slots before n. For t, t + 1 and t + 2 in
+    turn, the estimates come ahead of the descriptor, which comes ahead of
+    one symbol of each stream. Each slot is served from its own bank without
+    an error."""
+    bench, paused = await open_without_estimates(dut, seed)
+    env = bench.env
+    first = FIRST_SLOT + 1 + pause
+    await idle_until(bench, paused + (pause + 1) * SLOT_CYCLES - ESTIMATES_AHEAD - DESCRIPTOR_AHEAD)
+    for offset in range(3):
+        plan = fresh_plan(bench, first + offset)
+        assert not bench.send_group(plan, 0), f"the group of slot {plan.slot} was not held"
+        await env.core_cycles(ESTIMATES_AHEAD)
+        await bench.push_slot(plan)
+        await env.core_cycles(DESCRIPTOR_AHEAD)
+        if offset == 0:
+            resumed(bench, paused)
+        await served_pair(bench, plan.slot)
+    await check_errors(bench)
+
+
+@cocotb.test()
+async def estimates_first_pause_253(dut):
+    await estimates_first_pause(dut, 154, 253)
+
+
+async def open_slot_caught_up(dut, seed, pause):
+    """Slot n is left open without estimates, and the streams resume at
+    t = n + ``pause``, a few slots before n. Slots t and t + 1 are posted, and
+    then each slot from t to n + 1 is served in turn with the slot two ahead
+    of it posted first, so every descriptor waits for a bank behind the two
+    slots before it. Every slot, n included, is served from its own bank
+    without an error."""
+    bench, paused = await open_without_estimates(dut, seed)
+    opened = FIRST_SLOT + 1
+    slots = [opened + pause + offset for offset in range(256 - pause + 2)]
+    await idle_until(bench, paused + (pause - 1) * SLOT_CYCLES)
+    for slot in slots[:2]:
+        await post(bench, fresh_plan(bench, slot))
+    await idle_until(bench, paused + (pause + 1) * SLOT_CYCLES)
+    resumed(bench, paused)
+    for index, slot in enumerate(slots):
+        if index + 2 < len(slots):
+            await post(bench, fresh_plan(bench, slots[index + 2]))
+        await served_pair(bench, slot)
+    await check_errors(bench)
+
+
+@cocotb.test()
+async def open_slot_caught_up_252(dut):
+    await open_slot_caught_up(dut, 155, 252)
+
+
+@cocotb.test()
+async def remembered_slot_posted_behind(dut):
+    """Slot n is left open without estimates when both streams pause, so the
+    start of the pause abandons it and the ingest remembers n until the next
+    expiry. Before that, with CTRL.ENABLE clear, slot n - 1 is posted and n
+    behind it, each descriptor followed by its estimates. The push of n,
+    which no stream has reached, makes the ingest forget n, so the group of
+    n waits behind that of n - 1 instead of being drained. Once CTRL.ENABLE
+    is set, both slots are computed and served from their own banks."""
+    bench, paused = await open_without_estimates(dut, 156)
+    env = bench.env
+    opened = (FIRST_SLOT + 1) % 256
+    await bench.set_enable(False)
+    seen = len(bench.ingest.outcomes)
+    plans = [fresh_plan(bench, opened - 1), fresh_plan(bench, opened)]
+    for plan in plans:
+        await bench.push_slot(plan)
+        assert not bench.send_group(plan, 0), f"the group of slot {plan.slot} was not held"
+    assert opened not in bench.ingest.remembered
+    await env.core_cycles(ESTIMATES_AHEAD)
+
+    # The next expiry would forget n all the same
+    assert env.cycle < paused + 2 * SLOT_TIMEOUT - SLOT_CYCLES, "the records expired again"
+    await bench.set_enable(True)
+    kinds = [(outcome.kind, outcome.slot) for outcome in bench.ingest.outcomes[seen:]]
+    assert kinds == [("accept", plan.slot) for plan in plans], kinds
+    for plan in plans:
+        await served_pair(bench, plan.slot)
+    await check_errors(bench)
 
 
 # ----------------------------------------------------------------------------
@@ -379,11 +584,11 @@ async def late_estimates_two_slots_pause_200(dut):
 @cocotb.test()
 async def two_ahead_banks_pause(dut):
     """Slot s + 1 is complete and s + 2 is posted two slots ahead when both
-    streams stop. Slot s + 2 waits behind the fallback bank of s, takes that
-    bank at the first expiry and completes, so neither bank has been started.
-    A further expiry forgets s + 2, and the descriptor of s + 101, compared with
-    no earlier slot, drops both banks. It and the two slots after it are
-    served from their own banks."""
+    streams stop. Slot s + 2 waits behind the fallback bank of s with its
+    estimates held. The start of the pause releases the bank of s + 1 and
+    discards the descriptor of s + 2, whose estimates are then drained
+    silently, so both banks are free. Slots s + 101 to s + 103 are each
+    served from their own bank."""
     slot = 10
     bench = await served_slot(dut, 121, slot, SLOT_TIMEOUT)
     env = bench.env
@@ -394,14 +599,13 @@ async def two_ahead_banks_pause(dut):
     assert bench.model.slot(ahead.slot).bank is None, "slot s + 2 did not wait for a bank"
     assert not bench.send_group(ahead, 0)
 
-    await env.core_cycles(IDLE)
-    bench.advance_model()
-    await bench.wait_complete(ahead.slot)
-    assert bench.model.previous_slot == ahead.slot
+    await expire(bench)
+    assert [state for state, _ in bench.model.bank_states()] == [FREE, FREE]
+    kinds = [outcome.kind for outcome in bench.ingest.outcomes if outcome.slot == ahead.slot]
+    assert kinds == ["silent"], kinds
+    await env.chan_source.wait_idle(timeout=2000)
     await env.core_cycles(max(0, paused + LONG_PAUSE - env.cycle))
     bench.advance_model()
-    assert bench.model.previous_slot is None, "the records did not expire again"
-    assert [state for state, _ in bench.model.bank_states()] == [COMPLETE, COMPLETE]
 
     await served_in_turn(bench, (slot + 101, slot + 102, slot + 103))
     await check_errors(bench)
@@ -409,30 +613,31 @@ async def two_ahead_banks_pause(dut):
 
 @cocotb.test()
 async def two_ahead_banks_one_expiry(dut):
-    """As two_ahead_banks_pause, but the descriptor of s + 101 arrives before a
-    second expiry, so s + 2, taken just after the first one, is still the last
-    accepted slot. The new slot lies 99 slots after it, which only a pause
-    gives, so it drops both banks all the same and is served from its own."""
+    """Slot s is served and both streams stop. After the start of the pause,
+    slots s + 1 and s + 2 are posted and complete, and no stream starts them.
+    The descriptor of s + 101 arrives before a second expiry, so s + 2 is
+    still the last accepted slot. The new slot lies 99 slots after it, which
+    only a pause gives, so it drops both banks and is served from its own."""
     slot = 10
     bench = await served_slot(dut, 122, slot, SLOT_TIMEOUT)
     env = bench.env
-    await ready_slot(bench, bench.plan(slot + 1, 1, 1))
-    ahead = bench.plan(slot + 2, 1, 1)
-    await bench.push_slot(ahead)
-    assert bench.model.slot(ahead.slot).bank is None, "slot s + 2 did not wait for a bank"
-    assert not bench.send_group(ahead, 0)
-
-    await env.core_cycles(IDLE)
-    bench.advance_model()
-    await bench.wait_complete(ahead.slot)
-    assert bench.model.previous_slot == ahead.slot
+    await expire(bench)
+    for ahead in (slot + 1, slot + 2):
+        await ready_slot(bench, bench.plan(ahead, 1, 1))
     assert [state for state, _ in bench.model.bank_states()] == [COMPLETE, COMPLETE]
+    await bench.check_banks()
 
-    # The new slot must complete well before a second expiry would forget s + 2
+    # The model expires no later than the design, so s + 2 is still remembered there too
     first = fresh_plan(bench, slot + 101)
+    bench.advance_model()
+    assert bench.model.previous_slot == slot + 2, "the records expired again"
     await bench.push_slot(first)
+    states = bench.model.bank_states()
+    assert (WRITING, first.slot) in states and (FREE, first.slot) not in states, states
+    assert [state for state, _ in states].count(FREE) == 1, states
+    await bench.check_banks()
     await bench.send_estimates(first)
-    await bench.wait_complete(first.slot, timeout=SLOT_TIMEOUT // 3)
+    await bench.wait_complete(first.slot)
     for direction in (DL, UL):
         served_by(await bench.symbol(direction, first.slot), first.slot)
     await served_in_turn(bench, (slot + 102, slot + 103))
@@ -441,9 +646,9 @@ async def two_ahead_banks_one_expiry(dut):
 
 async def same_number_256(dut, left_open):
     """Slot s + 1 is left open with its estimates in, or complete, and no
-    stream has started it when both streams pause for 256 slots. The new
-    descriptor of s + 1 begins a new slot of that number, so the old bank is
-    dropped, and the slot is served with its new weights."""
+    stream has started it when both streams pause for 256 slots. The start of
+    the pause drops its bank, the new descriptor of s + 1 begins a new slot
+    of that number, and the slot is served with its new weights."""
     slot = 10
     bench = await served_slot(dut, 130 + left_open, slot, SLOT_TIMEOUT)
     old = slot + 1
@@ -521,9 +726,9 @@ async def open_slot_continued_across_expiry(dut):
 @cocotb.test()
 async def dropped_bank_leaves_no_zero_count(dut):
     """Slot s + 1 declares no downlink and one uplink symbol, so its complete
-    bank is held for the uplink when both streams pause. After the expiry the
-    descriptor of s + 201 drops that bank. The drop leaves the downlink no
-    memory of s + 1, so a downlink symbol of s - 5, which no bank holds, is
+    bank is held for the uplink when both streams pause. The start of the
+    pause drops that bank. The drop leaves the downlink no memory of s + 1, so
+    after slot s + 201 a downlink symbol of s - 5, which no bank holds, is
     late with zero output and no SYMBOL_COUNT."""
     slot = 10
     bench = await served_slot(dut, 143, slot, SLOT_TIMEOUT)
@@ -531,6 +736,7 @@ async def dropped_bank_leaves_no_zero_count(dut):
     await ready_slot(bench, zero)
     assert bench.model.slot(zero.slot).bank is not None, "the bank of s + 1 was released"
     await expire(bench)
+    assert bench.model.slot(zero.slot).bank is None, "the bank of s + 1 was kept"
 
     far = fresh_plan(bench, slot + 201)
     await bench.push_slot(far)
@@ -559,7 +765,10 @@ CASES = ["open_slot_pause_193", "open_slot_pause_253", "complete_slot_pause_253"
          "two_ahead_banks_pause", "two_ahead_banks_one_expiry", "same_number_open_256",
          "same_number_complete_256",
          "ahead_posting_kept", "open_slot_continued_across_expiry",
-         "dropped_bank_leaves_no_zero_count"]
+         "dropped_bank_leaves_no_zero_count",
+         "posted_ahead_pause_68", "posted_ahead_pause_250", "posted_ahead_pause_260",
+         "estimates_first_pause_253", "open_slot_caught_up_252",
+         "remembered_slot_posted_behind"]
 
 KNOWN_ISSUES = {}
 

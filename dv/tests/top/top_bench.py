@@ -163,15 +163,18 @@ class TopBench:
             await self.push(self.descriptor(plan, first, last, eos=index == len(ranges) - 1))
 
     def _forward_tasks(self):
-        # Abandons, renewals and expiries go first, in their order. A task
-        # still pending after an abandon was dispatched after it, because the
-        # abandon drops the pending tasks of its slot, and a slot given a bank
-        # is renewed no later than its first task is handed over.
+        # Abandons, discards, renewals, forgets and expiries go first, in their
+        # order. A task still pending after an abandon was dispatched after
+        # it, because the abandon drops the pending tasks of its slot, and a
+        # slot given a bank is renewed no later than its first task is handed
+        # over.
         for event in self.model.take_events():
             if event[0] == "abandon":
                 self.ingest.abandon(event[1])
             elif event[0] == "assign":
                 self.ingest.renew(event[2])
+            elif event[0] == "forget":
+                self.ingest.forget(event[1])
             elif event[0] == "expire":
                 self.ingest.expire()
         while True:
@@ -245,6 +248,23 @@ class TopBench:
         self._forward_tasks()
         if self.model.banks[bank].state != COMPLETE and self.model.slot(slot).bank is not None:
             raise ScoreboardError(f"model bank {bank} not complete after slot {slot} was written")
+
+    async def check_banks(self):
+        """Compare the queue level and the state and slot of each bank with the model."""
+        status = await self.env.read("STATUS")
+        slots = await self.env.read("SLOT_STATUS")
+        wrong = []
+        level = regmap.field("STATUS", "QUEUE_LEVEL", status)
+        if level != self.model.queue_level:
+            wrong.append(f"queue level {level} (expected {self.model.queue_level})")
+        for index, (state, slot) in enumerate(self.model.bank_states()):
+            seen = regmap.field("STATUS", f"BANK{index}_STATE", status)
+            held = regmap.field("SLOT_STATUS", f"BANK{index}_SLOT", slots)
+            if seen != state or (state != control.FREE and held != slot):
+                wrong.append(f"bank {index} {control.STATE_NAME.get(seen, seen)} slot {held} "
+                             f"(expected {control.STATE_NAME[state]} slot {slot})")
+        if wrong:
+            raise ScoreboardError(", ".join(wrong))
 
     async def settle_banks(self, skip=()):
         """Wait for every bank that the model holds writing, except for the slots in
