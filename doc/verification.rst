@@ -265,6 +265,17 @@ The properties are grouped below by the rule that they show.
        stream has started. A drop marks only a bank that no stream has
        started, and a dropped complete bank is released at once.
      - ``ivm_job_seq_stream``, ``ivm_job_seq``
+   * - A pause ends what software posted before it (Interface
+       Specification, section 5.2)
+     - No descriptor is taken at the start of a pause, which leaves no open
+       slot and every bank free, started or marked for a drop. A discard is
+       made exactly while one is due for a descriptor queued at that start,
+       each names its slot in an abandon and none is rejected. A writing
+       bank is freed only by an abandon of its slot that is no discard. A
+       forget follows exactly the pushes of slots that no stream has
+       reached and names the slot pushed, and the weights-only build
+       neither discards nor forgets.
+     - ``ivm_job_seq``, ``ivm_job_seq_intake``
    * - A calibration commit binds to whole banks (section 5.7)
      - Every task into a bank carries the row, enable and count of the first
        task into that bank (``cal_one_binding``). The commit count equals

@@ -361,6 +361,118 @@ module ivm_job_seq_env
                    || (bank_ctrl[1].clear && (bank_ctrl[1].slot == abandon.slot)));
 
   // --------------------------------------------------------------------------
+  // Start of a pause and forgotten slots
+  // --------------------------------------------------------------------------
+
+  // The first expiry after a symbol decision starts a pause. A discard is due
+  // for each descriptor queued at that moment, and the discards are answered
+  // before any other outcome.
+  logic                    decided_q;
+  logic                    pause_start;
+  logic                    pause_start_q;
+  logic                    discard;
+  logic [DESC_LEVEL_W-1:0] discard_due_q;
+  logic [      SLOT_W-1:0] head_slot_q;
+  logic                    push_fresh;
+  logic                    push_fresh_q;
+  logic [      SLOT_W-1:0] push_slot_q;
+  logic [    NUM_BANK-1:0] writing_q;
+
+  logic [NUM_BANK-1:0][SLOT_W-1:0] writing_slot_q;
+
+  assign pause_start = u_dut.expire && decided_q;
+  assign discard     = desc_take.valid && (desc_take.outcome == TAKE_DISCARDED);
+
+  // A push of a slot that neither stream has started, nor passed
+  always_comb begin
+    push_fresh = !WEIGHTS_ONLY && desc_push_i.valid && desc_push_rsp.ready;
+    for (int d = 0; d < NUM_DIR; d++) begin
+      push_fresh &= !(u_dut.stream_q[d].valid
+                      && !slot_later(desc_push_i.desc.slot, u_dut.stream_q[d].slot));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_q      <= 1'b0;
+      pause_start_q  <= 1'b0;
+      discard_due_q  <= '0;
+      head_slot_q    <= '0;
+      push_fresh_q   <= 1'b0;
+      push_slot_q    <= '0;
+      writing_q      <= '0;
+      writing_slot_q <= '0;
+    end else begin
+      if (u_dut.req_fire) begin
+        decided_q <= 1'b1;
+      end else if (u_dut.expire) begin
+        decided_q <= 1'b0;
+      end
+      pause_start_q <= pause_start;
+      discard_due_q <= pause_start ? desc_push_rsp.level : discard_due_q - DESC_LEVEL_W'(discard);
+      head_slot_q   <= u_dut.head.desc.slot;
+      push_fresh_q  <= push_fresh;
+      push_slot_q   <= desc_push_i.desc.slot;
+      for (int b = 0; b < NUM_BANK; b++) begin
+        writing_q[b]      <= (bank_ctrl[b].state == BANK_WRITING);
+        writing_slot_q[b] <= bank_ctrl[b].slot;
+      end
+    end
+  end
+
+  // No descriptor is taken at the start of a pause
+  assert property (@(posedge clk) disable iff (!rst_n) !(pause_start_q && desc_take.valid));
+
+  // An expiry forgets the last accepted slot unless a descriptor is accepted
+  // in its cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !u_dut.expire || (u_dut.last_valid_d == u_dut.head_commit));
+
+  // A writing bank is freed by an abandon of its slot that is no discard
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_writing_freed
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(writing_q[b] && (bank_ctrl[b].state == BANK_FREE))
+                     || (abandon.valid && (abandon.slot == writing_slot_q[b]) && !discard));
+  end
+
+  // Discards come exactly while some are due, each naming its slot in an
+  // abandon, and none is rejected
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !desc_take.valid || (discard == (discard_due_q != '0)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !discard || (abandon.valid && (abandon.slot == head_slot_q)
+                                && !status.desc_reject));
+
+  // The start of a pause closes the open slot and drops every bank that no
+  // stream has started
+  assert property (@(posedge clk) disable iff (!rst_n) !pause_start_q || !u_dut.open_valid_q);
+
+  for (genvar b = 0; b < NUM_BANK; b++) begin : g_pause_drop
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !pause_start_q || (bank_ctrl[b].state == BANK_FREE)
+                     || u_dut.u_bank.started_q[b] || u_dut.u_bank.drop_q[b]);
+  end
+
+  // A forget follows exactly the pushes of slots that no stream has reached,
+  // and names the slot pushed
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (abandon.forget == push_fresh_q)
+                   && (!abandon.forget || (abandon.forget_slot == push_slot_q)));
+
+  // The weights-only build neither discards nor forgets
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !WEIGHTS_ONLY || (!discard && !abandon.forget));
+
+  // Supporting invariants
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (decided_q == u_dut.fresh_q)
+                   && (discard_due_q == u_dut.stale_q + DESC_LEVEL_W'(discard)));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !WEIGHTS_ONLY || (!decided_q && (discard_due_q == '0)));
+
+  // --------------------------------------------------------------------------
   // Reachability of every antecedent
   // --------------------------------------------------------------------------
 
@@ -471,6 +583,40 @@ module ivm_job_seq_env
                     (u_dut.bank_drop != '0) && u_dut.head_accept && !u_dut.head_commit);
 
     cover property (@(posedge clk) disable iff (!rst_n) abandon.renew);
+
+    // The start of a pause with a bank to drop and descriptors to discard, a
+    // push in its cycle, and a further expiry that ends nothing
+    cover property (@(posedge clk) disable iff (!rst_n) pause_start
+                    && (bank_ctrl[0].state == BANK_WRITING) && (desc_push_rsp.level != '0));
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    pause_start && desc_push_i.valid && (desc_push_rsp.level != '0));
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_dut.expire && !decided_q && (bank_ctrl[1].state != BANK_FREE));
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    discard && (discard_due_q == DESC_LEVEL_W'(2)));
+
+    cover property (@(posedge clk) disable iff (!rst_n) u_dut.head_discard && !ctrl_i.enable);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_dut.head_discard && (u_dut.bank_passed != '0)
+                    && (u_dut.bank_q[u_dut.passed_bank].slot == u_dut.head.desc.slot));
+
+    // A descriptor accepted in an ordinary expiry cycle, and a head that the
+    // start of a pause holds although it could go
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_dut.expire && !decided_q && u_dut.head_commit);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    pause_start && u_dut.head.valid && ctrl_i.enable && !u_dut.req_q.valid);
+
+    // Pushes forgotten and not
+    cover property (@(posedge clk) disable iff (!rst_n) abandon.forget && abandon.valid);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    desc_push_i.valid && !push_fresh && u_dut.stream_q[DIR_UL].valid);
 
     // A take withdrawn with its task reaches the next bank
     cover property (@(posedge clk) disable iff (!rst_n)

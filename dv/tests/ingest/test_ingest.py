@@ -182,9 +182,21 @@ class Bench:
         await RisingEdge(self.dut.clk)
         self.dut.abandon_i.value = 0
 
+    async def forget(self, forgotten, **fields):
+        """Forget a slot, beside an abandon or a renew given in ``fields``."""
+        self.dut.abandon_i.value = packed.ABANDON.pack(forget=1, forget_slot=forgotten, **fields)
+        await RisingEdge(self.dut.clk)
+        self.dut.abandon_i.value = 0
+
     async def start_beat_with_renew(self, beats, slot, delay=0):
         """Offer a group start beat alone and renew the slot ``delay`` cycles
         after the matching judges it, then send the rest of the group."""
+        await self.start_beat_with(beats, lambda: self.renew(slot), delay)
+
+    async def start_beat_with(self, beats, event, delay=0):
+        """Offer a group start beat alone and run ``event``, one cycle of
+        abandon_i, ``delay`` cycles after the matching judges the beat. The
+        rest of the group follows."""
         dut = self.dut
         self.source_held = True
         await RisingEdge(dut.clk)
@@ -199,7 +211,7 @@ class Bench:
         dut.s_chan_tvalid.value = 0
         # The beat reaches the matching one cycle after s_chan takes it
         await ClockCycles(dut.clk, delay)
-        await self.renew(slot)
+        await event()
         self.source_held = False
         self.send(beats[1:])
 
@@ -1041,6 +1053,247 @@ async def abandon_after_renew(dut):
     assert [seen(group) for group in bench.groups][1:] == [(93, 0, 0, 0, 0)]
     assert bench.errors == []
     assert bench.malformed == 0
+
+
+# ----------------------------------------------------------------------------
+# Forget on a descriptor push
+# ----------------------------------------------------------------------------
+
+def check_reads(bench, key, exponents, rows):
+    """Group exponent and reads of a computed group against the model."""
+    group_exp, expected = normalize({row: (exponents[row], sum(rows[row], [])) for row in rows})
+    assert [g["group_exp"] for g in bench.groups if (g["slot"], g["group"]) == key] == [group_exp]
+    reads = [read for read in bench.reads if read[0] == key]
+    assert len(reads) == len(rows) * bench.beats_per_row, f"group {key}"
+    for _, row, beat, components in reads:
+        assert components == expected[row][32 * beat:32 * (beat + 1)], \
+            f"group {key} row {row} beat {beat}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def forget_frees_slot(dut):
+    """A forget frees a remembered slot from the next cycle on. A group of the
+    slot that started before it drains silently to its end, and one that
+    starts after it waits for its task or is matched with a queued one. The
+    other remembered slots stay remembered."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    exponents = {8: 1, 9: -2, 10: 0}
+
+    # Newest slot 32, so that the tasks of slots 30 and 31 leave it in place
+    for slot in (32, 31, 30):
+        await bench.abandon(slot)
+        await ClockCycles(dut.clk, 1)
+
+    # Started two cycles before the forget. The start beat is offered outside
+    # the source, so the source counts the other beats only.
+    stale = bench.group_beats(30, 0, 0, 0b111, exponents,
+                              {8 + u: one_row(bench, 20 + u) for u in range(3)})
+    sent = len(bench.accepted_cycles)
+    await bench.start_beat_with(stale, lambda: bench.forget(30), delay=2)
+    await ClockCycles(dut.clk, 30)
+    assert len(bench.accepted_cycles) - sent == len(stale) - 1
+    assert outcomes(bench) == []
+    assert bench.errors == []
+
+    # Sent after the forget with no group expected
+    rows = {8 + u: one_row(bench, 40 - 3 * u) for u in range(3)}
+    sent = len(bench.accepted_cycles)
+    bench.send(bench.group_beats(30, 0, 0, 0b111, exponents, rows))
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == BEAT_FIFO_DEPTH
+    assert outcomes(bench) == []
+    await bench.push_task(slot=30, group=0, own_mask=0b111)
+    await ClockCycles(dut.clk, 60)
+    assert outcomes(bench) == [(30, 0, 0)]
+    assert bench.errors == []
+    check_reads(bench, (30, 0), exponents, rows)
+
+    # Slot 31 forgotten with its task queued next. The group of slot 32,
+    # still remembered, drains silently ahead of it.
+    await bench.forget(31)
+    await bench.push_task(slot=31, group=0, own_mask=0b1)
+    rows = {8: one_row(bench, 77)}
+    bench.send(single_row_group(bench, 32, 0, value=5))
+    bench.send(bench.group_beats(31, 0, 0, 0b1, {8: -1}, rows))
+    await ClockCycles(dut.clk, 60)
+    assert not bench.beat_queue
+    assert outcomes(bench) == [(30, 0, 0), (31, 0, 0)]
+    assert bench.errors == []
+    assert bench.malformed == 0
+    check_reads(bench, (31, 0), {8: -1}, rows)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def forget_with_abandon_keeps_slot(dut):
+    """A forget and an abandon of the same slot in one cycle leave the slot
+    remembered, whether or not it was remembered before, and a group start
+    judged in that cycle drains."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    await bench.abandon(50)
+    await ClockCycles(dut.clk, 1)
+    await bench.forget(50, valid=1, slot=50)
+    await ClockCycles(dut.clk, 1)
+    await bench.forget(52, valid=1, slot=52)
+    await ClockCycles(dut.clk, 2)
+
+    # No group expected: the groups drain at once
+    sent = len(bench.accepted_cycles)
+    groups = [single_row_group(bench, 50, 0), single_row_group(bench, 52, 0)]
+    bench.send(sum(groups, []))
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == sum(len(beats) for beats in groups)
+    assert outcomes(bench) == []
+    assert bench.errors == []
+
+    # With slot 53 expected they drain silently, not as earlier groups
+    await bench.push_task(slot=53, group=0, own_mask=0b1)
+    for slot, group in [(50, 1), (52, 1), (53, 0)]:
+        bench.send(single_row_group(bench, slot, group))
+    await ClockCycles(dut.clk, 60)
+    assert not bench.beat_queue
+    assert outcomes(bench) == [(53, 0, 0)]
+    assert bench.errors == []
+
+    # Start beat of slot 55 judged in the cycle of both, with slot 56
+    # expected. It drains silently then and there, not as an earlier group.
+    await bench.push_task(slot=56, group=0, own_mask=0b1)
+    beats = bench.group_beats(55, 0, 0, 0b111, {8: 0, 9: 0, 10: 0},
+                              {8 + u: one_row(bench, 9 + u) for u in range(3)})
+    await bench.start_beat_with(beats, lambda: bench.forget(55, valid=1, slot=55))
+    await ClockCycles(dut.clk, 20)
+    assert not bench.beat_queue
+    bench.send(single_row_group(bench, 55, 1))
+    bench.send(single_row_group(bench, 56, 0))
+    await ClockCycles(dut.clk, 40)
+    assert not bench.beat_queue
+    assert outcomes(bench) == [(53, 0, 0), (56, 0, 0)]
+    assert bench.errors == []
+    assert bench.malformed == 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def forget_with_start_beat(dut):
+    """A forget frees its slot for a group start judged in the same cycle, so
+    that group waits for its task or is compared with the expected group of
+    another slot. A forget one cycle later finds the group drained."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+
+    # No group expected: the group waits for the task of its slot
+    await bench.abandon(110)
+    await ClockCycles(dut.clk, 2)
+    rows = {8: one_row(bench, 300), 9: one_row(bench, -41)}
+    exponents = {8: 2, 9: 3}
+    await bench.start_beat_with(bench.group_beats(110, 0, 0, 0b11, exponents, rows),
+                                lambda: bench.forget(110))
+    await ClockCycles(dut.clk, 10)
+    assert outcomes(bench) == []
+    await bench.push_task(slot=110, group=0, own_mask=0b11, order_start=1)
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(110, 0, 0)]
+    assert bench.errors == []
+    check_reads(bench, (110, 0), exponents, rows)
+
+    # The group of slot 112 overtakes the expected group of slot 111, which is
+    # written as muted. The group then waits for its own task.
+    await bench.abandon(112)
+    await bench.push_task(slot=111, group=0, own_mask=0b1)
+    await ClockCycles(dut.clk, 2)
+    rows = {8: one_row(bench, -1000), 9: one_row(bench, 17)}
+    await bench.start_beat_with(bench.group_beats(112, 0, 0, 0b11, exponents, rows),
+                                lambda: bench.forget(112))
+    await ClockCycles(dut.clk, 10)
+    assert outcomes(bench) == [(110, 0, 0), (111, 0, 1)]
+    await bench.push_task(slot=112, group=0, own_mask=0b11)
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(110, 0, 0), (111, 0, 1), (112, 0, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 111, 0)]
+    check_reads(bench, (112, 0), exponents, rows)
+
+    # Forgotten one cycle late: the group of slot 114 drains, and its task
+    # takes the group sent again
+    await bench.abandon(114)
+    await ClockCycles(dut.clk, 2)
+    await bench.start_beat_with(single_row_group(bench, 114, 0, value=5),
+                                lambda: bench.forget(114), delay=1)
+    await ClockCycles(dut.clk, 10)
+    assert not bench.beat_queue
+    await bench.push_task(slot=114, group=0, own_mask=0b1)
+    await ClockCycles(dut.clk, 10)
+    assert outcomes(bench) == [(110, 0, 0), (111, 0, 1), (112, 0, 0)]
+    rows = {8: one_row(bench, 11)}
+    bench.send(bench.group_beats(114, 0, 0, 0b1, {8: 0}, rows))
+    await ClockCycles(dut.clk, 40)
+    assert outcomes(bench) == [(110, 0, 0), (111, 0, 1), (112, 0, 0), (114, 0, 0)]
+    assert bench.errors == [(ERR_GROUP_ORDER, 111, 0)]
+    check_reads(bench, (114, 0), {8: 0}, rows)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def forget_names_one_slot(dut):
+    """A forget of a slot that is not remembered changes nothing, neither the
+    remembered slots nor the newest slot, even 80 slots ahead of them."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    for slot in (40, 41):
+        await bench.abandon(slot)
+        await ClockCycles(dut.clk, 1)
+    for slot in (120, 42):
+        await bench.forget(slot)
+        await ClockCycles(dut.clk, 1)
+
+    # No group expected: the groups drain at once
+    sent = len(bench.accepted_cycles)
+    groups = [single_row_group(bench, 40, 0), single_row_group(bench, 41, 0)]
+    bench.send(sum(groups, []))
+    await ClockCycles(dut.clk, 40)
+    assert len(bench.accepted_cycles) - sent == sum(len(beats) for beats in groups)
+    assert outcomes(bench) == []
+
+    await bench.push_task(slot=43, group=0, own_mask=0b1)
+    for slot, group in [(40, 1), (41, 1), (43, 0)]:
+        bench.send(single_row_group(bench, slot, group))
+    await ClockCycles(dut.clk, 60)
+    assert not bench.beat_queue
+    assert outcomes(bench) == [(43, 0, 0)]
+    assert bench.errors == []
+    assert bench.malformed == 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def forget_with_renew(dut):
+    """A forget and a renew of two different remembered slots in one cycle
+    free both, each way round, and leave a third slot remembered. The third
+    slot is the earliest, so that it stays behind the newest slot."""
+    bench = await setup(dut)
+    await ClockCycles(dut.clk, 2)
+    sent = {}
+    for kept, first, second in [(60, 61, 62), (64, 65, 66)]:
+        for slot in (kept, first, second):
+            await bench.abandon(slot)
+            await ClockCycles(dut.clk, 1)
+        if kept == 60:
+            await bench.forget(first, renew=1, slot=second)
+        else:
+            await bench.forget(second, renew=1, slot=first)
+        await bench.push_task(slot=first, group=0, own_mask=0b1)
+        await bench.push_task(slot=second, group=0, own_mask=0b11)
+        bench.send(single_row_group(bench, kept, 0, value=3))
+        for slot, mask in [(first, 0b1), (second, 0b11)]:
+            rows = {8 + u: one_row(bench, slot * (u + 1)) for u in range(mask.bit_length())}
+            exponents = {row: slot % 5 - row % 3 for row in rows}
+            sent[(slot, 0)] = (exponents, rows)
+            bench.send(bench.group_beats(slot, 0, 0, mask, exponents, rows))
+        await ClockCycles(dut.clk, 60)
+
+    assert not bench.beat_queue
+    assert outcomes(bench) == [(61, 0, 0), (62, 0, 0), (65, 0, 0), (66, 0, 0)]
+    assert bench.errors == []
+    assert bench.malformed == 0
+    for key, (exponents, rows) in sent.items():
+        check_reads(bench, key, exponents, rows)
 
 
 # ----------------------------------------------------------------------------

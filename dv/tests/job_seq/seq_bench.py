@@ -67,12 +67,12 @@ class SeqBench:
     """
 
     def __init__(self, dut, num_group=68, num_layer=16, seed=1, task_ready=0.8,
-                 done_delay=(1, 12)):
+                 done_delay=(1, 12), slot_timeout=0):
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
         self.model = control.ControlModel(num_group=num_group, num_layer=num_layer)
-        self.slot_timeout = 0
+        self.slot_timeout = slot_timeout
         self.cal = CalBinding()
         self.cal_drive = {"enable": 0, "commit": 0}
         self.num_group = num_group
@@ -101,6 +101,9 @@ class SeqBench:
         self.dut_renews = []
         self.dut_expiries = []
         self.model_expiries = []
+        self.dut_pause_starts = []
+        self.model_pause_starts = []
+        self.dut_decided = False
         self.dut_pulses = {"late_job": 0, "desc_reject": 0, "slot_ready": 0,
                            "dl_swap": 0, "ul_swap": 0}
         self.model_pulses = dict(self.dut_pulses)
@@ -113,6 +116,11 @@ class SeqBench:
         self.withdrawn = set()
         self.dut_takes = []
         self.model_takes = []
+        self.take_cycles = []
+        self.enable_cycles = []
+        self.pushes = []
+        self.dut_forgets = []
+        self.decision_cycles = []
         self.dut_cal_takes = 0
         self.cal_seen = []
         self.tasks_seen = []
@@ -145,9 +153,9 @@ class SeqBench:
     async def start(self):
         self.tasks = [cocotb.start_soon(core_clock(self.dut.clk).start())]
         self._idle_inputs()
+        self.tasks.append(cocotb.start_soon(self._monitor()))
         await self.reset()
         self.tasks.append(cocotb.start_soon(self._drive()))
-        self.tasks.append(cocotb.start_soon(self._monitor()))
 
     def stop(self):
         """End the clock, driver and monitor, so that another bench can start."""
@@ -202,9 +210,16 @@ class SeqBench:
         await RisingEdge(self.dut.clk)
 
     async def enable(self, value=True):
+        """CTRL.ENABLE from the next cycle on. The model takes it after any
+        expiry of that cycle, because a descriptor accepted in the cycle of an
+        expiry stays the last accepted one."""
         await RisingEdge(self.dut.clk)
         self.dut.ctrl_i.value = self._ctrl(int(value))
+        sampled = self.cycle
         await FallingEdge(self.dut.clk)
+        while self.cycle == sampled:
+            await Timer(1, unit="step")
+        self.enable_cycles.append((self.cycle, bool(value)))
         self.model.set_enable(value)
         self._collect_model()
 
@@ -346,19 +361,21 @@ class SeqBench:
 
     async def _monitor(self):
         dut = self.dut
-        running = False
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
             if not int(dut.rst_n.value):
-                running = False
                 continue
 
-            # The idle count of the design starts from zero in the first cycle out of reset
-            if running and self.model.elapse(1):
-                self.note("model records expire")
+            # The design counts from the first cycle out of reset as from a
+            # decision, and the model from the symbol take one cycle earlier,
+            # so the model counts that first cycle too
+            decided = self.model.decided
+            if self.model.elapse(1):
+                self.note("model records expire" + (", start of a pause" if decided else ""))
                 self.model_expiries.append(self.cycle)
-            running = True
+                if decided:
+                    self.model_pause_starts.append(self.cycle)
             self._sample()
 
     def _sample(self):
@@ -371,8 +388,21 @@ class SeqBench:
         bank_view = packed.unpack_pair(packed.BANK_CTRL, dut.bank_ctrl_o.value)
         sym_rsp = packed.SYM_RSP.unpack(dut.sym_rsp_o.value)
         take = packed.DESC_TAKE.unpack(dut.desc_take_o.value)
+
+        # The first expiry after a decision starts a pause. The take response,
+        # the answer and the expiry on abandon_o all come one cycle late.
+        pause_start = bool(abandon["expire"]) and self.dut_decided
+        if abandon["expire"]:
+            self.dut_decided = False
+        if sym_rsp["valid"]:
+            self.dut_decided = True
         if take["valid"]:
             self.dut_takes.append((take["outcome"], take["seq"]))
+            self.take_cycles.append(self.cycle)
+            if pause_start:
+                self.fail(f"descriptor {take['seq']} taken at the start of a pause")
+        if abandon["forget"]:
+            self.dut_forgets.append((self.cycle, abandon["forget_slot"]))
 
         # status pulses and errors
         for name in self.dut_pulses:
@@ -395,6 +425,8 @@ class SeqBench:
             self._abandon_seen(abandon["slot"])
         if abandon["expire"]:
             self.dut_expiries.append(self.cycle)
+            if pause_start:
+                self.dut_pause_starts.append(self.cycle)
 
         # A renew comes with the clear of the bank just given to its slot
         cleared = [view["slot"] for view in bank_view if view["clear"]]
@@ -430,6 +462,7 @@ class SeqBench:
                 self.note(f"push slot {descriptor.slot} groups {descriptor.first_group}.."
                           f"{descriptor.last_group} eos {int(descriptor.end_of_slot)} "
                           f"counts {descriptor.num_dl_symbols}/{descriptor.num_ul_symbols}")
+                self.pushes.append((self.cycle, descriptor.slot, self._fresh(descriptor.slot)))
                 if not self.model.push(descriptor):
                     self.fail("queue took a descriptor while the model queue is full")
                 _, event = self.push_pending.popleft()
@@ -447,6 +480,7 @@ class SeqBench:
             request = self.sym_drive
             self.sym_queue[request["direction"]].popleft()
             decision = self.model.sym_start(request["direction"], request["slot"])
+            self.decision_cycles.append(self.cycle)
             request["decision"] = decision
             request["answered_flag"] = False
             self.note(f"symbol {control.DIR_NAME[decision.direction]} slot {decision.slot}: "
@@ -462,6 +496,14 @@ class SeqBench:
 
         self._collect_model()
         self._invariants(bank_view)
+
+    def _fresh(self, slot):
+        """Neither stream of the model has started the slot or a later one."""
+        for direction in (DL, UL):
+            current = self.model.streams[direction].slot
+            if current is not None and not control.slot_later(slot, current):
+                return False
+        return True
 
     def _abandon_seen(self, slot):
         # Tasks of the slot may still leave until the design's own abandon
@@ -699,6 +741,9 @@ class SeqBench:
         expected = [cycle + 1 for cycle in self.model_expiries if cycle < self.cycle]
         if self.dut_expiries != expected:
             self.fail(f"expiries on abandon_o in cycles {self.dut_expiries}, expected {expected}")
+        expected = [cycle + 1 for cycle in self.model_pause_starts if cycle < self.cycle]
+        if self.dut_pause_starts != expected:
+            self.fail(f"starts of a pause in cycles {self.dut_pause_starts}, expected {expected}")
 
         # Take responses in push order, with the reason of every rejection
         if self.dut_takes != self.model_takes:
@@ -710,7 +755,29 @@ class SeqBench:
                       f"{self.dut_takes[first:first + 1]} expected "
                       f"{self.model_takes[first:first + 1]}")
 
+        self._compare_forgets()
         self._compare_errors()
+
+    def _compare_forgets(self):
+        """A forget names the slot of a push one cycle before it. A push of a slot
+        that neither stream has started, or a later one, is forgotten. The
+        streams of the model move at the answer and those of the design some
+        cycles later, so pushes near a decision or an expiry are not judged."""
+        pushed = {cycle: slot for cycle, slot, _ in self.pushes}
+        for cycle, slot in self.dut_forgets:
+            if pushed.get(cycle - 1) != slot:
+                self.fail(f"forget of slot {slot} in cycle {cycle} without a push of it")
+        forgotten = set(self.dut_forgets)
+        for cycle, slot, fresh in self.pushes:
+            if cycle + 1 > self.cycle:
+                continue
+            if any(0 <= cycle - decided <= 6 for decided in self.decision_cycles):
+                continue
+            if any(abs(cycle - expired) <= 1 for expired in self.model_expiries):
+                continue
+            if ((cycle + 1, slot) in forgotten) != fresh:
+                self.fail(f"push of slot {slot} in cycle {cycle}: forget "
+                          f"{int(not fresh)}, expected {int(fresh)}")
 
     def _compare_cal(self, status):
         if self.dut_cal_takes != self.cal.takes:

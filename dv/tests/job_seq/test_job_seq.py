@@ -19,6 +19,7 @@ import cocotb  # noqa: E402
 from common import packed  # noqa: E402
 from common.descriptor import Descriptor  # noqa: E402
 from common.frames import frame_counts, frame_events, symbol_batches  # noqa: E402
+from common.packed import TAKE_DISCARDED  # noqa: E402
 from model.control import (COMPLETE, DL, ERR_DESC_REJECT, ERR_LATE_JOB,  # noqa: E402
                            ERR_SYMBOL_COUNT, FREE, UL, WRITING, slot_later)
 
@@ -639,6 +640,12 @@ TIMEOUT = 2000
 PAUSE = TIMEOUT + 400
 
 
+def design_banks(bench):
+    """(state, slot) of each bank as status_o shows it."""
+    status = packed.SEQ_STATUS.unpack(bench.dut.status_o.value)
+    return [(status["bank_state"][bank], status["bank_slot"][bank]) for bank in range(2)]
+
+
 async def pause_then_three_slots(dut, distances):
     """Slot s, a pause of P slots with no symbol and longer than SLOT_TIMEOUT,
     then slots s+P, s+P+1 and s+P+2, each posted after the pause."""
@@ -672,20 +679,25 @@ async def pause_65_to_127_expires(dut):
 
 @cocotb.test()
 async def expiry_keeps_unstarted_bank(dut):
-    """Slot n+1 is complete and not started when the records expire, so it
-    keeps its bank and swaps in. The bank of slot n, which both streams
-    started, is released."""
+    """Slot n+1 is posted after the start of a pause. It is complete and not
+    started when the records expire again, with no symbol decision since, so
+    it keeps its bank and swaps in. The bank of slot n, which both streams
+    started, was released at the start of the pause."""
     bench = await make_bench(dut)
     await bench.set_slot_timeout(TIMEOUT)
     n = 230
     await served_slot(bench, n)
+    bank_n = bench.model.slot(n).bank
+    await bench.pause(PAUSE)
+    assert bench.model.banks[bank_n].state == FREE
     await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
     await bench.settle()
-    bank_n = bench.model.slot(n).bank
     bank_next = bench.model.slot(n + 1).bank
+    expiries = len(bench.dut_expiries)
     await bench.pause(PAUSE)
-    assert bench.model.banks[bank_n].state != COMPLETE
+    assert len(bench.dut_expiries) > expiries, "the records did not expire again"
     assert bench.model.bank_states()[bank_next] == (COMPLETE, (n + 1) % 256)
+    assert design_banks(bench)[bank_next] == (COMPLETE, (n + 1) % 256)
     decisions = await play(bench, [(UL, n + 1), (DL, n + 1)])
     for decision in decisions:
         assert_served(decision, (n + 1) % 256)
@@ -697,22 +709,26 @@ async def expiry_keeps_unstarted_bank(dut):
 
 @cocotb.test()
 async def expiry_with_open_slot(dut):
-    """The records expire while slot n+1 is open and its bank is being written.
-    The open slot stays open, so the rest of n+1 goes into the same bank and is
-    served. The expiry forgot n+1 as the last accepted slot, so the first task
-    of the rest is an order start and a further expiry forgets n+1 again."""
+    """Slot n+1 is opened after the start of a pause, and the records expire
+    again, with no symbol decision since, while its bank is being written.
+    The open slot stays open, so the rest of n+1 goes into the same bank and
+    is served. The expiry forgot n+1 as the last accepted slot, so the first
+    task of the rest is an order start and a further expiry forgets n+1
+    again."""
     bench = await make_bench(dut)
     await bench.set_slot_timeout(TIMEOUT)
     n = 40
     await served_slot(bench, n)
+    await bench.pause(PAUSE)
+    assert bench.model.slot(n).bank is None, "bank of slot n still held"
     bench.hold(n + 1)
     await bench.push(desc(n + 1, 0, 3))
     await bench.settle()
     bank = bench.model.slot(n + 1).bank
     assert bench.model.banks[bank].state == WRITING
     await bench.pause(PAUSE)
-    assert bench.model.slot(n).bank is None, "bank of slot n still held"
     assert bench.model.banks[bank].state == WRITING
+    assert design_banks(bench)[bank] == (WRITING, n + 1)
 
     await bench.push(desc(n + 1, 4, 5))
     await bench.settle()
@@ -721,8 +737,9 @@ async def expiry_with_open_slot(dut):
     await bench.push(desc(n + 1, 6, 7, eos=True, dl=1, ul=1))
     await bench.settle()
     starts = [(group, start) for slot, group, start in bench.tasks_seen if slot == n + 1]
-    assert starts == [(0, False), (1, False), (2, False), (3, False), (4, True), (5, False),
+    assert starts == [(0, True), (1, False), (2, False), (3, False), (4, True), (5, False),
                       (6, True), (7, False)], starts
+    assert bench.dut_renews == [n, n + 1], bench.dut_renews
     assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
     bench.release(n + 1)
     await bench.settle()
@@ -795,19 +812,23 @@ def codes(bench):
     return [event.code for event in bench.model.regs.log]
 
 
-async def pause_then_served(bench, slots):
-    """A pause longer than SLOT_TIMEOUT, then each slot served from its own bank."""
-    await bench.pause(PAUSE)
-    for slot in slots:
-        await served_slot(bench, slot)
+async def serve_into_pause(bench, n):
+    """Slot n is served from bank 0, and a further downlink symbol of it is
+    still in flight at the start of a pause. That symbol holds bank 0, so the
+    next slot posted takes bank 1. The caller ends the symbol."""
+    await bench.push(desc(n, 0, 3, eos=True, dl=2, ul=1))
     await bench.settle()
+    await play(bench, [(DL, n), (UL, n)])
+    assert_served(await bench.start_symbol(DL, n), n)
+    await bench.pause(PAUSE)
 
 
 @cocotb.test()
 async def pause_with_open_slot(dut):
-    """Slot s+1 is left open before a pause of 193 to 253 slots. Its bank is
-    dropped by the first descriptor after the pause, which lies 3 to 63 slots
-    before it, and every slot after the pause is served from its own bank."""
+    """Slot s+1 is left open before a pause of 193 to 253 slots. The start of
+    the pause closes it and abandons its bank, so the first descriptor after
+    the pause, 3 to 63 slots before it, finds both banks free, and every slot
+    after the pause is served from its own bank."""
     for distance in (3, 63):
         bench = await make_bench(dut, seed=distance)
         await bench.set_slot_timeout(TIMEOUT)
@@ -816,7 +837,12 @@ async def pause_with_open_slot(dut):
         await bench.push(desc(s + 1, 0, 3))
         await bench.settle()
         t = s + 1 - distance
-        await pause_then_served(bench, [t, t + 1, t + 2])
+        await bench.pause(PAUSE)
+        assert bench.dut_abandons == [(s + 1) % 256], bench.dut_abandons
+        assert [state for state, _ in design_banks(bench)] == [FREE, FREE]
+        for slot in (t, t + 1, t + 2):
+            await served_slot(bench, slot)
+        await bench.settle()
         assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
         assert bench.dut_abandons == [(s + 1) % 256], bench.dut_abandons
         await bench.finish()
@@ -824,20 +850,22 @@ async def pause_with_open_slot(dut):
 
 @cocotb.test()
 async def drop_writing_bank(dut):
-    """Slot n+1 is being written, open or closed, and no stream has started it
-    when the records expire. A rejected descriptor of n-6 drops nothing. Slot
-    n-5 is then taken, and the bank of n+1 is abandoned without an error. A
-    symbol of n+1 finds no bank and is late."""
+    """Slot n+1 is posted after the start of a pause, and it is being written,
+    open or closed, when the records expire again. A rejected descriptor of
+    n-6 drops nothing. Slot n-5 is then taken, and the bank of n+1 is
+    abandoned without an error. A symbol of n+1 finds no bank and is late."""
     for open_slot in (False, True):
         bench = await make_bench(dut, seed=11 + open_slot)
         await bench.set_slot_timeout(TIMEOUT)
         n = 12
-        await served_slot(bench, n)
+        await serve_into_pause(bench, n)
         bench.hold(n + 1)
         await bench.push(desc(n + 1, 0, 3, eos=not open_slot, dl=1, ul=1))
+        bench.end_symbol(DL)
         await bench.settle()
         bank = bench.model.slot(n + 1).bank
         await bench.pause(PAUSE)
+        assert not bench.dut_abandons and design_banks(bench)[bank] == (WRITING, n + 1)
         await bench.push(desc(n - 6, 0, 3, own=0))
         await bench.settle()
         assert not bench.dut_abandons and bench.model.banks[bank].state == WRITING
@@ -852,18 +880,20 @@ async def drop_writing_bank(dut):
 
 @cocotb.test()
 async def drop_races_decision(dut):
-    """A downlink symbol of slot n-10 is asked for at each cycle around the
-    first descriptor after the pause, so that in one run its late decision
-    comes in the cycle after the drop of the bank of n+1 and holds back its
-    abandon. The drop is kept until the abandon is made."""
+    """Slot n+1 is posted after the start of a pause and is being written when
+    the records expire again. A downlink symbol of slot n-10 is asked for at
+    each cycle around the first descriptor after that, so that in one run its
+    late decision comes in the cycle after the drop of the bank of n+1 and
+    holds back its abandon. The drop is kept until the abandon is made."""
     n = 60
     for delay in range(10):
         bench = await make_bench(dut, seed=20 + delay)
         bench.ordered_abandons = False
         await bench.set_slot_timeout(TIMEOUT)
-        await served_slot(bench, n)
+        await serve_into_pause(bench, n)
         bench.hold(n + 1)
         await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+        bench.end_symbol(DL)
         await bench.settle()
         await bench.pause(PAUSE)
         await bench.push(desc(n - 5, 0, 3, eos=True, dl=1, ul=1))
@@ -878,15 +908,17 @@ async def drop_races_decision(dut):
 
 @cocotb.test()
 async def drop_complete_bank(dut):
-    """Slot n+1 is complete with counts 0 and 1, and no stream has started it
-    when the records expire. Slot n-5 then releases its bank at once, with no
-    abandon and no memory of the count of zero. Neither stream swaps to it
-    later: n+1 is late on both and served from n-5."""
+    """Slot n+1 is posted after the start of a pause. It is complete with
+    counts 0 and 1, and no stream has started it when the records expire
+    again. Slot n-5 then releases its bank at once, with no abandon and no
+    memory of the count of zero. Neither stream swaps to it later: n+1 is
+    late on both and served from n-5."""
     bench = await make_bench(dut)
     await bench.set_slot_timeout(TIMEOUT)
     n = 77
-    await served_slot(bench, n)
+    await serve_into_pause(bench, n)
     await bench.push(desc(n + 1, 0, 3, eos=True, dl=0, ul=1))
+    bench.end_symbol(DL)
     await bench.settle()
     bank = bench.model.slot(n + 1).bank
     await bench.pause(PAUSE)
@@ -908,10 +940,10 @@ async def drop_complete_bank(dut):
 
 @cocotb.test()
 async def started_bank_kept(dut):
-    """A downlink symbol of slot n is still in flight when the records expire,
-    and slot n+1 is being written. Slot n-5 drops the bank of n+1 and takes it,
-    and the bank of n, which a stream started, stays complete until the symbol
-    ends."""
+    """A downlink symbol of slot n is still in flight at the start of a pause,
+    and slot n+1 is being written. The start of the pause abandons the bank
+    of n+1, and slot n-5 takes it. The bank of n, which a stream started,
+    stays complete until the symbol ends."""
     bench = await make_bench(dut)
     await bench.set_slot_timeout(TIMEOUT)
     n = 140
@@ -928,6 +960,9 @@ async def started_bank_kept(dut):
     assert_served(decision, n)
 
     await bench.pause(PAUSE)
+    assert bench.dut_abandons == [n + 1], bench.dut_abandons
+    assert design_banks(bench)[bank_n] == (COMPLETE, n)
+    assert design_banks(bench)[bank_next][0] == FREE
     await bench.push(desc(n - 5, 0, 3, eos=True, dl=1, ul=1))
     await bench.settle()
     assert bench.model.bank_states()[bank_n] == (COMPLETE, n)
@@ -1022,14 +1057,16 @@ async def held_by_started_bank(dut):
 
 @cocotb.test()
 async def expiry_keeps_bank_posted_ahead(dut):
-    """Slot n+1 is complete and no stream has started it when the records
-    expire. The next descriptor, of slot n+1+d, lies 1 or 63 slots after it, so
-    the bank of n+1 is kept. Both streams swap to it, and n+1+d follows."""
+    """Slot n+1 is posted after the start of a pause. It is complete and no
+    stream has started it when the records expire again. The next descriptor,
+    of slot n+1+d, lies 1 or 63 slots after it, so the bank of n+1 is kept.
+    Both streams swap to it, and n+1+d follows."""
     for distance in (1, 63):
         bench = await make_bench(dut, seed=30 + distance)
         await bench.set_slot_timeout(TIMEOUT)
         n = 170
         await served_slot(bench, n)
+        await bench.pause(PAUSE)
         await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
         await bench.settle()
         bank = bench.model.slot(n + 1).bank
@@ -1056,8 +1093,9 @@ async def expiry_drops_bank_64_behind(dut):
         bench = await make_bench(dut, seed=30 + distance)
         await bench.set_slot_timeout(TIMEOUT)
         n = 20
-        await served_slot(bench, n)
+        await serve_into_pause(bench, n)
         await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+        bench.end_symbol(DL)
         await bench.settle()
         await bench.pause(PAUSE)
         later = n + 1 + distance
@@ -1072,18 +1110,20 @@ async def expiry_drops_bank_64_behind(dut):
 
 @cocotb.test()
 async def open_slot_begun_again(dut):
-    """Slot n+1 is left open with groups 0 to 3 when the records expire. A
-    descriptor of n+1 with groups 0 to 3 does not follow on, so it begins a
-    new slot of that number. The open bank is dropped and abandoned, the
-    descriptor waits until it is free, and n+1 is renewed and served from the
-    new bank."""
+    """Slot n+1 is opened with groups 0 to 3 after the start of a pause, and
+    it is still open when the records expire again. A descriptor of n+1 with
+    groups 0 to 3 does not follow on, so it begins a new slot of that number.
+    The open bank is dropped and abandoned, the descriptor waits until it is
+    free, and n+1 is renewed and served from the new bank."""
     bench = await make_bench(dut)
     await bench.set_slot_timeout(TIMEOUT)
     n = 210
     await served_slot(bench, n)
+    await bench.pause(PAUSE)
     await bench.push(desc(n + 1, 0, 3))
     await bench.settle()
     await bench.pause(PAUSE)
+    assert not bench.dut_abandons, bench.dut_abandons
     await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
     await bench.settle()
     assert bench.dut_abandons == [n + 1], bench.dut_abandons
@@ -1091,6 +1131,495 @@ async def open_slot_begun_again(dut):
     await served_slot(bench, n + 1, push=False)
     assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
     await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Start of a pause
+# ----------------------------------------------------------------------------
+
+def outcomes(bench):
+    return [outcome for outcome, _ in bench.dut_takes]
+
+
+def cycles_to_expiry(bench):
+    """Cycles to the next expiry of the model with no decision in between."""
+    return bench.model.slot_timeout + 1 - bench.model.idle_cycles
+
+
+def first_expiry(bench):
+    """Cycle of the first expiry of the model after the last symbol decision."""
+    last = bench.decision_cycles[-1] if bench.decision_cycles else 0
+    return next(cycle for cycle in bench.model_expiries if cycle > last)
+
+
+@cocotb.test()
+async def pause_start_drops_unstarted_banks(dut):
+    """At the first expiry after a symbol decision, slot n+1 holds a bank that
+    no stream has started: complete, writing and closed, or writing and open.
+    A complete bank is released at once, and a writing one is abandoned with
+    its tasks, none of which leaves. The bank of n, which a stream started,
+    is held while its downlink symbol is in flight, and the uplink that
+    begins n again declares it late. Slot n+1 posted again after the pause
+    begins a new slot, even after the open one, and is served from its own
+    bank."""
+    for index, kind in enumerate(("complete", "writing", "open")):
+        bench = await make_bench(dut, seed=40 + index)
+        await bench.set_slot_timeout(TIMEOUT)
+        n = 90
+        await bench.push(desc(n, 0, 3, eos=True, dl=2, ul=1))
+        await bench.settle()
+        await play(bench, [(DL, n), (UL, n)])
+        bank_n = bench.model.slot(n).bank
+
+        # The ingest takes no task of n+1 unless its bank is to complete
+        if kind != "complete":
+            bench.task_ready_rate = 0.0
+        await bench.push(desc(n + 1, 0, 3, eos=kind != "open", dl=1, ul=1))
+        if kind == "complete":
+            await bench.settle()
+        else:
+            await bench.cycles(40)
+        bank_next = bench.model.slot(n + 1).bank
+        state = COMPLETE if kind == "complete" else WRITING
+        assert design_banks(bench)[bank_next] == (state, n + 1), design_banks(bench)
+        decision = await bench.start_symbol(DL, n)
+        assert_served(decision, n)
+
+        await bench.cycles(PAUSE)
+        assert bench.dut_expiries, "the records did not expire"
+        dropped = [] if kind == "complete" else [n + 1]
+        assert bench.dut_abandons == dropped, bench.dut_abandons
+        assert design_banks(bench)[bank_n] == (COMPLETE, n), design_banks(bench)
+        assert design_banks(bench)[bank_next][0] == FREE, design_banks(bench)
+        bench.task_ready_rate = 0.8
+        await bench.settle()
+        if kind != "complete":
+            assert not [slot for slot, _, _ in bench.tasks_seen if slot == n + 1]
+
+        decision = (await play(bench, [(UL, n)]))[0]
+        assert decision.late and decision.zero and not decision.swap, decision
+        bench.end_symbol(DL)
+        await bench.settle()
+        assert design_banks(bench)[bank_n][0] == FREE, design_banks(bench)
+
+        first = 4 if kind == "open" else 0
+        await bench.push(desc(n + 1, first, first + 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        assert bench.dut_renews == [n, n + 1, n + 1], bench.dut_renews
+        starts = [(group, start) for slot, group, start in bench.tasks_seen if slot == n + 1]
+        assert starts[-4:] == [(first, True), (first + 1, False), (first + 2, False),
+                               (first + 3, False)], starts
+        for decision in await play(bench, [(DL, n + 1), (UL, n + 1)]):
+            assert_served(decision, n + 1)
+            assert decision.swap
+        assert bench.dut_abandons == dropped + [n], bench.dut_abandons
+        assert codes(bench) == [ERR_LATE_JOB], codes(bench)
+        await bench.finish()
+
+
+@cocotb.test()
+async def second_expiry_drops_nothing(dut):
+    """Slots n+1, n+2 and n+3 are posted after the start of a pause: n+1
+    complete, n+2 being written and n+3 waiting at the head for a bank. A
+    further expiry, with no symbol decision since the first, drops no bank
+    and discards no descriptor. Each slot then swaps in on time."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 60
+    await served_slot(bench, n)
+    await bench.pause(PAUSE)
+    bench.hold(n + 2)
+    for slot in (n + 1, n + 2, n + 3):
+        await bench.push(desc(slot, 0, 3, eos=True, dl=1, ul=1))
+    await bench.settle()
+    banks = design_banks(bench)
+    assert sorted(banks) == [(WRITING, n + 2), (COMPLETE, n + 1)], banks
+    assert bench.model.queue_level == 1
+    takes = list(bench.dut_takes)
+    expiries = len(bench.dut_expiries)
+
+    await bench.pause(PAUSE)
+    assert len(bench.dut_expiries) > expiries, "the records did not expire again"
+    assert design_banks(bench) == banks, design_banks(bench)
+    assert bench.dut_takes == takes, bench.dut_takes
+    assert not bench.dut_abandons, bench.dut_abandons
+    assert bench.model.queue_level == 1
+
+    for decision in await play(bench, [(DL, n + 1), (UL, n + 1)]):
+        assert_served(decision, n + 1)
+        assert decision.swap
+    bench.release(n + 2)
+    await bench.settle()
+    for decision in await play(bench, [(DL, n + 2), (UL, n + 2)]):
+        assert_served(decision, n + 2)
+    await bench.settle()
+    assert bench.model.queue_level == 0
+    await served_slot(bench, n + 3, push=False)
+    assert TAKE_DISCARDED not in outcomes(bench), outcomes(bench)
+    assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+    await bench.finish()
+
+
+@cocotb.test()
+async def expiry_after_reset_drops_nothing(dut):
+    """Slots posted after the core reset, before any symbol, wait for the
+    streams. Slot n is complete and slot n+1 is open and being written when
+    the records expire with no symbol decision since the reset. Neither bank
+    is dropped, and the rest of n+1 continues the open slot in its bank."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 30
+    bench.hold(n + 1)
+    await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=1))
+    await bench.push(desc(n + 1, 0, 3))
+    await bench.settle()
+    banks = design_banks(bench)
+    assert banks == [(COMPLETE, n), (WRITING, n + 1)], banks
+
+    await bench.pause(PAUSE)
+    assert bench.dut_expiries, "the records did not expire"
+    assert design_banks(bench) == banks, design_banks(bench)
+    assert not bench.dut_abandons, bench.dut_abandons
+
+    await bench.push(desc(n + 1, 4, 7, eos=True, dl=1, ul=1))
+    await bench.settle()
+    assert bench.dut_renews == [n, n + 1], bench.dut_renews
+    starts = [(group, start) for slot, group, start in bench.tasks_seen if slot == n + 1]
+    assert starts == [(0, False), (1, False), (2, False), (3, False), (4, True), (5, False),
+                      (6, False), (7, False)], starts
+    bench.release(n + 1)
+    await bench.settle()
+    for slot in (n, n + 1):
+        for decision in await play(bench, [(DL, slot), (UL, slot)]):
+            assert_served(decision, slot)
+            assert decision.swap
+    assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+    await bench.finish()
+
+
+@cocotb.test()
+async def pause_discards_queued_descriptors(dut):
+    """Descriptors of n+2 and n+3 are queued at the start of a pause, with
+    CTRL.ENABLE clear, or set while the head waits for a bank. They are
+    discarded at the head, the one of n+3 unchecked although its own mask is
+    empty, each naming its slot in an abandon and none logging an error. A
+    descriptor of n+4 pushed a few cycles around the expiry is discarded
+    after them when it was queued before the expiry cycle, and is taken as
+    usual after them otherwise."""
+    placed = set()
+    for enabled in (False, True):
+        for offset in range(-3, 3):
+            bench = await make_bench(dut, seed=50 + offset + 10 * enabled)
+            await bench.set_slot_timeout(TIMEOUT)
+            n = 100
+            await bench.push(desc(n, 0, 3, eos=True, dl=2, ul=1))
+            await bench.settle()
+            await play(bench, [(DL, n), (UL, n)])
+            if enabled:
+                await bench.push(desc(n + 1, 0, 3, eos=True, dl=1, ul=1))
+            else:
+                await bench.enable(False)
+            await bench.push_all([desc(n + 2, 0, 1), desc(n + 2, 2, 3, eos=True, dl=1, ul=1),
+                                  desc(n + 3, 0, 1, own=0)])
+            await bench.settle()
+            assert bench.model.queue_level == 3
+            taken = len(bench.dut_takes)
+
+            # The push of n+4 lands a few cycles either side of the expiry
+            await bench.cycles(cycles_to_expiry(bench) + offset)
+            await bench.push(desc(n + 4, 0, 3, eos=True, dl=1, ul=1))
+            await bench.cycles(40)
+            if not enabled:
+                assert outcomes(bench)[taken:taken + 3] == [TAKE_DISCARDED] * 3, outcomes(bench)
+                await bench.enable(True)
+            await bench.settle()
+            pushed = bench.pushes[-1][0]
+            before = pushed < first_expiry(bench)
+            placed.add(before)
+
+            last = TAKE_DISCARDED if before else packed.TAKE_ACCEPTED
+            assert outcomes(bench)[taken:] == [TAKE_DISCARDED] * 3 + [last], outcomes(bench)
+            named = [n + 2, n + 2, n + 3] + ([n + 4] if before else [])
+            assert bench.dut_abandons == named, bench.dut_abandons
+            assert [state for state, _ in design_banks(bench)].count(FREE) == 1 + before
+            if not before:
+                for decision in await play(bench, [(DL, n + 4), (UL, n + 4)]):
+                    assert_served(decision, n + 4)
+            assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+            assert bench.model.regs.counters["CNT_DESC_REJECT"] == 0
+            await bench.finish()
+    assert placed == {False, True}, "the pushes of n+4 missed one side of the expiry"
+
+
+def enabled_from_expiry(bench, expiry):
+    """Cycle in which the design saw the last CTRL.ENABLE write, counted from
+    the expiry shown on abandon_o in cycle ``expiry``."""
+    return bench.enable_cycles[-1][0] + 1 - expiry
+
+
+@cocotb.test()
+async def no_take_in_expiry_cycle(dut):
+    """CTRL.ENABLE is set for a descriptor of slot n waiting at the head a few
+    cycles either side of an expiry. An ordinary expiry, the first after the
+    core reset, holds nothing: the descriptor is taken in the cycle in which
+    the enable is set, the expiry cycle included. A descriptor of n again is
+    then rejected as out of order when n was accepted in or after the expiry
+    cycle, and begins n anew when n was accepted before it. The start of a
+    pause, the first expiry after the symbols of slot m, holds the head for
+    its cycle. A descriptor of m+1 is accepted when the enable comes before
+    that cycle and discarded in the cycle after it otherwise, never taken in
+    it."""
+    ordinary = set()
+    for offset in range(-3, 4):
+        bench = await make_bench(dut, seed=70 + offset)
+        await bench.set_slot_timeout(TIMEOUT // 4)
+        await bench.enable(False)
+        n = 12
+        await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        assert cycles_to_expiry(bench) > 8
+        await bench.cycles(cycles_to_expiry(bench) + offset - 1)
+        await bench.enable(True)
+        await bench.settle()
+        assert outcomes(bench) == [packed.TAKE_ACCEPTED], outcomes(bench)
+        assert len(bench.dut_expiries) == 1 and not bench.dut_pause_starts, bench.dut_expiries
+        enabled = enabled_from_expiry(bench, bench.dut_expiries[0])
+        assert bench.take_cycles[0] - bench.dut_expiries[0] == enabled, (bench.take_cycles,
+                                                                        bench.dut_expiries)
+        ordinary.add(enabled)
+
+        # The expiry forgets n only when n was accepted before its cycle
+        await bench.push(desc(n, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        assert len(bench.dut_expiries) == 1, bench.dut_expiries
+        if enabled < 0:
+            assert outcomes(bench)[-1] == packed.TAKE_ACCEPTED, outcomes(bench)
+            assert bench.dut_renews == [n, n], bench.dut_renews
+            assert not codes(bench), codes(bench)
+        else:
+            assert outcomes(bench)[-1] == packed.TAKE_SLOT_ORDER, outcomes(bench)
+            assert codes(bench) == [ERR_DESC_REJECT], codes(bench)
+        await served_slot(bench, n, push=False)
+        await bench.finish()
+    assert min(ordinary) < 0 and 0 in ordinary and max(ordinary) > 0, ordinary
+
+    paused = set()
+    for offset in range(-3, 4):
+        bench = await make_bench(dut, seed=80 + offset)
+        await bench.set_slot_timeout(TIMEOUT // 4)
+        m = 40
+        await served_slot(bench, m)
+        await bench.enable(False)
+        bench.hold(m + 1)
+        await bench.push(desc(m + 1, 0, 0, eos=True, dl=1, ul=1))
+        await bench.settle()
+        assert cycles_to_expiry(bench) > 8
+        await bench.cycles(cycles_to_expiry(bench) + offset - 1)
+        await bench.enable(True)
+        await bench.settle()
+        assert len(bench.dut_pause_starts) == 1, bench.dut_pause_starts
+        start = bench.dut_pause_starts[0]
+        enabled = enabled_from_expiry(bench, start)
+        taken = bench.take_cycles[-1] - start
+        if enabled < 0:
+            assert (outcomes(bench)[-1], taken) == (packed.TAKE_ACCEPTED, enabled), \
+                (outcomes(bench), taken)
+        else:
+            assert (outcomes(bench)[-1], taken) == (TAKE_DISCARDED, 1), (outcomes(bench), taken)
+        paused.add(enabled)
+
+        # The start of the pause ended m+1, whether accepted or queued
+        assert bench.dut_abandons == [m + 1], bench.dut_abandons
+        assert [state for state, _ in design_banks(bench)] == [FREE, FREE]
+        await served_slot(bench, m + 2)
+        assert not codes(bench), codes(bench)
+        await bench.finish()
+    assert min(paused) < 0 and 0 in paused and max(paused) > 0, paused
+
+
+@cocotb.test()
+async def forget_on_push(dut):
+    """abandon_o names a pushed slot to be forgotten one cycle after the push
+    when neither stream has started that slot or a later one, whether the
+    descriptor is then accepted or rejected, and never for a slot that a
+    stream has started or passed."""
+    bench = await make_bench(dut)
+    n = 70
+    await served_slot(bench, n)
+    await bench.settle()
+    await bench.push_all([desc(n + 2, 0, 3, eos=True, dl=1, ul=1), desc(n, 4, 5),
+                          desc(n - 1, 0, 1)])
+    await bench.settle()
+    decision = (await play(bench, [(DL, n + 1)]))[0]
+    assert decision.late
+    await bench.settle()
+    await bench.push_all([desc(n + 1, 0, 1, eos=True), desc(n + 3, 0, 1, eos=True, dl=1, ul=1),
+                          desc(n + 3, 2, 3, own=0)])
+    await bench.settle()
+    forgotten = set(bench.dut_forgets)
+    seen = [(slot, (cycle + 1, slot) in forgotten) for cycle, slot, _ in bench.pushes]
+    assert seen == [(n, True), (n + 2, True), (n, False), (n - 1, False), (n + 1, False),
+                    (n + 3, True), (n + 3, True)], seen
+    assert [slot for _, slot in bench.dut_forgets] == [n, n + 2, n + 3, n + 3], bench.dut_forgets
+    await bench.finish()
+
+
+@cocotb.test()
+async def pause_abandon_after_discard(dut):
+    """At the start of a pause the bank of slot n+1 is being written, with its
+    first task waiting in dispatch, while n+2 and n+3 wait in the queue. The
+    first cycle after the expiry discards n+2, so the abandon of the dropped
+    bank waits for a later cycle. Each of the three slots is named once, and
+    no task of n+1 leaves."""
+    bench = await make_bench(dut)
+    bench.ordered_abandons = False
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 140
+    await served_slot(bench, n)
+    bench.task_ready_rate = 0.0
+    await bench.push_all([desc(n + 1, 0, 3, eos=True, dl=1, ul=1),
+                          desc(n + 2, 0, 3, eos=True, dl=1, ul=1),
+                          desc(n + 3, 0, 3, eos=True, dl=1, ul=1)])
+    await bench.cycles(40)
+    assert bench.model.queue_level == 2
+    assert WRITING in [state for state, _ in design_banks(bench)]
+    await bench.cycles(PAUSE)
+    bench.task_ready_rate = 0.8
+    await bench.settle()
+    assert outcomes(bench)[-2:] == [TAKE_DISCARDED] * 2, outcomes(bench)
+    assert bench.dut_abandons[0] == n + 2, bench.dut_abandons
+    assert sorted(bench.dut_abandons) == [n + 1, n + 2, n + 3], bench.dut_abandons
+    assert not [slot for slot, _, _ in bench.tasks_seen if slot == n + 1]
+    assert [state for state, _ in design_banks(bench)] == [FREE, FREE]
+    await served_slot(bench, n + 4)
+    assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+    await bench.finish()
+
+
+@cocotb.test()
+async def pause_discards_open_slot_descriptor(dut):
+    """Slot n+1 is open and being written at the start of a pause, and a
+    further descriptor of it waits in the queue with CTRL.ENABLE clear. The
+    bank is abandoned and the descriptor discarded, and each names n+1."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 180
+    await served_slot(bench, n)
+    bench.task_ready_rate = 0.0
+    await bench.push(desc(n + 1, 0, 3))
+    await bench.cycles(20)
+    await bench.enable(False)
+    await bench.push(desc(n + 1, 4, 7, eos=True, dl=1, ul=1))
+    await bench.cycles(20)
+    assert bench.model.queue_level == 1
+    await bench.cycles(PAUSE)
+    bench.task_ready_rate = 0.8
+    await bench.settle()
+    assert outcomes(bench)[-1] == TAKE_DISCARDED, outcomes(bench)
+    assert bench.dut_abandons == [n + 1, n + 1], bench.dut_abandons
+    assert [state for state, _ in design_banks(bench)] == [FREE, FREE]
+    assert not [slot for slot, _, _ in bench.tasks_seen if slot == n + 1]
+    await bench.enable(True)
+    await served_slot(bench, n + 1)
+    assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+    await bench.finish()
+
+
+async def together(bench, slot):
+    """One downlink and one uplink symbol of the slot asked for at once, so
+    that their decisions come in consecutive cycles."""
+    tasks = [cocotb.start_soon(bench.symbol(direction, slot, length=4))
+             for direction in (DL, UL)]
+    decisions = [await task for task in tasks]
+    assert bench.decision_cycles[-1] - bench.decision_cycles[-2] == 1, bench.decision_cycles
+    return decisions
+
+
+@cocotb.test()
+async def short_slot_timeout(dut):
+    """With SLOT_TIMEOUT at 1 or 2 the records expire in every cycle, or in
+    every other cycle, that has no symbol decision. Each slot is posted with
+    two descriptors after the symbols of the slot before, and its downlink
+    and uplink symbols are asked for together, so that their decisions are
+    one cycle apart and find the records. Every descriptor is accepted as it
+    reaches the head, after the same time from its push, in the cycle of an
+    ordinary expiry or not, and every slot swaps in on both streams. The
+    start of a pause after each slot still ends the queued descriptors.
+    Queued with CTRL.ENABLE clear, or at the head waiting for a bank behind
+    a slot posted ahead, they are discarded unchecked and name their slots,
+    the bank posted ahead is released, and the slot posted next is served."""
+    for timeout in (1, 2):
+        bench = await make_bench(dut, seed=90 + timeout, slot_timeout=timeout)
+        bench.task_ready_rate = 1.0
+        n = 150
+        played = 0
+        for slot in range(n, n + 6):
+            # Alternate slots are posted one cycle later, against the expiries.
+            # The model takes a descriptor at its push, so the second one waits
+            # until expiries have forgotten the first in the design as well.
+            await bench.cycles(slot % 2)
+            await bench.push(desc(slot, 0, 1))
+            await bench.settle()
+            await bench.push(desc(slot, 2, 3, eos=True, dl=1, ul=1))
+            await bench.settle()
+            for decision in await together(bench, slot):
+                assert_served(decision, slot % 256)
+                assert decision.swap
+            played += 1
+        await bench.settle()
+        assert outcomes(bench) == [packed.TAKE_ACCEPTED] * 12, outcomes(bench)
+        latency = {take - push for (push, _, _), take in zip(bench.pushes, bench.take_cycles)}
+        assert len(latency) == 1 and min(latency) <= 4, latency
+        in_expiry = [take in bench.dut_expiries for take in bench.take_cycles]
+        if timeout == 1:
+            assert all(in_expiry), in_expiry
+        else:
+            assert any(in_expiry) and not all(in_expiry), in_expiry
+        assert len(bench.dut_pause_starts) == played, bench.dut_pause_starts
+
+        # Queued with CTRL.ENABLE clear, one of them with an empty own mask
+        u = n + 6
+        await bench.push(desc(u, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        await bench.enable(False)
+        await bench.push_all([desc(u + 1, 0, 1), desc(u + 1, 2, 3, eos=True, dl=1, ul=1),
+                              desc(u + 2, 0, 1, own=0)])
+        await bench.settle()
+        assert bench.model.queue_level == 3
+        taken = len(bench.dut_takes)
+        for decision in await together(bench, u):
+            assert_served(decision, u)
+        await bench.settle()
+        assert outcomes(bench)[taken:] == [TAKE_DISCARDED] * 3, outcomes(bench)
+        assert bench.dut_abandons == [u + 1, u + 1, u + 2], bench.dut_abandons
+        assert bench.model.queue_level == 0
+        await bench.enable(True)
+
+        # At the head behind a slot posted ahead
+        v = u + 3
+        for slot in (v, v + 1, v + 2):
+            await bench.push(desc(slot, 0, 3, eos=True, dl=1, ul=1))
+            await bench.settle()
+        assert sorted(design_banks(bench)) == [(COMPLETE, v), (COMPLETE, v + 1)], \
+            design_banks(bench)
+        assert bench.model.queue_level == 1
+        taken = len(bench.dut_takes)
+        for decision in await together(bench, v):
+            assert_served(decision, v)
+            assert decision.swap
+        await bench.settle()
+        assert outcomes(bench)[taken:] == [TAKE_DISCARDED], outcomes(bench)
+        assert bench.dut_abandons == [u + 1, u + 1, u + 2, v + 2], bench.dut_abandons
+        assert [state for state, _ in design_banks(bench)] == [FREE, FREE]
+
+        await bench.push(desc(v + 2, 0, 3, eos=True, dl=1, ul=1))
+        await bench.settle()
+        for decision in await together(bench, v + 2):
+            assert_served(decision, v + 2)
+            assert decision.swap
+        assert not codes(bench), codes(bench)
+        assert bench.model.regs.counters["CNT_DESC_REJECT"] == 0
+        await bench.finish()
 
 
 # ----------------------------------------------------------------------------
@@ -1523,7 +2052,11 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "renew_after_abandon", "zero_count_later_slot_joined",
          "zero_count_learned_after_declaration", "held_by_started_bank",
          "expiry_keeps_bank_posted_ahead", "expiry_drops_bank_64_behind",
-         "open_slot_begun_again"]
+         "open_slot_begun_again", "pause_start_drops_unstarted_banks",
+         "second_expiry_drops_nothing", "expiry_after_reset_drops_nothing",
+         "pause_discards_queued_descriptors", "no_take_in_expiry_cycle", "forget_on_push",
+         "pause_abandon_after_discard", "pause_discards_open_slot_descriptor",
+         "short_slot_timeout"]
 
 KNOWN_ISSUES = {}
 

@@ -14,8 +14,8 @@ if str(DV) not in sys.path:
 
 from common.descriptor import Descriptor  # noqa: E402
 from model.control import (COMPLETE, DL, ERR_DESC_REJECT, ERR_LATE_JOB,  # noqa: E402
-                           ERR_STALE_SLOT, ERR_SYMBOL_COUNT, FREE, SLOT_TIMEOUT_RESET, UL,
-                           WRITING, ControlModel)
+                           ERR_STALE_SLOT, ERR_SYMBOL_COUNT, FREE, SLOT_TIMEOUT_RESET,
+                           TAKE_ACCEPTED, TAKE_DISCARDED, UL, WRITING, ControlModel)
 
 TIMEOUT = 40_000
 NEAR    = 250
@@ -132,15 +132,17 @@ def test_count_restarts_at_decision():
 
 
 def test_open_slot_kept():
-    """The open slot stays open across an expiry, and its bank takes the rest
-    of it, but it is no longer the last accepted slot."""
+    """An open slot posted after the start of a pause stays open across a
+    further expiry, and its bank takes the rest of it, but it is no longer the
+    last accepted slot."""
     model = served_near_slot()
+    model.elapse(TIMEOUT + 1)
     slot = (NEAR + 100) % 256
     model.push(descriptor(slot, 0, 0, eos=False))
     model.elapse(2 * TIMEOUT)
     assert model.open_slot == slot and model.previous_slot is None
     model.push(descriptor(slot, 1, 1))
-    assert [task.order_start for task in model.pending_tasks] == [False, True]
+    assert [task.order_start for task in model.pending_tasks] == [True, True]
     written(model, slot)
     assert model.slot(slot).accepted_groups == [0, 1]
     for direction in (DL, UL):
@@ -148,20 +150,76 @@ def test_open_slot_kept():
     assert errors(model) == []
 
 
-def test_open_slot_dropped():
-    """After the expiry an older slot is accepted. It closes the open slot and
-    drops its bank, which no stream has started, without an error."""
+def test_open_slot_closed_at_pause_start():
+    """The start of a pause closes the open slot and abandons its bank, which
+    no stream has started, without an error."""
     model = served_near_slot()
     slot = (NEAR + 1) % 256
     model.push(descriptor(slot, 0, 0, eos=False))
+    model.take_events()
     model.elapse(TIMEOUT + 1)
+    events = model.take_events()
+    assert ("abandon", slot, 1) in events, events
+    assert model.open_slot is None and slot not in model.slots
+    assert [state for state, _ in model.bank_states()] == [FREE, FREE]
+    assert errors(model) == []
+
+
+def test_open_slot_dropped():
+    """An open slot posted after the start of a pause is kept by a further
+    expiry. An older slot accepted after it closes the open slot and drops its
+    bank, which no stream has started, without an error."""
+    model = served_near_slot()
+    model.elapse(TIMEOUT + 1)
+    slot = (NEAR + 1) % 256
+    model.push(descriptor(slot, 0, 0, eos=False))
+    model.elapse(TIMEOUT)
+    assert model.open_slot == slot
     model.take_events()
     older = (NEAR - 20) % 256
     model.push(descriptor(older))
     events = model.take_events()
-    assert ("abandon", slot, 1) in events, events
+    assert [event[:2] for event in events if event[0] == "abandon"] == [("abandon", slot)], events
     assert model.open_slot is None and slot not in model.slots
     assert model.bank_states()[model.slot(older).bank] == (WRITING, older)
+    assert errors(model) == []
+
+
+def test_queue_discarded_at_pause_start():
+    """Descriptors queued at the start of a pause are discarded with CTRL.ENABLE
+    clear, the invalid one unchecked, and name their slots without an error.
+    One pushed after the expiry waits for the enable and is accepted."""
+    model = served_near_slot()
+    model.set_enable(False)
+    later = (NEAR + 1) % 256
+    bad = Descriptor(slot=later, first_group=1, last_group=0, own_mask=0)
+    for desc in (descriptor(later, 0, 0, eos=False), bad):
+        model.push(desc)
+    model.take_events()
+    model.elapse(TIMEOUT + 1)
+    events = model.take_events()
+    assert [event[2] for event in events if event[0] == "take"] == [TAKE_DISCARDED] * 2
+    assert [event for event in events if event[0] == "abandon"] == [("abandon", later, None)] * 2
+    assert model.queue_level == 0 and errors(model) == []
+    assert model.regs.counters["CNT_DESC_REJECT"] == 0
+    model.push(descriptor(later))
+    assert model.queue_level == 1
+    model.set_enable(True)
+    assert [event[2] for event in model.take_events() if event[0] == "take"] == [TAKE_ACCEPTED]
+
+
+def test_expiry_without_decision_ends_nothing():
+    """Slots posted after the core reset wait for the streams across an expiry
+    with no decision since the reset, and so does a queued descriptor."""
+    model = make()
+    model.write_slot_timeout(TIMEOUT)
+    ready(model, NEAR)
+    ready(model, NEAR + 1)
+    model.push(descriptor(NEAR + 2))
+    model.elapse(TIMEOUT + 1)
+    assert model.bank_states() == [(COMPLETE, NEAR), (COMPLETE, (NEAR + 1) % 256)]
+    assert model.queue_level == 1
+    assert symbol(model, DL, NEAR).swap
     assert errors(model) == []
 
 
@@ -184,16 +242,32 @@ def test_started_bank_not_dropped():
 
 def test_banks_after_expiry():
     """The bank of the near slot was held only as the fallback and is released.
-    A complete bank of a slot that no stream has started keeps it."""
+    A complete bank of a slot that no stream has started is released at the
+    start of a pause with no abandon, and a symbol of that slot is late."""
     model = served_near_slot()
     next_slot = (NEAR + 1) % 256
     ready(model, next_slot)
     assert [state for state, _ in model.bank_states()] == [COMPLETE, COMPLETE]
+    model.take_events()
     model.elapse(TIMEOUT + 1)
-    assert model.bank_states()[model.slot(next_slot).bank] == (COMPLETE, next_slot)
-    assert [state for state, _ in model.bank_states()].count(FREE) == 1
-    assert symbol(model, DL, next_slot).swap
+    assert [state for state, _ in model.bank_states()] == [FREE, FREE]
+    assert not [event for event in model.take_events() if event[0] == "abandon"]
+    decision = symbol(model, DL, next_slot)
+    assert decision.late and decision.zero and not decision.swap, decision
     assert NEAR not in model.slots
+
+
+def test_bank_kept_by_later_expiry():
+    """A complete bank posted after the start of a pause keeps its slot across
+    a further expiry, with no decision between, and swaps in."""
+    model = served_near_slot()
+    model.elapse(TIMEOUT + 1)
+    next_slot = (NEAR + 1) % 256
+    ready(model, next_slot)
+    model.elapse(TIMEOUT)
+    assert model.bank_states()[model.slot(next_slot).bank] == (COMPLETE, next_slot)
+    assert symbol(model, DL, next_slot).swap
+    assert errors(model) == []
 
 
 def test_bank_in_flight_at_expiry():
