@@ -982,3 +982,48 @@ and its test fails on the RTL before the fix.
        number that no stream has started is dropped while it waits.
      - ``test_top_recovery.py`` cases ``same_number_open_256`` and
        ``same_number_complete_256``.
+   * - P7
+     - Slots posted before a pause outlived it. With a descriptor lead of
+       three, a descriptor still waiting at the head when the streams
+       stopped kept the banks of the two slots before it, and after a pause
+       of 256 + k slots the banks posted ahead lay within 63 slots before
+       the first new slot. The dispatched groups of a slot left open were
+       still expected, so estimates sent before the first descriptor after
+       the pause were drained with ``GROUP_ORDER``. In each case the first
+       slot after the pause was late and left as zeros.
+     - high
+     - The first expiry after a symbol decision starts a pause. It drops
+       every bank that no stream has started, closes the open slot and
+       discards the queued descriptors, whose slots are named to the ingest
+       (sections 4.1 and 5.2).
+     - ``test_top_recovery.py`` cases ``posted_ahead_pause_68``,
+       ``posted_ahead_pause_250``, ``posted_ahead_pause_260`` and
+       ``estimates_first_pause_253``. ``test_job_seq.py`` cases
+       ``pause_start_drops_unstarted_banks``,
+       ``pause_discards_queued_descriptors``,
+       ``second_expiry_drops_nothing`` and
+       ``expiry_after_reset_drops_nothing``.
+   * - P8
+     - The estimates of a slot abandoned by a drop and posted again were
+       drained while its descriptor waited for a bank, because the ingest
+       forgot the slot only when the slot was given a bank. The slot then
+       left as zeros.
+     - high
+     - The ingest forgets a remembered slot in the cycle after a descriptor
+       of it is pushed while neither stream has started that slot or a
+       later one (section 5.4).
+     - ``test_top_recovery.py`` cases ``open_slot_caught_up_252`` and
+       ``remembered_slot_posted_behind``. ``test_ingest.py`` cases
+       ``forget_frees_slot``, ``forget_with_abandon_keeps_slot``,
+       ``forget_with_start_beat``, ``forget_names_one_slot`` and
+       ``forget_with_renew``. ``test_job_seq.py`` case ``forget_on_push``.
+   * - P9
+     - A first form of the P7 fix held the head of the queue in every cycle
+       of an expiry. With ``SLOT_TIMEOUT`` at 1 every cycle is one, so no
+       descriptor was ever taken.
+     - high
+     - Only the start of a pause holds the head, and an ordinary expiry
+       again keeps the last accepted slot of a descriptor accepted in its
+       cycle (sections 4.1 and 5.2).
+     - ``test_job_seq.py`` cases ``short_slot_timeout`` and
+       ``no_take_in_expiry_cycle``.
