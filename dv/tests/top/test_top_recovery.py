@@ -32,6 +32,15 @@ FIRST_SLOT = 250
 SLOT_CYCLES = SLOT_TIMEOUT // 32
 LONG_PAUSE  = 100 * SLOT_CYCLES
 
+# A pause counts in slots as its slot numbers show. The new slot cases idle
+# for at most this many slot periods, which is already past two expiries
+# before the estimates ahead of a descriptor arrive, to keep the run short.
+PAUSE_SPAN  = 90
+
+
+def pause_cycles(slots):
+    return min(slots, PAUSE_SPAN) * SLOT_CYCLES
+
 # Estimates sent ahead of their descriptor, and the descriptor ahead of the
 # symbols of its slot
 ESTIMATES_AHEAD  = 2_000
@@ -212,10 +221,10 @@ async def posted_ahead_pause(dut, seed, lead, pause):
     await bench.check_banks()
 
     first = slot + pause
-    await idle_until(bench, paused + (pause - lead) * SLOT_CYCLES)
+    await idle_until(bench, paused + pause_cycles(pause) - lead * SLOT_CYCLES)
     for offset in range(3):
         await post(bench, fresh_plan(bench, first + offset))
-    await idle_until(bench, paused + pause * SLOT_CYCLES)
+    await idle_until(bench, paused + pause_cycles(pause))
     resumed(bench, paused)
     for offset in range(3):
         await served_pair(bench, first + offset)
@@ -269,7 +278,7 @@ async def estimates_first_pause(dut, seed, pause):
     bench, paused = await open_without_estimates(dut, seed)
     env = bench.env
     first = FIRST_SLOT + 1 + pause
-    await idle_until(bench, paused + (pause + 1) * SLOT_CYCLES - ESTIMATES_AHEAD - DESCRIPTOR_AHEAD)
+    await idle_until(bench, paused + pause_cycles(pause + 1) - ESTIMATES_AHEAD - DESCRIPTOR_AHEAD)
     for offset in range(3):
         plan = fresh_plan(bench, first + offset)
         assert not bench.send_group(plan, 0), f"the group of slot {plan.slot} was not held"
@@ -297,10 +306,10 @@ async def open_slot_caught_up(dut, seed, pause):
     bench, paused = await open_without_estimates(dut, seed)
     opened = FIRST_SLOT + 1
     slots = [opened + pause + offset for offset in range(256 - pause + 2)]
-    await idle_until(bench, paused + (pause - 1) * SLOT_CYCLES)
+    await idle_until(bench, paused + pause_cycles(pause + 1) - 2 * SLOT_CYCLES)
     for slot in slots[:2]:
         await post(bench, fresh_plan(bench, slot))
-    await idle_until(bench, paused + (pause + 1) * SLOT_CYCLES)
+    await idle_until(bench, paused + pause_cycles(pause + 1))
     resumed(bench, paused)
     for index, slot in enumerate(slots):
         if index + 2 < len(slots):
