@@ -896,9 +896,10 @@ record window, when the slot records expire (section 5.2), whether or not
 that slot is open, and in the weights-only build also as section 8.6 states.
 The next descriptor is then not compared with it. An open slot stays open
 when it is forgotten, unless the start of a pause closes it (section 5.2),
-and an accepted descriptor of any other slot closes it. In the inline build a further descriptor of the open slot continues it
-only when its ``first_group`` is above the ``last_group`` of the previous
-descriptor of that slot. Otherwise it begins a new slot of the same number,
+and an accepted descriptor of any other slot closes it. In the inline build
+a further descriptor of the open slot continues it only when its
+``first_group`` is above the ``last_group`` of the previous descriptor of
+that slot. Otherwise it begins a new slot of the same number,
 as a descriptor of any other slot does.
 
 In the inline build, a descriptor that begins a new slot while no last
@@ -911,16 +912,17 @@ streams, or its slot was posted during a pause and never carried (section
 5.2). The banks posted before a pause are already dropped at its start.
 Software posts slots in order with a short lead, so a step of 64 or more
 slots follows a pause even when a descriptor accepted during the pause is
-still remembered. A bank of the descriptor's own
-slot number is dropped as well, and the descriptor waits at the head of the
-queue until that bank is free. A dropped writing bank is abandoned as in
+still remembered. A bank of the descriptor's own slot number is dropped as
+well, and the descriptor waits at the head of the queue until that bank is
+free. A dropped writing bank is abandoned as in
 section 5.3, and a dropped complete bank is released at once. No error is
 logged and no counter counts a drop. A dropped slot is forgotten with its
 symbol counts, so a stream that begins it afterwards declares it late with
 unknown counts (section 5.2). The drop is made in every cycle in which the
 descriptor passes the checks at the head of the queue, including the cycles
 in which it waits for a bank, so the bank that it frees can be the one that
-it takes.
+it takes. A bank that is already free is taken in the cycle of the drop,
+unless the dropped bank holds the descriptor's own slot number.
 
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
@@ -1071,9 +1073,10 @@ The slot records also expire when both streams pause. The sequencer counts
 the core cycles since the last symbol decision of either stream, or since the
 core reset. When the count is at least a nonzero ``SLOT_TIMEOUT`` in a cycle
 without a decision, every record of the list above is dropped as by a core
-reset, unless a descriptor is accepted in that cycle. There is then no newest slot until the next symbol decision, so the next
-symbol of each stream begins a new slot whatever its number (rule 1), and
-the next descriptor is compared with no earlier slot (section 4.1). The
+reset, unless a descriptor is accepted in that cycle. There is then no
+newest slot until the next symbol decision, so the next symbol of each
+stream begins a new slot whatever its number (rule 1), and the next
+descriptor is compared with no earlier slot (section 4.1). The
 count then starts again, and a further expiry forgets only the slot of a
 descriptor accepted since. A decision made at most ``SLOT_TIMEOUT`` cycles
 after the one before therefore finds the records in place, and a later one
@@ -1104,11 +1107,10 @@ of the 63 slots before its own (section 4.1).
 
 An expiry changes no bank that a stream has started. A complete bank whose
 slot a stream has started is then held only while a symbol served from it is
-in flight
-(section 5.3), and no stream swaps to it in the meantime, so a stream that
-begins its slot again declares the slot late (rule 2). A bank released
-because of an expiry, or dropped (section 4.1), leaves no memory of a slot
-finished on a declared count of zero. After an expiry that does not start a
+in flight (section 5.3), and no stream swaps to it in the meantime, so a
+stream that begins its slot again declares the slot late (rule 2). A bank
+released because of an expiry, or dropped (section 4.1 and the start of a
+pause), leaves no memory of a slot finished on a declared count of zero. After an expiry that does not start a
 pause, a writing or complete bank of a slot that no stream has started keeps
 its slot and state, and a stream that begins that slot swaps to it as usual,
 unless a descriptor of an earlier slot drops it first (section 4.1).
@@ -1294,10 +1296,12 @@ of more than twice ``SLOT_TIMEOUT`` forgets them before it ends. The names
 follow the expiry within about two cycles per queued descriptor. A
 descriptor pushed in that time for a slot that one of them names is
 forgotten at its push and named again after it, so it stays remembered
-until the sequencer gives it a bank. After a pause or a jump back, each slot that the
-sequencer declares late is remembered whatever its distance from the newest
-slot, so the estimates of a late slot are drained without an error while it
-is among the last four distinct slots named (section 5.2). A slot that the
+until the sequencer gives it a bank.
+
+After a pause or a jump back, each slot that the sequencer declares late is
+remembered whatever its distance from the newest slot, so the estimates of a
+late slot are drained without an error while it is among the last four
+distinct slots named (section 5.2). A slot that the
 sequencer no longer holds but the ingest still remembers is forgotten by the
 rules above.
 
