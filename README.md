@@ -63,14 +63,15 @@ each group's weight sets, with their exponents, gains and flags, to memory.
   streams have passed, a 64-slot record window that a stream leaves by
   starting a slot far from its own, slot records that expire after
   `SLOT_TIMEOUT` core cycles without a symbol decision, so that the slot
-  after a pause of any length is served from its own bank, a drop of the
-  banks that no stream has started when a new slot follows such a pause, and
-  one take
-  response for every descriptor, in order.
+  after a pause of any length is served from its own bank, an end at the
+  start of each pause to every bank, open slot and queued descriptor that no
+  stream has started, a drop of such banks when a new slot follows a jump of
+  the streams, and one take response for every descriptor, in order.
 - A 512-bit channel stream with group matching that mutes only lost groups,
   a memory of the last four abandoned slots, ordered by when each was last
   named, whose estimates are drained silently, and which forgets a slot when
-  it is given a bank again and every slot when the slot records expire,
+  a descriptor of it is pushed or it is given a bank again, and every slot
+  when the slot records expire,
   block-exponent normalization
   of the own rows, a shift of its own for every neighbor row, and a
   four-group buffer.
@@ -303,20 +304,20 @@ The figures below were measured by the tests and targets named. Those in
 | Column clock enable duty, 4 layers, quarter of groups, full preset | 7.3% downlink, 7.7% uplink, 7.6% in TDD | at most 12% | `dv/tests/top_power/test_top_power.py` (`column_duty`) |
 | Column clock enable duty, same load, layout preset | 13.3% downlink, 13.5% uplink | at most 12% | `dv/tests/top_power/test_power_layout.py` (known issue) |
 | Power counters at a full window | every counter holds, 1,510 cycles against the model with 8-bit counters | | `dv/tests/top_power/test_power_counters.py` |
-| Gate-level test, weights-only netlist at the layout preset (497,958 cells of `make synth-ivm_top_weights PRESET=LAYOUT` on this RTL) | `zero_noise` passes in Verilator, every record word equal to the model (12.1 minutes for the test, 18.7 minutes and 7.5 GB for both checks, beside CI, a layout and a synthesis) | passes | `make gls` (`gls-test`) |
+| Gate-level test, weights-only netlist at the layout preset (497,289 cells of `make synth-ivm_top_weights PRESET=LAYOUT` on this RTL) | `zero_noise` passes in Verilator, every record word equal to the model (11.6 minutes for the test, 17 minutes and 7.2 GB for both checks, beside CI, a layout and a synthesis) | passes | `make gls` (`gls-test`) |
 | Reset from X in Icarus, same weights-only netlist | 17 control outputs known and the request outputs low in each of the 1,000 cycles after release, and the 42 bits of fixed `m_axi` fields (ID, size, burst, lock, cache, protection, QoS) at their values (the data outputs, which may carry X, are listed and not checked) | every control output known | `make gls` (`gls-reset`) |
-| Gate-level test, inline netlist at the layout preset (868,306 cells of `make synth-ivm_top PRESET=LAYOUT` on this RTL) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (18.0 minutes for the test, 26.3 minutes and 12.9 GB for both checks, beside CI and a layout) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
+| Gate-level test, inline netlist at the layout preset (867,896 cells of `make synth-ivm_top PRESET=LAYOUT` on this RTL) | `ports_only_slot` passes in Verilator, one slot of three groups with 0, 3 and 8 nulls and one downlink and one uplink symbol, every output beat and five counters equal to the model (19.2 minutes for the test, 28.1 minutes for both checks, beside a two-core CI run) | passes | `make gls GLS_TOP=ivm_top` (`gls-test`) |
 | Reset from X in Icarus, same inline netlist | 20 control outputs known and the valid outputs low in each of the 1,000 cycles after release | every control output known | `make gls GLS_TOP=ivm_top` (`gls-reset`) |
-| Whole inline top at the layout preset, before placement | 868,306 cells, no failing endpoint, worst setup slack 304.7 ps (vector lane shift into a row file macro), 62.9 minutes and 4.6 GB beside CI and a layout | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
-| Whole weights-only top at the layout preset, before placement | 497,958 cells, no failing endpoint, worst setup slack 215.7 ps (vector lane shift into a row file macro), 31.9 minutes and 2.8 GB beside other runs | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
+| Whole inline top at the layout preset, before placement | 867,896 cells, no failing endpoint, worst setup slack 319.0 ps (vector lane shift into a row file macro), 58 minutes and 4.5 GB beside CI, a layout and a synthesis | no failing endpoint | `make synth-ivm_top PRESET=LAYOUT` |
+| Whole weights-only top at the layout preset, before placement | 497,289 cells, no failing endpoint, worst setup slack 347.8 ps (vector lane shift into a row file macro), 34 minutes beside other runs | no failing endpoint | `make synth-ivm_top_weights PRESET=LAYOUT` |
 | Formal proofs | every property proved (k-induction depth 2 to 5, PDR), bounded runs of the sums (8 steps) and of the register bridge's request fields (48 steps), every cover reached, 302 s wall in `.ci/run` beside a two-core CI run | | `make formal` |
-| Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,439 lines hit before exclusions | at least 90% per file | `make coverage` |
-| Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,646 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
+| Line coverage | every RTL file at least 90% of its counted lines, 97.1% of 5,467 lines hit before exclusions | at least 90% per file | `make coverage` |
+| Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,656 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.5% of all toggle points | | `make coverage` |
-| CI run time on this 8-core machine | 42 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last changes, which touch only this README: lint 21 s, elab 41 s, `make coverage` 26.3 minutes (tests 22.3 minutes, 443 passed, 2 expected failures), `make formal` 302 s and the whole mutation table 9.5 minutes with eight jobs. A two-core CI run ran beside it on two of the cores, at a load average of 3.7 when it started | about 30 minutes | `.ci/run` |
-| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 109 minutes for the whole of `.ci/run` on a clean clone of the revision before the full-preset pause cases left `make test`, with an empty HOME: lint 18 s, elab 35 s, `make coverage` 69.0 minutes (tests 65.2 minutes, 459 passed, 2 expected failures), `make formal` 315 s and the whole mutation table 34.4 minutes with two jobs (202 rows: 183 killed, 18 proved equivalent, 1 waived). A layout and a gate-level test ran on the other six cores. The 16 full-preset cases of `test_top_recovery.py` that then left `make test` took 1,727 s of simulation in that run. The present revision was not timed on two cores | under 100 minutes | `.ci/run` |
-| Mutant rows | 202 rows: 183 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 9.5 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
+| CI run time on this 8-core machine | 38 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last changes, which touch only this README and the Interface Specification: lint 21 s, elab 35 s, `make coverage` 21.0 minutes (tests 17.0 minutes, 462 passed, 2 expected failures), `make formal` 348 s and the whole mutation table 10.2 minutes with eight jobs | about 30 minutes | `.ci/run` |
+| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 110 minutes (6,597 s) for the whole of `.ci/run` with an empty HOME on a clean clone of the revision before the idle time of the new pause cases was cut to at most 90 slot periods: lint 26 s, elab 44 s, `make coverage` 72.1 minutes (tests 68.3 minutes, 462 passed, 2 expected failures), `make formal` 348 s and the whole mutation table 30.6 minutes with two jobs (212 rows: 193 killed, 18 proved equivalent, 1 waived). A layout, two syntheses and both gate-level tests ran on the other six cores for most of it. The four longest of the new pause cases took 949 s of simulation in that run. The present revision was not timed on two cores | under 100 minutes | `.ci/run` |
+| Mutant rows | 212 rows: 193 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 10.2 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
 normalized as the ingest does: channels shaped to condition numbers of about
@@ -331,8 +332,8 @@ Synthesis at the slow corner (2,713 ps), with the port delays of
 PRESET=FULL`. The figure below is the worst setup slack of the unit. Every
 unit meets timing except `ivm_vop_issue_slice`, which is listed in Known
 Issues. The rows of `ivm_job_seq` and `ivm_chan_ingest` were measured on
-the present RTL, with the drop of stale banks, the renew of a slot in the
-ingest and the expiry of its memory. The rows of `ivm_axil_cdc` and
+the present RTL, with the end of unstarted slots at the start of a pause and
+the forget of a pushed slot in the ingest. The rows of `ivm_axil_cdc` and
 `ivm_regs` were measured on the RTL before those changes, with the slot
 record expiry and the synchronous bus reset of the register bridge, and
 those changes leave both units alone. The rows of `ivm_load`, `ivm_solve`,
@@ -365,8 +366,8 @@ the error event count into the adder of `CNT_ERR`.
 |---|---|---|---|---|---|
 | `ivm_axil_cdc` | full | | 788 | 145.7 | 1,539.1 ps |
 | `ivm_regs` | full | | 28,123 | 3,991.0 | 466.1 ps |
-| `ivm_job_seq` | full | | 24,293 | 3,337.4 | 812.8 ps |
-| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 40,157 | 27,615.5 | 936.4 ps |
+| `ivm_job_seq` | full | | 24,431 | 3,356.5 | 812.8 ps |
+| `ivm_chan_ingest` | full | 8 `fakeram7_256x256` | 40,677 | 27,628.0 | 980.8 ps |
 | `ivm_power_mgr` | full | | 3,203 | 422.8 | 531.9 ps |
 | `ivm_weight_store` | full | 138 `fakeram7_256x256` | 112,678 | 397,222.5 | 868.2 ps |
 | `ivm_load` | full | | 19,717 | 2,630.3 | 750.8 ps |
@@ -421,10 +422,10 @@ channel (`syn/floorplan`). It is repaired with a 40 ps hold margin, because
 the routed clock tree reaches the macro clock pins about 32 ps after the
 launching registers and the write data into the entry RAMs failed hold at
 BC by 11.7 ps without it. On the present RTL it passed with that margin in
-one run, whose steps took 54.0 minutes with a peak of 12.4 GB beside other
+one run, whose steps took 67.7 minutes with a peak of 12.6 GB beside other
 runs, as `make pnr-report` gives them. The utilization column below is the final one
 after repair. The row of `ivm_job_seq` was measured on the present RTL.
-Its flow steps took 59.5 minutes with a peak of 7.7 GB beside other runs.
+Its flow steps took 57.8 minutes with a peak of 7.8 GB beside other runs.
 The rows of `ivm_regs` and `ivm_axil_cdc` were measured on the RTL with the
 slot record expiry, `SLOT_TIMEOUT` and the synchronous bus reset of the
 register bridge, which the later changes leave alone. Their flow steps took
@@ -461,7 +462,7 @@ uplink tree.
 |---|---|---|---|---|---|---|---|
 | `ivm_axil_cdc` | | 1,029 | 169 | 47% | 1,489.9 / 60.6 ps | 1,590.9 / 22.3 ps | 0.216 / 0.345 mW |
 | `ivm_regs` | | 23,890 | 3,114 | 46% | 279.9 / 81.2 ps | 1,049.0 / 36.4 ps | 2.34 / 3.73 mW |
-| `ivm_job_seq` | | 23,169 | 3,378 | 42% | 734.9 / 67.0 ps | 824.7 / 28.2 ps | 8.86 / 14.2 mW |
+| `ivm_job_seq` | | 23,485 | 3,406 | 42% | 501.2 / 67.3 ps | 825.6 / 29.1 ps | 8.64 / 13.9 mW |
 | `ivm_power_mgr` | | 2,994 | 349 | 45% | 436.8 / 43.4 ps | 451.0 / 31.6 ps | 0.178 / 0.280 mW |
 | `ivm_rsqrt` | | 7,352 | 910 | 40% | 954.1 / 61.8 ps | 1,350.5 / 26.6 ps | 10.5 / 17.7 mW |
 | `ivm_apply_front` | 9 `fakeregfile_128x64` | 8,424 | 3,663 | 42% | 414.7 / 72.9 ps | 663.3 / 13.0 ps | 20.9 / 21.9 mW |
@@ -474,7 +475,7 @@ uplink tree.
 | `ivm_apply_issue` | | 5,766 | 752 | 31% | 460.3 / 102.2 ps | 685.7 / 45.6 ps | 1.35 / 2.14 mW |
 | `ivm_chol_set_slice` (slice of `ivm_chol`) | | 32,882 | 4,400 | 41% | 335.8 / 46.3 ps | 701.4 / 19.0 ps | 22.2 / 37.2 mW |
 | `ivm_solve_dl_slice` (slice of `ivm_solve`) | | 35,085 | 4,518 | 41% | 191.5 / 20.2 ps | 1,021.0 / 16.3 ps | 26.5 / 44.3 mW |
-| `ivm_chan_ingest_slice` (slice of `ivm_chan_ingest`) | 4 `fakeram7_64x256` | 32,218 | 10,772 | 42% | 511.0 / 90.9 ps | 1,142.1 / 16.9 ps | 14.4 / 20.2 mW |
+| `ivm_chan_ingest_slice` (slice of `ivm_chan_ingest`) | 4 `fakeram7_64x256` | 32,302 | 10,774 | 42% | 526.1 / 89.9 ps | 1,114.4 / 21.7 ps | 14.6 / 20.6 mW |
 | `ivm_proj` | 1 `fakeregfile_128x64` | 13,882 | 2,196 | 32% | 34.7 / 49.3 ps | 894.5 / 7.5 ps | 5.47 / 7.57 mW |
 | `ivm_vec_lane_slice` (slice of `ivm_vec_engine`) | 18 `fakeregfile_128x64` | 30,621 | 8,694 | 27% | 222.3 / 64.1 ps | 1,034.4 / 29.5 ps | 39.7 / 40.6 mW |
 | `ivm_apply_row_slice` (slice of `ivm_apply_column`) | | 25,678 | 3,365 | 41% | 627.7 / 86.8 ps | 1,701.4 / 41.0 ps | 5.91 / 9.74 mW |
@@ -498,14 +499,14 @@ The items below are open. Each is listed with its reason.
 | `CNT_SOLVE_SAT` after a repeated forward pass | the count includes the clipped operations of an uplink forward pass that was then repeated at the set prescale, so a nonzero count does not by itself mean that a weight depends on a clipped lane (Numerics Specification, section 7.4). A separate count of repeats needs a new register |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). The forward partial sums of an uplink row with a gain have no 18-bit bound, and a pass that clips is repeated without gains. A near-singular group without regularization saturates 5 operations, those of its repeated uplink pass included (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Repeated uplink forward pass | a group whose uplink forward pass clips a lane is solved once more without row gains, which costs 152 requests and 212 solve cycles at 16 layers. A flat line-of-sight pair of own rows (condition number 3.6, not a Rayleigh channel) clips in every group, so such a slot would take about 2,329 cycles per group. That is within the 2,400 target but above the 2,128 cycles that the one-symbol lead and lag tolerance at 13 to 16 layers needs (Interface Specification, section 7.7), so the slot can be declared late. Without repeats the margin on that tolerance is 11 cycles per group. No group of `make accuracy-tail` saturates a solve operation, so none repeats |
-| CI run time | `.ci/run` took 42 minutes against the aim of about half an hour, with a two-core CI run beside it, so this revision was not timed on an idle machine. The tests of `make coverage` took 22.3 minutes and the whole mutation table 9.5 minutes. The longest test calls are `test_top_null_rate.py` (718 s) and `test_weights_rate.py` case `throughput_nulls` (488 s), each a single simulation, and the longest mutant rows take 150 s (row 124) and 149 s (row 16, a proof). On two cores `.ci/run` took 109 minutes against the target of under 100 minutes, on the revision before 16 full-preset pause cases (1,727 s of simulation in that run) left `make test`. The present revision was not timed on two cores |
+| CI run time | `.ci/run` took 38 minutes against the aim of about half an hour. The tests of `make coverage` took 17.0 minutes and the whole mutation table 10.2 minutes. The longest test calls are `test_top_null_rate.py` (500 s) and `test_weights_rate.py` case `throughput_nulls` (337 s), each a single simulation, and the longest mutant rows take 159 s (row 33) and 151 s (row 147, a proof). On two cores `.ci/run` took 110 minutes against the target of under 100 minutes, on the revision before the idle time of the new pause cases was cut, with other runs on the remaining cores. The present revision was not timed on two cores |
 | Reciprocity calibration closure | The feature is on main with its tests, proofs, mutant rows and coverage, but the full-preset synthesis of every changed unit and the layout of the changed pieces (`ivm_regs`, `ivm_load`, `ivm_vec_lane_slice`, `ivm_solve_dl_slice`) were not all run on this RTL, so the synthesis and layout rows of those units predate it and the `ID` register stays at release 1.0 (`0x4956_0100`). The wrap of the 8-bit commit count after 256 commits and a commit written in the cycle of a bank assignment are not tested at the top level. The wait of a calibrated prescale for its row copy cannot be reached under the copy rules of the Numerics Specification, section 15, so no test drives it and an assertion checks it. A take carried past a dropped task waits for the next task, so `CAL_STATUS.PENDING` stays set until another descriptor arrives (Interface Specification, section 5.7) |
 | Uplink SINR outside the stated class | 0.20 to 0.45 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
 | Slot jump of 65 to 127 slots within `SLOT_TIMEOUT` | a stream that jumps 65 to 127 slots ahead without a pause of `SLOT_TIMEOUT` cycles finds the far slot outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). At the reset value a real pause of that many slots lasts longer than `SLOT_TIMEOUT`, and the slot after it is served from its own bank (`dv/tests/top/test_top_pause.py`, cases `timeout_*`). Cases `pause_65`, `within_100` and `disabled_100` assert the late zero output of the jump |
-| Estimates of a slot accepted anew before its bank | a group of a remembered abandoned slot whose `group_start` beat reaches the ingest before the sequencer gives the slot a bank again is drained silently, and the group is later muted (Interface Specification, section 5.4). After an expiry of the slot records the slot is no longer remembered, so this needs a descriptor of the slot accepted anew without an expiry in between, after a stream has jumped back by 64 to 128 slots. Not covered by a test |
-| Banks kept across a pause by the window rule | after a pause, a bank that no stream has started is kept when its slot lies 1 to 63 slots before the first new slot posted, as a slot posted ahead of the streams is (Interface Specification, section 4.1). A bank from before the pause falls in that range when the pause, modulo 256 slots, puts it there. If both banks are such, the first slot after the pause waits for a bank and is late, and a stream that restarts at or before the kept slot is served its old weights. A descriptor posted before the pause that still waits at the head of the queue when the streams stop, as one does with a descriptor lead of three slots, is compared after the expiry as well, and the banks of the one or two slots just before it are kept. It then holds the queue until the streams restart, so the first slot after the pause is late and its descriptor is rejected. A descriptor of the open slot whose groups follow on continues it after a pause of any length. Only the lead-of-three case was run, by a probe outside the test suite |
-| Groups of a slot left open across a pause | when the slot left open before a pause still has dispatched groups whose estimates never came, the ingest still expects them until the first descriptor after the pause drops that bank. Estimates of the first slot after the pause that reach the ingest before that descriptor reaches the head of the queue are then compared with those groups, and are drained with `GROUP_ORDER` when their slot reads as earlier (Interface Specification, sections 4.1 and 5.4). Not covered by a test |
+| Estimates of a remembered slot | the ingest drains the estimates of a slot that it remembers as abandoned until a descriptor of that slot is pushed, so estimates sent before the push of a slot posted again are drained and the slot leaves as zeros (Interface Specification, section 5.4). A pause of more than twice `SLOT_TIMEOUT` forgets every such slot. A descriptor pushed within about two cycles per queued descriptor after the start of a pause, for a slot that the start of that pause ends, is named again after its push and stays remembered until it is given a bank, so its estimates are drained if they arrive before that. Found by reading the RTL and by a probe of the sequencer outside the test suite, and not covered by a test |
+| Slots posted before the start of a pause | the start of a pause ends every slot that software posted before it and that no stream has started (Interface Specification, section 5.2). After a pause of between `SLOT_TIMEOUT` and `SLOT_TIMEOUT` plus the descriptor lead, the slots posted ahead for its end were posted before its start, so they are late and leave as zeros. Release 1.0 served them when their banks were complete. `SLOT_TIMEOUT` must therefore be at least the descriptor lead, and a shorter pause costs the slots posted ahead |
+| Weight store writes after a bank changes hands | the weight store and the bank unit take a group write by bank state and slot number alone. When a bank is dropped while groups of its slot are still in the engine and is given at once to a new slot of the same number (section 4.1, or the start of a pause followed by a descriptor of that number), the old groups are written into it and count towards its completion, so the new slot can complete on old weights. Interface Specification, section 5.4, says that such writes are dropped. Found by a probe of the sequencer outside the test suite, on this RTL and on release 1.0. Not covered by a test, and not mended, because the writes need a tag of the bank's hand-out |
 | Register bridge clock ratios | the proofs of the bridge allow clock ratios of up to 2 between `clk` and `s_axil_aclk`, and no test runs the register clock near the lower end of its range of the Interface Specification, section 2.1 (no less than one sixth of the `clk` frequency). Below that range the ready bound of section 6 does not hold, and a write accepted while a short core reset arrives can take effect after the reset, as section 2.1 states |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Error cases without a port-level test | the cycle-exact cases of the Interface Specification, section 3.1 (a push into a full queue in the cycle of a take, a W1C or RC write in the cycle of a hardware update), several sources reporting in one cycle and the saturation of the 32-bit counters at 0xFFFF_FFFF are proved by `make formal` on `ivm_regs` with the descriptor queue in both builds, and the full power window on `ivm_power_mgr` (Ivinghoe-MIMO Formal Verification, section 3). The register testbench `dv/tests/regs/test_regs.py` (cases `error_log` and `counters`) places the W1C and RC writes and several sources on one core cycle at the ports of `ivm_regs`. No test does so from the top ports, and no simulation places a push into a full queue in the cycle of a take, so `test_register_errors.py` case `clears_during_events` checks at the top the bounds that follow clears during a run of events. The 32-bit limits are reached only from a state of the proof or, in `test_regs.py`, from counter values forced near the limit, because 2^32 events cannot be reached in a bounded run |
