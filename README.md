@@ -214,7 +214,7 @@ below.
 | `make coverage` | line, branch and toggle coverage of `rtl/` and the cover points of `dv/coverage` over the tests of `make test`. Fails on a file under 90% of its counted lines or of its counted branch arms, an unhit cover point or a stale exclusion |
 | `make coverage-report` | the coverage summary of the last coverage run again, without running the tests |
 | `make durations` | the run order of the test files in `dv/tests/durations.csv`, from the CPU times of the last coverage run |
-| `make test-long` | further random seeds, the slot record expiry at the `SLOT_TIMEOUT` reset value, and the pause and renew cases of `test_top_recovery.py` at the full preset other than the inputs of the three repaired defects (outside CI) |
+| `make test-long` | further random seeds, the slot record expiry at the `SLOT_TIMEOUT` reset value, and the pause and renew cases of `test_top_recovery.py` at the full preset other than the four that `make test` runs there (outside CI) |
 | `make test-full-slot` | three slots of 68 groups with 16 layers, 8 nulls and both streams at the full-band rate (outside CI) |
 | `make accuracy` | the whole accuracy sweep on the RTL against float64, with the reported points outside the stated channel class (outside CI) |
 | `make accuracy-tail` | the bit-accurate transaction model over 3,036 groups of the stated channel class against float64. Fails on any group outside a target and prints the worst group of each figure (outside CI) |
