@@ -951,7 +951,8 @@ class ControlModel:
         reaches a nonzero SLOT_TIMEOUT, the slot records expire and the count
         starts again. A decision in the cycle of the expiry still finds the
         records. No descriptor is taken at the start of a pause, the first
-        expiry after a decision. The weights-only build keeps its records. Returns True when the records expired."""
+        expiry after a decision. The weights-only build keeps its records.
+        Returns True when the records expired."""
         self.idle_cycles += cycles
         if self.weights_only or self.slot_timeout == 0:
             return False
