@@ -364,15 +364,24 @@ class ControlModel:
     start of a pause is named to the ingest by ("abandon", slot, None).
     ``take_events`` empties it. ``calibration`` holds the CalRegisters whose
     commits the sequencer takes, or None.
+
+    With ``dispatch_hold`` a descriptor is accepted only once every task of the
+    descriptors before it has been dispatched, as in the design (section 5.1).
+    It suits a bench that calls ``task_dispatched`` in the cycle in which the
+    design dispatches each task. A bench that takes every task as dispatched at
+    once leaves it off, and the model then accepts a descriptor as soon as it
+    has a bank, except that a descriptor that drops a bank while tasks are
+    pending is given a bank as free after the drop.
     """
 
     def __init__(self, num_group=68, num_layer=16, regs=None, weights_only=False,
-                 calibration=None):
+                 calibration=None, dispatch_hold=False):
         self.num_group = num_group
         self.num_layer = num_layer
         self.regs = regs if regs is not None else RegisterModel()
         self.weights_only = weights_only
         self.calibration = calibration
+        self.dispatch_hold = dispatch_hold
         self.choose_bank = min
         self.reset()
 
@@ -562,17 +571,20 @@ class ControlModel:
                     progressed = True
 
                 # A bank free before a drop is taken in the cycle of the drop,
-                # unless a bank of the descriptor's own number is being dropped
+                # unless the descriptor waits there for a dropped bank of its
+                # own number or for the tasks before it to be dispatched
                 free_before = [index for index, bank in enumerate(self.banks)
                                if bank.state == FREE]
-                held_before = self.bank_holding(slot) is not None
+                waits = self.bank_holding(slot) is not None or bool(self.pending_tasks)
                 if self._restart(slot) and not continuing:
                     progressed |= self._drop_stale_banks(slot)
+                if self.dispatch_hold and self.pending_tasks:
+                    break
 
                 record = self.slot(slot)
                 if record.bank is None:
                     free = [index for index, bank in enumerate(self.banks) if bank.state == FREE]
-                    if free_before and not held_before:
+                    if free_before and not waits:
                         free = free_before
                     if not free:
                         break
@@ -751,10 +763,14 @@ class ControlModel:
     # ---- tasks and groups --------------------------------------------------
 
     def task_dispatched(self):
-        """The next expected task, removed from the pending list, or None."""
+        """The next expected task, removed from the pending list, or None. With
+        ``dispatch_hold`` the last one lets the head of the queue be taken."""
         if not self.pending_tasks:
             return None
-        return self.pending_tasks.popleft()
+        task = self.pending_tasks.popleft()
+        if self.dispatch_hold and not self.pending_tasks:
+            self.settle()
+        return task
 
     def group_done(self, bank, slot, group):
         """A group written into a bank. Returns False if the weight store would drop it."""

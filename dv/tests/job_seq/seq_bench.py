@@ -71,7 +71,8 @@ class SeqBench:
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
-        self.model = control.ControlModel(num_group=num_group, num_layer=num_layer)
+        self.model = control.ControlModel(num_group=num_group, num_layer=num_layer,
+                                          dispatch_hold=True)
         self.slot_timeout = slot_timeout
         self.cal = CalBinding()
         self.cal_drive = {"enable": 0, "commit": 0}

@@ -1004,6 +1004,62 @@ async def drop_while_head_waits(dut):
 
 
 @cocotb.test()
+async def drop_while_dispatch_waits(dut):
+    """After reset, slot n+1 takes bank 0 while the engine takes no task, so
+    its groups are still to be dispatched when the records expire. Slot n-5
+    then drops bank 0 with bank 1 free, and waits for the dispatch in the
+    cycle of the drop. The abandon of n+1 withdraws its groups, and n-5 is
+    given bank 0, free by then like bank 1."""
+    bench = await make_bench(dut)
+    await bench.set_slot_timeout(TIMEOUT)
+    n = 100
+    bench.task_ready_rate = 0.0
+    await bench.push(desc(n + 1, 0, 67, eos=True, dl=1, ul=1))
+    await bench.cycles(PAUSE)
+    banks = design_banks(bench)
+    assert banks[0] == (WRITING, n + 1) and banks[1][0] == FREE, banks
+    await bench.push(desc(n - 5, 0, 3, eos=True, dl=1, ul=1))
+    await bench.cycles(30)
+    bench.task_ready_rate = 0.8
+    await bench.settle()
+    assert bench.model.slot(n - 5).bank == 0
+    assert design_banks(bench)[0] == (COMPLETE, n - 5), design_banks(bench)
+    assert bench.dut_abandons == [n + 1], bench.dut_abandons
+    for decision in await play(bench, [(DL, n - 5), (UL, n - 5)]):
+        assert_served(decision, n - 5)
+    assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
+    await bench.finish()
+
+
+@cocotb.test()
+async def late_slot_while_head_waits(dut):
+    """Slot 10 takes bank 0 while the engine takes no task, and slot 11 waits
+    at the head for its dispatch with bank 1 free. A downlink symbol of 10
+    declares it late and abandons it, which withdraws its groups, and 11 is
+    then given bank 0, free by then like bank 1."""
+    bench = await make_bench(dut)
+    bench.task_ready_rate = 0.0
+    await bench.push(desc(10, 0, 67, eos=True, dl=1, ul=1))
+    await bench.push(desc(11, 0, 3, eos=True, dl=1, ul=1))
+    await bench.cycles(40)
+    banks = design_banks(bench)
+    assert banks[0] == (WRITING, 10) and banks[1][0] == FREE, banks
+    assert bench.model.slot(11).bank is None
+    decision = await bench.symbol(DL, 10)
+    assert decision.late and decision.zero, decision
+    await bench.cycles(30)
+    bench.task_ready_rate = 0.8
+    await bench.settle()
+    assert bench.model.slot(11).bank == 0
+    assert design_banks(bench)[0] == (COMPLETE, 11), design_banks(bench)
+    assert bench.dut_abandons == [10], bench.dut_abandons
+    assert codes(bench) == [ERR_LATE_JOB], codes(bench)
+    for decision in await play(bench, [(DL, 11), (UL, 11)]):
+        assert_served(decision, 11)
+    await bench.finish()
+
+
+@cocotb.test()
 async def renew_after_abandon(dut):
     """Slot x+1 is declared late and abandoned. After the records expire it is
     posted again in two descriptors. abandon_o renews x+1 once, one cycle
@@ -2048,9 +2104,11 @@ CASES = ["rejections", "closing_by_later_slot", "queue_full", "dddsu_frame", "ov
          "cal_reset_with_commit", "pause_192_expires", "pause_far_behind_expires",
          "pause_65_to_127_expires", "expiry_keeps_unstarted_bank", "expiry_with_open_slot",
          "expiry_boundary", "no_expiry", "zero_count_late_slot_joined", "pause_with_open_slot",
-         "drop_writing_bank", "drop_races_decision", "drop_complete_bank", "started_bank_kept", "drop_while_head_waits",
-         "renew_after_abandon", "zero_count_later_slot_joined",
-         "zero_count_learned_after_declaration", "held_by_started_bank",
+         "drop_writing_bank", "drop_races_decision", "drop_complete_bank", "started_bank_kept",
+         "drop_while_head_waits", "drop_while_dispatch_waits",
+         "late_slot_while_head_waits", "renew_after_abandon",
+         "zero_count_later_slot_joined", "zero_count_learned_after_declaration",
+         "held_by_started_bank",
          "expiry_keeps_bank_posted_ahead", "expiry_drops_bank_64_behind",
          "open_slot_begun_again", "pause_start_drops_unstarted_banks",
          "second_expiry_drops_nothing", "expiry_after_reset_drops_nothing",
