@@ -870,17 +870,18 @@ stays unscheduled. The symbol counts of a slot are taken from its end-of-slot
 descriptor, even a rejected one. A slot closed without one has unknown symbol
 counts.
 
-The descriptor before it and the previous descriptor of the open slot are
-both the last accepted ones, so a rejected descriptor never moves the slot or
-group order. The checks are made when a descriptor reaches the head of the
-queue, and again in every cycle in which it waits there for a bank. A symbol
-decision (section 5.2) that is pending holds the head for that cycle, so the
-descriptor is checked against the stream slots that the decision leaves. The
-start of a pause (section 5.2) holds the head for its cycle. A rejected
-end-of-slot descriptor closes the open slot only when it names that slot. Its
-symbol counts still go to its slot wherever that slot is held with unknown
-counts (in a bank, as a late slot or as the current slot of a stream).
-Otherwise it has no effect beyond its error.
+The descriptor before it and the previous descriptor of the open slot are both
+the last accepted ones, so a rejected descriptor never moves the slot or group
+order. The checks are made when a descriptor reaches the head of the queue,
+and again in every cycle in which it waits there for a bank or for the
+dispatch of the groups before it (section 5.1). A symbol decision (section
+5.2) that is pending holds the head for that cycle, so the descriptor is
+checked against the stream slots that the decision leaves. The start of a
+pause (section 5.2) holds the head for its cycle. A rejected end-of-slot
+descriptor closes the open slot only when it names that slot. Its symbol
+counts still go to its slot wherever that slot is held with unknown counts (in
+a bank, as a late slot or as the current slot of a stream). Otherwise it has
+no effect beyond its error.
 
 In the inline build, a descriptor that was in the queue, the head included,
 at the start of a pause (section 5.2) is discarded when it reaches the head
@@ -920,9 +921,13 @@ logged and no counter counts a drop. A dropped slot is forgotten with its
 symbol counts, so a stream that begins it afterwards declares it late with
 unknown counts (section 5.2). The drop is made in every cycle in which the
 descriptor passes the checks at the head of the queue, including the cycles
-in which it waits for a bank, so the bank that it frees can be the one that
-it takes. A bank that is already free is taken in the cycle of the drop,
-unless the dropped bank holds the descriptor's own slot number.
+in which it waits for a bank or for the dispatch of the groups before it, so
+the bank that it frees can be the one that it takes. A bank that is already
+free in the cycle of the drop is taken first, in that cycle, unless the
+descriptor waits there for a dropped bank of its own slot number or for the
+dispatch of the groups before it. A descriptor that waits is given the bank
+that section 5.1 chooses in the cycle in which it is accepted, bank 0 if the
+dropped bank is free by then as well.
 
 While ``CTRL.ENABLE`` is clear the queue still takes pushes, and the groups of
 a descriptor that has already left the queue are still dispatched.
@@ -951,18 +956,25 @@ arriving.
 ------------------
 
 A descriptor for a slot that has no bank waits at the head of the queue until
-a bank is free. That bank is then cleared, takes the slot number and becomes
-writing. Every group of an accepted descriptor is then computed and written
-into it, in order. A group that no accepted descriptor of the slot names stays
-unscheduled. The bank becomes complete when its slot is closed and every group
-dispatched for it has been written. ``IRQ_STATUS[1]`` is then set.
+a bank is free. The bank that it is given is then cleared, takes the slot
+number and becomes writing. Every group of an accepted descriptor is then
+computed and written into it, in order. A group that no accepted descriptor of
+the slot names stays unscheduled. The bank becomes complete when its slot is
+closed and every group dispatched for it has been written. ``IRQ_STATUS[1]``
+is then set.
 
 Groups are dispatched one per cycle in queue order, and a muted group counts
-as written. A descriptor for a later slot that passes the checks closes the
-open slot as soon as it reaches the head of the queue, even while it waits for
-a bank. The bank of the open slot can then complete in the meantime. When both
-banks are free, bank 0 is taken. A released or abandoned bank keeps its
-contents until it is handed to the next slot, which clears it.
+as written. A descriptor is accepted no earlier than the cycle in which the
+last group of the accepted descriptor before it is dispatched, or the cycle
+after an abandon withdraws the rest of those groups (section 5.3). A
+descriptor for a later slot that passes the checks closes the open slot as
+soon as it reaches the head of the queue, even while it waits for a bank. The
+bank of the open slot can then complete in the meantime. When both banks are
+free, bank 0 is taken. The bank is chosen by the states of the banks at the
+start of the cycle in which the descriptor is accepted, so a bank released or
+abandoned in that cycle, a dropped one included, can be taken only from the
+next cycle. A released or abandoned bank keeps its contents until it is handed
+to the next slot, which clears it.
 
 5.2 Symbols and the swap
 ------------------------
@@ -989,9 +1001,9 @@ first groups (section 7.7).
    fallback bank, the bank of the latest complete slot that either stream has
    started. Without such a bank, the slot's symbols leave as zeros.
 3. A bank that was being written for the late slot is abandoned. Its pending
-   jobs and queued descriptors are dropped, its channel estimates are drained
-   by the ingest, and the bank is cleared and handed to the next queued slot
-   at once.
+   jobs are dropped, its channel estimates are drained by the ingest, its
+   queued descriptors are rejected as usual (section 4.1), and the bank is
+   free from the next cycle (section 5.1).
 4. A symbol of the stream's current slot is served from the same bank. A
    symbol beyond the declared symbol count of that slot leaves as zeros and
    ``SYMBOL_COUNT`` is logged.
@@ -1173,14 +1185,13 @@ as follows.
 * It is made in the first cycle, from one cycle after the symbol decision
   that lets the second stream pass ``s`` or after the drop of the bank, in
   which no slot is declared late, no accepted descriptor starts its dispatch
-  and no descriptor is discarded (section 4.1). When both banks qualify together, bank 0 goes first and bank 1
-  follows in the next such cycle.
+  and no descriptor is discarded (section 4.1). When both banks qualify
+  together, bank 0 goes first and bank 1 follows in the next such cycle.
 * The jobs of ``s`` still to be dispatched are dropped, its channel estimates
   are drained by the ingest without an error (section 5.4), and ``s`` is
   closed if it is the open slot.
-* The bank becomes free in the next cycle and is handed to the next queued
-  slot, which clears it (section 5.1). ``IRQ_STATUS[1]`` is never set for
-  ``s``.
+* The bank becomes free in the next cycle (section 5.1). ``IRQ_STATUS[1]``
+  is never set for ``s``.
 * No error is logged and no counter counts it, because the slot was skipped
   by the streams and not delayed by the block. Queued descriptors of ``s``
   are rejected as usual (section 4.1).
@@ -1268,14 +1279,14 @@ record at all. The ingest forgets a remembered slot in the following two
 cases, from the cycle after the event on.
 
 * A descriptor of the slot is pushed while neither stream has started that
-  slot or a later one. Software sends the estimates of a descriptor after
-  its push, so they are matched with the slot's tasks and computed (section
-  5.1), whether the descriptor waits in the queue or at its head for a bank
-  or is accepted at once. Estimates of the slot that arrive before the push
-  are still drained. A slot that a stream starts after the push is declared
-  late and named again (section 5.2), and an abandon and a push of the same
-  slot in the same cycle leave it remembered. A push refused with
-  ``QUEUE_FULL`` forgets nothing.
+  slot or a later one. Software sends the estimates of a descriptor after its
+  push, so they are matched with the slot's tasks and computed (section 5.1),
+  whether the descriptor waits in the queue, or at its head for a bank or for
+  the dispatch of the groups before it, or is accepted at once. Estimates of
+  the slot that arrive before the push are still drained. A slot that a stream
+  starts after the push is declared late and named again (section 5.2), and an
+  abandon and a push of the same slot in the same cycle leave it remembered. A
+  push refused with ``QUEUE_FULL`` forgets nothing.
 * The sequencer gives the slot a bank. This follows a drop of a bank of the
   same slot number by the descriptor itself (section 4.1), and it is no
   later than the first task of the descriptor can be handed over.
@@ -1432,13 +1443,13 @@ leave neighbor 2 as zero.
 -----------------------
 
 The sequencer keeps a commit count, a calibration row and an active
-calibration enable. A commit that has been written and not yet taken
-(section 3) is taken in the cycle in which a bank is assigned to a slot, and
-the first task dispatched into that bank carries the take. At the take the
-count is incremented modulo 256, the row is inverted and the active enable
-becomes the ``ENABLE`` value written with the commit. Every bank assignment
-takes a pending commit, whichever bank and slot number it is. This includes a
-bank handed on at once after its slot was abandoned (sections 5.2 and 5.3) and
+calibration enable. A commit that has been written and not yet taken (section
+3) is taken in the cycle in which a bank is assigned to a slot, and the first
+task dispatched into that bank carries the take. At the take the count is
+incremented modulo 256, the row is inverted and the active enable becomes the
+``ENABLE`` value written with the commit. Every bank assignment takes a
+pending commit, whichever bank and slot number it is. This includes a bank
+handed on in the cycle after its slot was abandoned (sections 5.2 and 5.3) and
 a slot number that comes back after the wrap or after the last accepted slot
 has been forgotten (section 4.1), because slot numbers are not compared.
 
@@ -2726,13 +2737,15 @@ fetch-failure record) and group 127, and the record still counts as written.
 Its entry then holds whatever it held before, which software detects by the
 phase bit and by ``n`` in word 2.
 
-The status record of a slot is written only after every one of its groups
-has arrived on ``s_chan`` and been computed, because this build has no
-symbols and no slot is ever declared late. A slot whose channel estimates
-stop arriving therefore holds its bank, and the next slot but one waits for a bank. It is
-released only when the missing groups arrive, when a later group arrives and
-mutes them (section 5.4), or by a core reset (section 8.7). This is a
-limitation of the build.
+The status record of a slot is written only after every one of its groups has
+arrived on ``s_chan`` and been computed, because this build has no symbols and
+no slot is ever declared late. A slot whose channel estimates stop arriving
+therefore holds its bank. The ingest takes the tasks of its groups only a few
+ahead of their estimates, so the next slot can wait at the head of the queue
+for their dispatch (section 5.1), and the slot after it waits for a bank. The
+stalled slot is released only when the missing groups arrive, when a later
+group arrives and mutes them (section 5.4), or by a core reset (section 8.7).
+This is a limitation of the build.
 
 An error response on a descriptor read drops that entry. It is not pushed
 into the queue, ``RING_CONS`` still advances past it, ``AXI`` is logged with

@@ -506,7 +506,8 @@ The items below are open. Each is listed with its reason.
 | Slot jump of 65 to 127 slots within `SLOT_TIMEOUT` | a stream that jumps 65 to 127 slots ahead without a pause of `SLOT_TIMEOUT` cycles finds the far slot outside the slot record window, so its bank is released once complete and its first symbol is late with zero output (Interface Specification, section 5.3). At the reset value a real pause of that many slots lasts longer than `SLOT_TIMEOUT`, and the slot after it is served from its own bank (`dv/tests/top/test_top_pause.py`, cases `timeout_*`). Cases `pause_65`, `within_100` and `disabled_100` assert the late zero output of the jump |
 | Estimates of a remembered slot | the ingest drains the estimates of a slot that it remembers as abandoned until a descriptor of that slot is pushed, so estimates sent before the push of a slot posted again are drained and the slot leaves as zeros (Interface Specification, section 5.4). A pause of more than twice `SLOT_TIMEOUT` forgets every such slot. A descriptor pushed within about two cycles per queued descriptor after the start of a pause, for a slot that the start of that pause ends, is named again after its push and stays remembered until it is given a bank, so its estimates are drained if they arrive before that. Found by reading the RTL and by a probe of the sequencer outside the test suite, and not covered by a test |
 | Slots posted before the start of a pause | the start of a pause ends every slot that software posted before it and that no stream has started (Interface Specification, section 5.2). After a pause of between `SLOT_TIMEOUT` and `SLOT_TIMEOUT` plus the descriptor lead, the slots posted ahead for its end were posted before its start, so they are late and leave as zeros. Release 1.0 served them when their banks were complete. `SLOT_TIMEOUT` must therefore be at least the descriptor lead, and a shorter pause costs the slots posted ahead |
-| Weight store writes after a bank changes hands | the weight store and the bank unit take a group write by bank state and slot number alone. When a bank is dropped while groups of its slot are still in the engine and is given at once to a new slot of the same number (section 4.1, or the start of a pause followed by a descriptor of that number), the old groups are written into it and count towards its completion, so the new slot can complete on old weights. Interface Specification, section 5.4, says that such writes are dropped. Found by a probe of the sequencer outside the test suite, on this RTL and on release 1.0. Not covered by a test, and not mended, because the writes need a tag of the bank's hand-out |
+| Weight store writes after a bank changes hands | the weight store and the bank unit take a group write by bank state and slot number alone. When a bank is dropped while groups of its slot are still in the engine and is given to a new slot of the same number before those groups are written (section 4.1, or the start of a pause followed by a descriptor of that number), the old groups are written into it and count towards its completion, so the new slot can complete on old weights. Interface Specification, section 5.4, says that such writes are dropped. Found by a probe of the sequencer outside the test suite, on this RTL and on release 1.0. Not covered by a test, and not mended, because the writes need a tag of the bank's hand-out |
+| Dispatch wait in the top-level model | the design accepts a descriptor only once the groups of the descriptor before it have been dispatched (Interface Specification, section 5.1), and the bank that it is then given can differ from the bank free when it reached the head of the queue. The sequencer testbench reports each dispatch to the transaction model in its cycle and checks this, in `dv/tests/job_seq/test_job_seq.py` cases `drop_while_dispatch_waits` and `late_slot_while_head_waits`. The top-level benches take every task as dispatched at once, so their model accepts a descriptor as soon as a bank is free, except after a drop. No top-level case stalls the dispatch and then abandons the slot being dispatched, and such a case would expect the other bank |
 | Register bridge clock ratios | the proofs of the bridge allow clock ratios of up to 2 between `clk` and `s_axil_aclk`, and no test runs the register clock near the lower end of its range of the Interface Specification, section 2.1 (no less than one sixth of the `clk` frequency). Below that range the ready bound of section 6 does not hold, and a write accepted while a short core reset arrives can take effect after the reset, as section 2.1 states |
 | Held-slot rejection in the weights-only build | because a distance of 128 reads as older, the rule of the Interface Specification, section 4.1, for a slot still held by a bank while not open cannot be reached in this build, and no weights-only test covers it |
 | Error cases without a port-level test | the cycle-exact cases of the Interface Specification, section 3.1 (a push into a full queue in the cycle of a take, a W1C or RC write in the cycle of a hardware update), several sources reporting in one cycle and the saturation of the 32-bit counters at 0xFFFF_FFFF are proved by `make formal` on `ivm_regs` with the descriptor queue in both builds, and the full power window on `ivm_power_mgr` (Ivinghoe-MIMO Formal Verification, section 3). The register testbench `dv/tests/regs/test_regs.py` (cases `error_log` and `counters`) places the W1C and RC writes and several sources on one core cycle at the ports of `ivm_regs`. No test does so from the top ports, and no simulation places a push into a full queue in the cycle of a take, so `test_register_errors.py` case `clears_during_events` checks at the top the bounds that follow clears during a run of events. The 32-bit limits are reached only from a state of the proof or, in `test_regs.py`, from counter values forced near the limit, because 2^32 events cannot be reached in a bounded run |
