@@ -315,9 +315,9 @@ The figures below were measured by the tests and targets named. Those in
 | Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,656 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.5% of all toggle points | | `make coverage` |
-| CI run time on this 8-core machine | 38 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last changes, which touch only this README and the Interface Specification: lint 21 s, elab 35 s, `make coverage` 21.0 minutes (tests 17.0 minutes, 462 passed, 2 expected failures), `make formal` 348 s and the whole mutation table 10.2 minutes with eight jobs | about 30 minutes | `.ci/run` |
-| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 110 minutes (6,597 s) for the whole of `.ci/run` with an empty HOME on a clean clone of the revision before the idle time of the new pause cases was cut to at most 90 slot periods: lint 26 s, elab 44 s, `make coverage` 72.1 minutes (tests 68.3 minutes, 462 passed, 2 expected failures), `make formal` 348 s and the whole mutation table 30.6 minutes with two jobs (212 rows: 193 killed, 18 proved equivalent, 1 waived). A layout, two syntheses and both gate-level tests ran on the other six cores for most of it. The four longest of the new pause cases took 949 s of simulation in that run. The present revision was not timed on two cores | under 100 minutes | `.ci/run` |
-| Mutant rows | 212 rows: 193 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 10.2 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
+| CI run time on this 8-core machine | 41 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last change, which touches only this README: lint 25 s, elab 42 s, `make coverage` 22.4 minutes (tests 18.0 minutes, 464 passed, 2 expected failures), `make formal` 358 s and the whole mutation table 11.3 minutes with eight jobs | about 30 minutes | `.ci/run` |
+| CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 101 minutes (6,047 s from the clone to the end, 6,032 s of it in the five steps) for the whole of `.ci/run` with an empty HOME on a clean clone of the revision before the two sequencer cases of the dispatch wait were added: lint 23 s, elab 46 s, `make coverage` 62.4 minutes (tests 58.4 minutes, 462 passed, 2 expected failures), `make formal` 320 s and the whole mutation table 31.6 minutes with two jobs (212 rows: 193 killed, 18 proved equivalent, 1 waived). The sequencer tests and the whole test set ran on the other six cores during part of it. The present revision, which adds the two short cases, was not timed on two cores | under 100 minutes | `.ci/run` |
+| Mutant rows | 212 rows: 193 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 11.3 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
 The accuracy sweep runs on the weight engine over 288 groups, with the rows
 normalized as the ingest does: channels shaped to condition numbers of about
@@ -499,7 +499,7 @@ The items below are open. Each is listed with its reason.
 | `CNT_SOLVE_SAT` after a repeated forward pass | the count includes the clipped operations of an uplink forward pass that was then repeated at the set prescale, so a nonzero count does not by itself mean that a weight depends on a clipped lane (Numerics Specification, section 7.4). A separate count of repeats needs a new register |
 | Solve lanes outside the stated class | the backward partial sums are bounded only for `cond(An')` below 1023, and the backward rows only while `d_min [An'^-1]_kk` stays below 16 (Numerics Specification, section 7.3). The forward partial sums of an uplink row with a gain have no 18-bit bound, and a pass that clips is repeated without gains. A near-singular group without regularization saturates 5 operations, those of its repeated uplink pass included (`test_top_solve.py` case `saturation_counter`), which `CNT_SOLVE_SAT` counts |
 | Repeated uplink forward pass | a group whose uplink forward pass clips a lane is solved once more without row gains, which costs 152 requests and 212 solve cycles at 16 layers. A flat line-of-sight pair of own rows (condition number 3.6, not a Rayleigh channel) clips in every group, so such a slot would take about 2,329 cycles per group. That is within the 2,400 target but above the 2,128 cycles that the one-symbol lead and lag tolerance at 13 to 16 layers needs (Interface Specification, section 7.7), so the slot can be declared late. Without repeats the margin on that tolerance is 11 cycles per group. No group of `make accuracy-tail` saturates a solve operation, so none repeats |
-| CI run time | `.ci/run` took 38 minutes against the aim of about half an hour. The tests of `make coverage` took 17.0 minutes and the whole mutation table 10.2 minutes. The longest test calls are `test_top_null_rate.py` (500 s) and `test_weights_rate.py` case `throughput_nulls` (337 s), each a single simulation, and the longest mutant rows take 159 s (row 33) and 151 s (row 147, a proof). On two cores `.ci/run` took 110 minutes against the target of under 100 minutes, on the revision before the idle time of the new pause cases was cut, with other runs on the remaining cores. The present revision was not timed on two cores |
+| CI run time | `.ci/run` took 41 minutes against the aim of about half an hour. The tests of `make coverage` took 18.0 minutes and the whole mutation table 11.3 minutes. The longest test calls are `test_top_null_rate.py` (557 s) and `test_weights_rate.py` case `throughput_nulls` (352 s), each a single simulation, and the longest mutant rows take 179 s (row 161), 163 s (row 16, a proof) and 162 s (row 33). On two cores `.ci/run` took 101 minutes against the target of under 100 minutes, on the revision before the two sequencer cases of the dispatch wait were added, with tests running on the remaining cores during part of it. The present revision was not timed on two cores |
 | Reciprocity calibration closure | The feature is on main with its tests, proofs, mutant rows and coverage, but the full-preset synthesis of every changed unit and the layout of the changed pieces (`ivm_regs`, `ivm_load`, `ivm_vec_lane_slice`, `ivm_solve_dl_slice`) were not all run on this RTL, so the synthesis and layout rows of those units predate it and the `ID` register stays at release 1.0 (`0x4956_0100`). The wrap of the 8-bit commit count after 256 commits and a commit written in the cycle of a bank assignment are not tested at the top level. The wait of a calibrated prescale for its row copy cannot be reached under the copy rules of the Numerics Specification, section 15, so no test drives it and an assertion checks it. A take carried past a dropped task waits for the next task, so `CAL_STATUS.PENDING` stays set until another descriptor arrives (Interface Specification, section 5.7) |
 | Uplink SINR outside the stated class | 0.20 to 0.45 dB at condition numbers 20 and 29 combined with a 20 dB layer power spread, reported by `make accuracy` and not asserted |
 | Column clock enable duty at the layout preset | 13.3% and 13.5%, because two columns need two passes at 4 layers. The products alone fill 12.26% of the window, so gating cannot reach 12% with two columns. With both streams at the full-band rate at once the full preset reaches 13.6%, which is measured and not checked, because the full-band rate is read as one stream at a time |
