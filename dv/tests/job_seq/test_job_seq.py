@@ -927,8 +927,7 @@ async def drop_complete_bank(dut):
     await bench.settle()
     assert n + 1 not in bench.model.slots and bench.model.slot(n - 5).bank is not None
     assert not bench.dut_abandons
-    for decision in await play(bench, [(DL, n - 5), (UL, n - 5)]):
-        assert_served(decision, n - 5)
+    await served_slot(bench, n - 5, push=False)
     decisions = await play(bench, [(DL, n + 1), (UL, n + 1)])
     assert decisions[0].late and not decisions[1].late, decisions
     for decision in decisions:
@@ -971,8 +970,7 @@ async def started_bank_kept(dut):
     bench.end_symbol(DL)
     await bench.settle()
     assert bench.model.banks[bank_n].state == FREE
-    for decision in await play(bench, [(DL, n - 5), (UL, n - 5)]):
-        assert_served(decision, n - 5)
+    await served_slot(bench, n - 5, push=False)
     assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
     await bench.finish()
 
@@ -997,8 +995,7 @@ async def drop_while_head_waits(dut):
     await bench.settle()
     assert bench.model.slot(n - 5).bank == 0
     assert bench.dut_abandons == [(n + 1) % 256], bench.dut_abandons
-    for decision in await play(bench, [(DL, n - 5), (UL, n - 5)]):
-        assert_served(decision, (n - 5) % 256)
+    await served_slot(bench, n - 5, push=False)
     assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
     await bench.finish()
 
@@ -1025,8 +1022,7 @@ async def drop_while_dispatch_waits(dut):
     assert bench.model.slot(n - 5).bank == 0
     assert design_banks(bench)[0] == (COMPLETE, n - 5), design_banks(bench)
     assert bench.dut_abandons == [n + 1], bench.dut_abandons
-    for decision in await play(bench, [(DL, n - 5), (UL, n - 5)]):
-        assert_served(decision, n - 5)
+    await served_slot(bench, n - 5, push=False)
     assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
     await bench.finish()
 
@@ -1054,8 +1050,7 @@ async def late_slot_while_head_waits(dut):
     assert design_banks(bench)[0] == (COMPLETE, 11), design_banks(bench)
     assert bench.dut_abandons == [10], bench.dut_abandons
     assert codes(bench) == [ERR_LATE_JOB], codes(bench)
-    for decision in await play(bench, [(DL, 11), (UL, 11)]):
-        assert_served(decision, 11)
+    await served_slot(bench, 11, push=False)
     await bench.finish()
 
 
@@ -1306,8 +1301,7 @@ async def second_expiry_drops_nothing(dut):
         assert decision.swap
     bench.release(n + 2)
     await bench.settle()
-    for decision in await play(bench, [(DL, n + 2), (UL, n + 2)]):
-        assert_served(decision, n + 2)
+    await served_slot(bench, n + 2, push=False)
     await bench.settle()
     assert bench.model.queue_level == 0
     await served_slot(bench, n + 3, push=False)
@@ -1399,8 +1393,7 @@ async def pause_discards_queued_descriptors(dut):
             assert bench.dut_abandons == named, bench.dut_abandons
             assert [state for state, _ in design_banks(bench)].count(FREE) == 1 + before
             if not before:
-                for decision in await play(bench, [(DL, n + 4), (UL, n + 4)]):
-                    assert_served(decision, n + 4)
+                await served_slot(bench, n + 4, push=False)
             assert not bench.model.regs.log, [str(event) for event in bench.model.regs.log]
             assert bench.model.regs.counters["CNT_DESC_REJECT"] == 0
             await bench.finish()
@@ -1854,8 +1847,7 @@ async def cal_slot_reused(dut):
     await bench.settle()
     assert bench.model.slot(20).bank is not None, "slot 20 was not accepted again"
     assert cal_tasks(bench, 20) == [(0, 0, 0, 0)] * 2 + [(1, 1, 1, 1)] + [(0, 1, 1, 1)] * 2
-    for decision in await play(bench, [(DL, 20), (UL, 20)]):
-        assert_served(decision, 20)
+    await served_slot(bench, 20, push=False)
     await bench.settle()
     assert cal_status(bench) == (1, 1, 1)
     await bench.finish()
@@ -1877,8 +1869,7 @@ async def cal_order_restart(dut):
     await bench.push(desc(192, 0, 3, eos=True, dl=1, ul=1))
     await bench.settle()
     assert cal_tasks(bench, 192) == [(1, 1, 0, 1)] + [(0, 1, 0, 1)] * 3
-    for decision in await play(bench, [(DL, 192), (UL, 192)]):
-        assert_served(decision, 192)
+    await served_slot(bench, 192, push=False)
     await bench.settle()
     assert cal_status(bench) == (1, 1, 1)
     await bench.finish()
@@ -1912,8 +1903,7 @@ async def cal_abandoned_bank_reassigned(dut):
     await bench.settle()
     assert bench.model.slot(n + 3).bank == bank
     assert cal_tasks(bench, n + 3) == [(1, 0, 0, 2), (0, 0, 0, 2)]
-    for decision in await play(bench, [(DL, n + 3), (UL, n + 3)]):
-        assert_served(decision, n + 3)
+    await served_slot(bench, n + 3, push=False)
     await bench.settle()
     assert cal_status(bench) == (2, 2, 2)
 
