@@ -315,7 +315,7 @@ The figures below were measured by the tests and targets named. Those in
 | Branch coverage | every RTL file at least 90% of its counted branch arms, 96.8% of 1,656 arms hit before exclusions, lowest `ivm_job_seq_symbol` (9 of 10) | at least 90% per file | `make coverage` |
 | Cover points | every point hit except the Gram wait of `ivm_weight_engine`, which no input can reach, and the layer-by-pass cross bins that no preset can reach | every point hit | `make coverage` |
 | Toggle coverage | 88.5% of all toggle points | | `make coverage` |
-| CI run time on this 8-core machine | 41 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last change, which touches only this README: lint 25 s, elab 42 s, `make coverage` 22.4 minutes (tests 18.0 minutes, 464 passed, 2 expected failures), `make formal` 358 s and the whole mutation table 11.3 minutes with eight jobs | about 30 minutes | `.ci/run` |
+| CI run time on this 8-core machine | 41 minutes for the whole of `.ci/run` with an empty HOME on a clean clone of this revision before its last two changes, which touch only this README and the calls of ten sequencer cases: lint 25 s, elab 42 s, `make coverage` 22.4 minutes (tests 18.0 minutes, 464 passed, 2 expected failures), `make formal` 358 s and the whole mutation table 11.3 minutes with eight jobs | about 30 minutes | `.ci/run` |
 | CI run time on two cores (`taskset -c 0,1`, so `nproc` reports 2) | 101 minutes (6,047 s from the clone to the end, 6,032 s of it in the five steps) for the whole of `.ci/run` with an empty HOME on a clean clone of the revision before the two sequencer cases of the dispatch wait were added: lint 23 s, elab 46 s, `make coverage` 62.4 minutes (tests 58.4 minutes, 462 passed, 2 expected failures), `make formal` 320 s and the whole mutation table 31.6 minutes with two jobs (212 rows: 193 killed, 18 proved equivalent, 1 waived). The sequencer tests and the whole test set ran on the other six cores during part of it. The present revision, which adds the two short cases, was not timed on two cores | under 100 minutes | `.ci/run` |
 | Mutant rows | 212 rows: 193 killed by their tests, 18 proved equivalent, 1 waived (row 135, with the argument in the Mutation Table, section 6). In `.ci/run` the whole table passed in 11.3 minutes with eight jobs. Row 159 is row 34 of the first draw, back on the take count of the AXI4 master, and row 100 is proved by k-induction | every row killed or proved equivalent, at most two waived | `.ci/run`, `make mutants` |
 
